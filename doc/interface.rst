@@ -1,0 +1,699 @@
+=====================================
+Mariposite-IQS Interface Specification
+=====================================
+
+1. Overview
+===========
+
+Mariposite-IQS is an input-queued cell switch with N ports. Packets enter on
+per-port AXI4-Stream inputs, are cut into 256-byte cells and wait in virtual
+output queues (VOQs) at their input. Every slot of eight clock cycles a
+scheduler computes one matching of inputs to outputs, and a crossbar moves one
+cell for every matched pair. Each output reassembles the byte streams of its
+cells into packets and sends them on an AXI4-Stream output. One clock runs the
+whole block at 425 MHz, so a slot lasts 18.82 ns and the 240 payload bytes of a
+cell give each port 102 Gb/s.
+
+Two builds are shipped. They differ only in the parameters of ``mps_top`` listed
+below.
+
+============================ ============== ===========
+Parameter                    Small          Large
+============================ ============== ===========
+``NUM_PORTS`` (N)            16             64
+``NUM_SEARCHERS`` (S)        4              8
+``NUM_CELLS`` per input      512            1,024
+Unicast queues per input     64             256
+Multicast queues per input   4              4
+Egress FIFO per output       64 cells       64 cells
+Egress contexts per output   128            512
+============================ ============== ===========
+
+The first release carries unicast traffic from input to output through every
+unit except the searchers and the request-grant-accept round of the fill.
+Section 13 lists what is specified here but not yet built.
+
+2. Top-Level Ports
+==================
+
+2.1 Port list
+-------------
+
+All ports are flat. Port arrays are packed with port p in element p. Every
+input is sampled on the rising edge of ``clk``.
+
+======================== ===== ============================ ==========================================
+Signal                   Dir   Width                        Description
+======================== ===== ============================ ==========================================
+``clk``                  in    1                            Clock, 425 MHz
+``rst_n``                in    1                            Reset, active low, asynchronous assertion
+``s_axis_tvalid``        in    [N-1:0]                      Input stream valid
+``s_axis_tready``        out   [N-1:0]                      Input stream ready
+``s_axis_tdata``         in    [N-1:0][255:0]               Input data, byte k in bits 8k+7:8k
+``s_axis_tkeep``         in    [N-1:0][31:0]                Input byte qualifiers
+``s_axis_tlast``         in    [N-1:0]                      Last beat of a packet
+``s_axis_tuser``         in    [N-1:0][8:0]                 Packet attributes, read on the first beat
+``m_axis_tvalid``        out   [N-1:0]                      Output stream valid
+``m_axis_tready``        in    [N-1:0]                      Output stream ready
+``m_axis_tdata``         out   [N-1:0][255:0]               Output data
+``m_axis_tkeep``         out   [N-1:0][31:0]                Output byte qualifiers
+``m_axis_tlast``         out   [N-1:0]                      Last beat of a packet
+``m_axis_tid``           out   [N-1:0][8:0]                 Stream identifier of the packet
+``m_axis_tuser``         out   [N-1:0][0:0]                 Error flag, meaningful with tlast
+``psel``                 in    1                            APB select
+``penable``              in    1                            APB enable
+``pwrite``               in    1                            APB write
+``paddr``                in    [15:0]                       APB byte address
+``pwdata``               in    [31:0]                       APB write data
+``pstrb``                in    [3:0]                        APB write strobes
+``pprot``                in    [2:0]                        APB protection, ignored
+``prdata``               out   [31:0]                       APB read data
+``pready``               out   1                            APB ready
+``pslverr``              out   1                            APB error
+``irq``                  out   1                            Interrupt, active high, level
+======================== ===== ============================ ==========================================
+
+2.2 Input stream
+----------------
+
+The input user field is read on the first beat of every packet and ignored on
+later beats.
+
+=============== ====== ==============================================================
+tuser bits      Name   Meaning
+=============== ====== ==============================================================
+[5:0]           dest   Output port for unicast, group number for multicast
+[7:6]           class  Traffic class 0 to 3
+[8]             mcast  1 for a multicast packet
+=============== ====== ==============================================================
+
+A packet is one or more beats ending with tlast. Every beat other than the last
+must have tkeep all ones. The last beat must have tkeep of the form 2^m - 1
+with m from 1 to 32, so the packet holds 32 (b - 1) + m bytes for b beats. Bytes
+are taken in order of increasing byte lane. A beat that breaks these rules is a
+format error (section 10.1).
+
+``s_axis_tready`` may be low in any cycle. It is low throughout reset and while
+the input's cell FIFO is full. There is no minimum input rate. The input can
+accept one beat per cycle while cell FIFO space lasts.
+
+2.3 Output stream
+-----------------
+
+An output sends packets one beat at a time. Every beat of a packet carries the
+same tid, and every beat other than the last has tkeep all ones. The last beat
+has tkeep of the form 2^m - 1 with m from 1 to 32, except for a termination
+beat (section 10.3), which may have tkeep all zero. tuser[0] is 1 on the last
+beat of a packet that ends in error and 0 on every other beat. Data bytes whose
+tkeep bit is 0 are undefined.
+
+================ ============== =============================================
+tid bits         Name           Meaning
+================ ============== =============================================
+[5:0]            source         Input port of the packet
+[7:6]            class          Traffic class
+[8]              mcast          1 for a multicast packet
+================ ============== =============================================
+
+Packets of one tid leave in the order in which their first beats were accepted
+at the input, and the beats of one packet are never interleaved with beats of
+another packet of the same tid. Packets of different tids can interleave at cell
+boundaries, so a packet of one tid can be split by whole packets or packet
+fragments of other tids. The sink must therefore reassemble per tid. tvalid,
+once high, stays high with stable data until the beat is accepted.
+
+2.4 APB
+-------
+
+The APB slave follows AMBA APB4. ``pready`` is high in the access phase of every
+access once reset has ended, so accesses have no wait states. It is low while
+the block is in reset, so no access completes then. Register accesses are 32
+bits wide at word-aligned addresses. Writes use ``pstrb`` per byte. An access to
+an address that section 3 does not list completes with ``pslverr`` high, reads
+then return zero and writes change nothing. Writes to read-only registers are
+ignored without an error.
+
+3. Registers
+============
+
+3.1 Register map
+----------------
+
+The following table lists every register. Reset values are for the small
+build where they depend on the build. Bits not listed read as zero and ignore
+writes.
+
+========== ==================== ====== ============ ===================================================
+Offset     Name                 Access Reset        Fields
+========== ==================== ====== ============ ===================================================
+0x0000     ID                   RO     0x4D505331   Identification ("MPS1")
+0x0004     BUILD                RO     build        [7:0] N, [15:8] S, [31:16] cells per input
+0x0008     CONTROL              WO     0            [0] SEED_LOAD, reads 0
+0x000C     WEIGHT_MODE          RW     0            [0] 0 queue length, 1 oldest-cell age
+0x0010     CLASS_WEIGHT         RW     0x1111       [4c+3:4c] weight of class c
+0x0014     AGE_THRESHOLD        RW     0x0400       [15:0] age in slots for the boost
+0x0018     AGE_BOOST            RW     0x40         [7:0] weight added to an aged edge
+0x001C     MC_AGE_THRESHOLD     RW     0x0400       [15:0] multicast head age in slots
+0x0020     PACK_TIMEOUT         RW     0x0040       [15:0] packing timeout in cycles
+0x0024     RND_SEED             RW     0x2545F491   Seed of the random-candidate LFSRs
+0x0028     SEARCH_SEED          RW     0x9E3779B9   Seed of the searcher LFSRs
+0x0030     INT_STATUS           W1C    0            [0] DEST, [1] FORMAT, [2] MULTICAST
+0x0034     INT_ENABLE           RW     0            Same bits as INT_STATUS
+0x0040     INPUT_ENABLE_LO      RW     ones         [31:0] enable of inputs 0 to 31
+0x0044     INPUT_ENABLE_HI      RW     ones         [31:0] enable of inputs 32 to 63
+0x0048     OUTPUT_ENABLE_LO     RW     ones         [31:0] enable of outputs 0 to 31
+0x004C     OUTPUT_ENABLE_HI     RW     ones         [31:0] enable of outputs 32 to 63
+0x0100+16p RX_PACKETS[p]        RC     0            Packets accepted whole at input p
+0x0104+16p RX_DROPS[p]          RC     0            Packets dropped or truncated at input p
+0x0108+16p TX_PACKETS[p]        RC     0            Packets sent without error at output p
+0x010C+16p TX_ERRORS[p]         RC     0            Packets sent with the error flag at output p
+========== ==================== ====== ============ ===================================================
+
+Enable bits of ports that the build does not have read as zero and ignore
+writes, and their reset value is zero. The statistics block spans N ports, so
+offsets at and above 0x0100 + 16N are unmapped.
+
+3.2 Field behavior
+------------------
+
+**CONTROL.SEED_LOAD.** Writing 1 requests that every random-candidate and
+searcher LFSR reloads from its seed register at the end of the current slot
+(section 7.4).
+
+**CLASS_WEIGHT.** A weight of 0 acts as 1.
+
+**INT_STATUS.** A bit is set when any input counts a drop of its kind. DEST is a
+destination port that the build does not have. FORMAT is a format error.
+MULTICAST is a multicast packet dropped because multicast is not built in this
+release. A drop to a disabled output is counted in RX_DROPS and sets no bit.
+Writing 1 clears a bit. A set and a clear of one bit in the same cycle leave the
+bit set. ``irq`` is the OR of INT_STATUS and INT_ENABLE, taken from a register,
+so it follows a change of either register by one cycle.
+
+**Statistics counters (RC).** Each is 32 bits and wraps. A write of any value
+with any strobe clears the counter. When a write and an increment meet in one
+cycle, the counter is cleared and then incremented, so it reads 1 afterwards
+and no event is lost. Reads never change a counter.
+
+**Enables.** A write takes effect on the scheduler at the next ledger update
+(section 6.2) and on the ingress drop check at the next packet start. In this
+release an enable gates scheduling and the drop of packets to disabled
+outputs only. Section 13 lists the disable sequences that are not yet built.
+
+4. Cells
+========
+
+4.1 Cell format
+---------------
+
+A cell is eight beats of 256 bits. Cell byte m lies in beat m div 32, in byte
+lane m mod 32. Bytes 0 to 15 hold the header and bytes 16 to 255 hold payload
+bytes 0 to 239. Payload bytes past the byte count are zero. The header
+fields are listed below, with bit 0 at bit 0 of beat 0.
+
+=========== =============== =================================================================
+Bits        Field           Meaning
+=========== =============== =================================================================
+[1:0]       cell_type       0 null, 1 unicast, 2 multicast, 3 reserved
+[3:2]       cls             Traffic class
+[4]         cont            Payload byte 0 continues a packet begun in an earlier cell
+[7:5]       reserved        Zero
+[15:8]      source          Input port
+[23:16]     dest            Output port (unicast) or group (multicast)
+[31:24]     byte_count      Payload bytes, 1 to 240
+[34:32]     end_count       Packet ends in the cell, 0 to 4
+[35]        reserved        Zero
+[39:36]     end_error       Bit e set when packet end e closes a truncated packet
+[71:40]     end_offset      Byte e at [47+8e:40+8e]: payload index of the last byte of end e
+[127:72]    reserved        Zero
+=========== =============== =================================================================
+
+End offsets of one cell are strictly increasing. Entries e at or above
+end_count are zero. A null cell has every header bit zero and stands for a grant
+that found no cell.
+
+4.2 Flow keys and packing
+-------------------------
+
+Each input keeps one open cell. The flow key of a packet is (unicast, dest,
+class) or (multicast, group, class). The ingress places the bytes of every
+accepted packet, in order, into the open cell, starting at the first free
+payload byte. When a packet does not fit, its remaining bytes continue at
+payload byte 0 of the next cell of the same key, whose cont bit is set.
+
+The open cell is closed and queued toward the buffer manager when the first of
+these occurs:
+
+1. It holds 240 payload bytes.
+2. It holds its fourth packet end.
+3. The next packet has a different flow key. The cell closes before any byte
+   of that packet is placed.
+4. PACK_TIMEOUT cycles have passed since its first byte was placed. The count
+   starts in the cycle after the first byte is accepted and the cell closes when
+   it reaches PACK_TIMEOUT, including bytes of an unfinished packet.
+5. Its input is disabled (not built in this release).
+
+A multicast cell whose cont bit is set also closes at its first packet end, so
+every multicast packet begins in a cell with cont clear.
+
+The ingress holds up to four closed cells. While they are all waiting it stops
+accepting beats.
+
+4.3 Throughput envelope
+-----------------------
+
+A cell carries one flow key only, so a packet whose neighbours have other keys
+uses ceil(L / 240) cells, and a port reaches its rate only with long enough
+packets. At 90% of 100 Gb/s a port offers 211.8 bytes per slot. With packet
+lengths drawn uniformly from 64 to 9,216 bytes the mean packet is 4,640 bytes
+and takes 19.83 cells, which is 0.905 cells per slot. This is the acceptance
+mix of the whole-chip test. Short packets to changing destinations fall well
+below the port rate: a 64-byte packet to a random destination takes a cell of
+its own and one cell per slot carries 64 bytes, which is 27.2 Gb/s.
+
+5. Slot Timing
+==============
+
+5.1 Slots and phases
+--------------------
+
+A free-running phase counter counts 0 to 7 and a 16-bit slot counter T
+increments when the phase returns to 0. Both start at 0 in the first cycle after
+the internal reset ends, which is slot 0. Every per-slot transfer happens in a
+fixed phase.
+
+============================================= ==================================
+Transfer                                      Phase
+============================================= ==================================
+Cell handshake from ingress to buffer manager 0 (beat b in phase b)
+Queue events from buffer manager to scheduler 6
+Grants from scheduler to buffer manager       6
+Ledger update (section 6.2)                   end of 6
+Weight snapshot computed and loaded           7, loaded at its end
+Crossbar select                               0 (with beat 0 of the lane)
+============================================= ==================================
+
+5.2 Computation pipeline
+------------------------
+
+Computation k uses snapshot k, which is loaded at the end of slot k - 1 and
+holds through slot k. Cycles below count from the first cycle of slot k as
+cycle 0.
+
+======= ================================================================= ==========
+Cycle   Step                                                              Unit
+======= ================================================================= ==========
+0       Snapshot k valid, random candidate k valid (drawn in slot k - 1)  mps_wgt
+0-5     Three swap iterations from chosen matching k - 2                  mps_srch
+6       Grants of computation k - 1 presented and applied to the ledger   mps_fill
+7       Weights of ledger k computed, loaded as snapshot k + 1            mps_wgt
+7-10    Candidate sums with corrected weights and argmax                  mps_sel
+11-13   Edge drop against ledger k, credit check                          mps_fill
+14      Grants of computation k presented and applied (slot k + 1)        mps_fill
+15-23   Class pick, head lookup, cell read                                mps_vbm
+22      Dequeue event of the grant (phase 6 of slot k + 2)                mps_vbm
+24      Crossbar select with beat 0 (phase 0 of slot k + 3)               mps_xbar
+======= ================================================================= ==========
+
+The distance from snapshot to crossbar select is 24 cycles and one
+computation completes every slot. The crossbar adds two cycles, so beat b of a
+cell granted by computation k reaches its egress in phase b + 2 of slot k + 3.
+
+6. Scheduler State and Weights
+==============================
+
+6.1 Ledger
+----------
+
+The scheduler keeps, for every edge (i, j), the occupancy occ (cells of the
+four unicast queues of input i for output j that have been reported enqueued and
+not dequeued), the grants in flight gif (grants issued and not yet answered by a
+dequeue event) and the head timestamp ts (enqueue slot of the oldest head cell
+among the four classes). It keeps a credit counter for every output and samples
+the configuration. Together these are the ledger. The available occupancy is
+avail = occ - gif, which is never negative.
+
+6.2 Ledger update
+-----------------
+
+The ledger changes only at the end of phase 6 of each slot s. Ledger s is its
+state after that update, and ledger -1 is the reset state (every count zero,
+every credit 64). The update applies, in any order because they commute:
+
+* every enqueue event of slot s: occ + 1, and ts takes the event's head
+  timestamp,
+* every dequeue event of slot s: gif - 1, occ - 1 unless the event is null, and
+  ts takes the event's head timestamp,
+* every grant presented in slot s: gif + 1 on its edge and credit - 1 at its
+  output,
+* every credit return received since the previous update, in the cycles from
+  phase 7 of slot s - 1 to phase 6 of slot s: credit + 1 at its output,
+* the configuration registers as they are in phase 6.
+
+When an enqueue and a dequeue event of one slot name the same edge, the dequeue
+event's head timestamp already accounts for both and is the one taken.
+
+A cell is stamped with T of the slot in which its enqueue event is presented.
+
+6.3 Weight function
+-------------------
+
+The weight of edge (i, j) under ledger s is 8 bits. It is 0 when avail is 0,
+when input i or output j is disabled, or when output j has no credit.
+Otherwise, with age = (T_s - ts) mod 2^16 and T_s the slot counter of slot s:
+
+* queue-length mode: w = sat(C(avail) + B), where B is AGE_BOOST when
+  age >= AGE_THRESHOLD and 0 otherwise,
+* age mode: w = sat(1 + C(age)),
+
+where sat() clamps at 255 and C() compresses a 16-bit value:
+
+============== ===========================
+x              C(x)
+============== ===========================
+0 to 63        x
+64 to 191      64 + floor((x - 64) / 2)
+192 to 447     128 + floor((x - 192) / 4)
+448 to 959     192 + floor((x - 448) / 8)
+960 and above  255
+============== ===========================
+
+Snapshot k + 1 holds the weights of every edge under ledger k. Snapshot 0 is
+all zero.
+
+7. Candidates
+=============
+
+7.1 Held matching
+-----------------
+
+A matching is a full permutation, written as the output m(i) of every input
+i. Chosen matching k is written C_k, and C_-1 = C_-2 is the identity. The held
+candidate of computation k is C_k-1.
+
+7.2 Searchers
+-------------
+
+Searcher s (s = 0 to S - 1) starts computation k from C_k-2 and runs three
+iterations on snapshot k. An iteration draws a pairing d from 1 to N - 1 and
+pairs every input a with a XOR d. For the pair (a, b) the gain is
+w(a, m(b)) + w(b, m(a)) - w(a, m(a)) - w(b, m(b)) on snapshot k, and both
+members exchange their outputs when the gain is greater than 0. Every pair of
+an iteration decides on the matching as it was at the start of the iteration.
+
+Each searcher has a 31-bit Fibonacci LFSR (section 7.4) with taps 31 and 28. At
+the end of every slot it advances by 3 log2 N steps. Computation k draws its
+three pairings from the state q held in slot k - 1: pairing i is the low
+log2 N bits of the state after (i + 1) log2 N steps from q, and a value of 0
+stands for N - 1. The seed state of searcher s is the low 31 bits of
+SEARCH_SEED XOR (0x9E3779B9 (s + 1) mod 2^32), with bit 0 set if those bits are
+all zero. The searchers are not built in this release.
+
+7.3 Random candidate
+--------------------
+
+The random candidate is a permutation drawn from a Benes network of 2n - 1
+stages for N = 2^n. Every stage is controlled by its own LFSR, and the LFSRs of
+one build have distinct prime lengths, which makes their periods pairwise
+coprime. The lengths are the first 2n - 1 primes greater than N / 2.
+
+====== ==========================================================
+N      Stage LFSR lengths, stage 0 first
+====== ==========================================================
+4      3, 5, 7
+8      5, 7, 11, 13, 17
+16     11, 13, 17, 19, 23, 29, 31
+32     17, 19, 23, 29, 31, 37, 41, 43, 47
+64     37, 41, 43, 47, 53, 59, 61, 67, 71, 73, 79
+====== ==========================================================
+
+The feedback taps of each length are given below. Each polynomial is primitive.
+
+======= =================== ======= =================== ======= ===================
+Length  Taps                Length  Taps                Length  Taps
+======= =================== ======= =================== ======= ===================
+3       3, 2                19      19, 6, 2, 1         53      53, 52, 38, 37
+5       5, 3                23      23, 18              59      59, 58, 38, 37
+7       7, 6                29      29, 27              61      61, 60, 46, 45
+11      11, 9               31      31, 28              67      67, 66, 58, 57
+13      13, 4, 3, 1         37      37, 5, 4, 3, 2, 1   71      71, 65
+17      17, 14              41      41, 38              73      73, 48
+                            43      43, 42, 38, 37      79      79, 70
+                            47      47, 42
+======= =================== ======= =================== ======= ===================
+
+Stage t's control word c_t is the low N/2 bits of its LFSR state. The network
+takes x[p] = p at position p. Stage t works on bit b = t for t < n and
+b = 2n - 2 - t otherwise. Its switch q (0 to N/2 - 1) pairs the positions p0,
+formed by inserting a 0 at bit b of q, and p1 = p0 + 2^b, and exchanges x[p0]
+and x[p1] when bit q of c_t is 1. After the last stage, position o holds the
+value v, and the candidate matches input v to output o.
+
+Random candidate 0 is the identity. Random candidate k for k >= 1 is drawn from
+the LFSR states r held in slot k - 1.
+
+7.4 LFSR stepping and seeds
+---------------------------
+
+One LFSR step with state s[L-1:0] and taps t1, t2, and so on computes
+f = s[t1 - 1] XOR s[t2 - 1] XOR ..., and the new state is {s[L-2:0], f}. At the
+end of every slot each random-candidate LFSR advances by N/2 steps, so every
+control word is made of new feedback bits. When CONTROL.SEED_LOAD was written in
+any cycle of the slot, every LFSR instead loads its seed state at the end of
+that slot. Reset loads the seed states of the reset value of the seed registers.
+
+The seed state of stage t is the low L bits of {u, u, u}, where u is
+RND_SEED XOR (0x9E3779B9 (t + 1) mod 2^32), with bit 0 set if those L bits are
+all zero.
+
+7.5 Reachability of every permutation
+-------------------------------------
+
+Each LFSR has the maximal period 2^L - 1, and N/2 is a power of two and so is
+coprime with that period. Stepping by N/2 therefore still visits every nonzero
+state. The periods of one build are pairwise coprime because
+gcd(2^a - 1, 2^b - 1) = 2^gcd(a,b) - 1 = 1 for distinct primes a and b, so by the
+Chinese remainder theorem the joint state visits every combination of nonzero
+stage states. Every length exceeds N/2, so every N/2-bit control word is the
+low part of some nonzero state, and every combination of control words occurs.
+The Benes network is rearrangeable, so every one of the N! permutations is drawn
+in some slot, and its probability over the seed and start time is nonzero. The
+joint state has at least log2(N!) bits (45 for N = 16 and 296 for N = 64). The
+draw is not uniform because a Benes network has more settings than
+permutations and gives different permutations different numbers of settings.
+
+8. Selection and Fill
+=====================
+
+8.1 Candidate indices
+---------------------
+
+Candidate 0 is the held matching, candidates 1 to S' are the searchers and
+candidate S' + 1 is the random candidate, where S' is the number of searchers
+built (0 in this release, so the random candidate is candidate 1).
+
+8.2 Corrected weights
+---------------------
+
+Computation k - 1 grants edges that snapshot k still counts as full. Every
+candidate of computation k is therefore scored on corrected weights: for every
+edge (i, j) granted by computation k - 1, the weight is that of snapshot k + 1
+(ledger k, which applies those grants), and every other edge keeps its weight in
+snapshot k. Computation 0 has no corrections.
+
+8.3 Argmax
+----------
+
+The sum of a candidate is the sum over every input i of the corrected weight of
+(i, m(i)), a 14-bit value for N = 64. The chosen matching C_k is the candidate
+with the largest sum, and among equal sums the one with the lowest index, so a
+tie keeps the held matching.
+
+8.4 Fill
+--------
+
+Fill turns C_k into the grants of computation k with ledger k. Input i is
+granted output j = C_k(i) when every one of the following holds:
+
+* input i and output j are enabled,
+* avail(i, j) > 0,
+* the credit counter of output j is above 0.
+
+The other inputs get no grant in this release. Grants are presented in phase 6
+of slot k + 1 and the crossbar select of output j is input i in phase 0 of slot
+k + 3. An output that no input was granted has no select.
+
+8.5 Credits
+-----------
+
+Every output has a credit counter set to 64 by reset and never loaded again.
+A grant takes one credit when it is applied to the ledger. The egress returns one
+credit for every cell that it removes from its FIFO, null cells included. A
+granted cell therefore always finds FIFO space, and the counter equals the free
+FIFO space minus the grants whose cells have not yet arrived.
+
+9. Datapath
+===========
+
+9.1 Buffer manager
+------------------
+
+The buffer manager of input i stores cells in its cell RAM and keeps a linked
+list for each of the N x 4 unicast and 4 multicast queues and a linked free list.
+It offers ready in phase 0 when a free cell exists and the ingress can hand it a
+cell, takes one cell per slot, and presents the enqueue event in phase 6 of the
+same slot.
+
+After a unicast grant to output j in phase 6 of slot g, it picks the class by
+weighted round robin, presents the dequeue event in phase 6 of slot g + 1 and
+drives the cell on its lane in phases 0 to 7 of slot g + 2. A grant that finds
+every class of the edge empty drives a null cell and presents a null dequeue
+event.
+
+The weighted round robin keeps, per edge, a class pointer c and a count n, both
+zero after reset. On a grant, when class c is nonempty and n is below its weight,
+class c is served and n increments. Otherwise the first nonempty class in the
+order c + 1, c + 2, c + 3, c (mod 4) is served, c becomes that class and n
+becomes 1.
+
+Every RAM of the buffer manager is single-port with at most eight accesses per
+slot. The access plan of every RAM is in the microarchitecture document.
+
+9.2 Crossbar
+------------
+
+The crossbar steers lane beats from the buffer managers to the egresses with a
+latency of two cycles. Several outputs may select one input.
+
+9.3 Egress
+----------
+
+The egress of output j writes every cell that reaches it, null cells included,
+into its 64-cell FIFO and processes cells in arrival order. Each context
+(source, class, cell type) has an in-packet flag and a residue of up to 31 bytes,
+both cleared by reset. For each cell:
+
+1. A null cell is removed and its credit returned.
+2. A cell with cont clear that finds its context in a packet first terminates the
+   open packet (section 10.3).
+3. A cell with cont set that finds its context idle is an orphan. Its bytes up
+   to and including its first packet end are discarded, and the whole cell when
+   it has no packet end.
+4. The remaining bytes are appended to the context's residue. Full 32-byte
+   beats are sent as they form. At each packet end the rest is sent as the last
+   beat with tlast, and tuser[0] set to the end's error bit. At the end of the
+   cell fewer than 32 bytes remain and stay as the residue.
+
+The cell's credit is returned when the cell leaves the FIFO. When
+``m_axis_tready`` is low the FIFO stops, fills and the credits stop the
+scheduler.
+
+10. Errors and Mode Changes
+===========================
+
+10.1 Ingress errors
+-------------------
+
+The following table gives every ingress error. Every dropped or truncated
+packet increments RX_DROPS of its input.
+
+======================================== ================================================= ===========
+Event                                    Behavior                                          INT_STATUS
+======================================== ================================================= ===========
+Unicast dest >= N                        Whole packet dropped                              DEST
+Multicast packet                         Whole packet dropped (not built in this release)  MULTICAST
+Unicast dest output disabled             Whole packet dropped                              none
+Format error on the first beat           Whole packet dropped                              FORMAT
+Format error on a later beat             Packet ends after its last good beat with the     FORMAT
+                                         end_error bit, rest up to tlast discarded
+======================================== ================================================= ===========
+
+A truncated packet therefore leaves its output as the bytes of its good beats
+with tuser[0] set on the last beat. The drop decision for dest and enables is
+taken on the first beat.
+
+10.2 Port enables
+-----------------
+
+A disabled input or output gets no grants and its edges weigh 0. Packets to a
+disabled output are dropped at the ingress. Cells already queued for a disabled
+output stay queued and are served after the output is enabled again.
+
+10.3 Egress termination
+-----------------------
+
+A packet start into a context that is in a packet terminates the open packet
+with a beat carrying the residue, tlast and tuser[0] = 1. When the residue is
+empty the beat has tkeep all zero. The egress increments TX_ERRORS for it.
+
+10.4 Reset
+----------
+
+The block has one clock and one reset. ``rst_n`` is synchronized by a wrapper
+(asynchronous assertion, release after two clock edges) and distributed as a
+synchronous reset. Every control state resets. While reset is asserted, and in
+the cycle after its release, ``s_axis_tready`` is low on every input and
+``pready`` is low. The synchronized reset ends at the second rising edge of
+``clk`` after ``rst_n`` rises, and an APB access or input beat presented from
+the first cycle after ``rst_n`` rises waits until then. The first input beat
+accepted after reset starts a packet, because the logic attached to the ports
+shares the reset. The free list needs no sweep after reset.
+
+11. Resource Conflicts
+======================
+
+The following table gives the outcome wherever two requests meet on one
+resource.
+
+========================================================== ===============================================================
+Meeting                                                    Outcome
+========================================================== ===============================================================
+Enqueue and grant to one edge in one slot                  The class pick of the grant sees the cell enqueued in that slot.
+Two grants for one output in one computation               Cannot occur: a matching is a permutation.
+APB write and increment of one counter in one cycle        Counter is cleared, then incremented (reads 1).
+INT_STATUS set and clear of one bit in one cycle           Bit stays set.
+SEED_LOAD in the same slot as the LFSR step                Load wins.
+Credit return and grant of one output in one update        Both apply.
+Enable write and packet first beat in one cycle            The packet sees the old enable.
+========================================================== ===============================================================
+
+12. Scheduler Harness Ports
+===========================
+
+``mps_sched`` can run alone in a slot-level harness that plays the buffer
+managers and egresses. Its ports are the interfaces below.
+
+=================== ========================= ================================================
+Port                Interface and modport     Use
+=================== ========================= ================================================
+``clk``, ``rst_n``  wires                     Clock and synchronous reset
+``slot``            ``mps_slot_if.unit``      Phase and slot counter
+``cfg``             ``mps_cfg_if.unit``       Register fields
+``qevt[N]``         ``mps_qevt_if.sched``     Queue events per input
+``grant[N]``        ``mps_grant_if.sched``    Grants per input
+``credit[N]``       ``mps_credit_if.sched``   Credit returns per output
+``xsel``            ``mps_xsel_if.sched``     Crossbar selects
+``obs``             ``mps_sched_obs_if``      Snapshot, candidates, sums, corrections, choice
+=================== ========================= ================================================
+
+``obs.snapshot`` holds snapshot k throughout slot k. ``obs.result_valid`` pulses
+once per computation, starting with computation 0, while the other observation
+fields hold that computation's candidates, candidate sums, corrected weights
+(per input: valid, output and weight of the edge granted by the previous
+computation) and choice.
+
+13. Not Built in This Release
+=============================
+
+The following features are specified for the block but not built yet. Their
+rules are fixed here so that the model and the tests can grow with them.
+
+=================================== =====================================================================================
+Feature                             Rule
+=================================== =====================================================================================
+Searchers                           Section 7.2.
+Request-grant-accept round          Freed inputs request every freed output with avail > 0 and credit. Each output grants by a round-robin pointer, each input accepts by one. Pointers advance on an accepted grant only.
+Multicast                           Group table at 0x0800 + 8g (ports 0 to 31) and 0x0804 + 8g. The fanout is read when a packet's first cell (cont clear) becomes the head. Each input presents its current and next head. Fill owns the residual, clears granted and disabled outputs, and splits fanout. An emptied residual without a grant is closed by a release grant, and the input is taken out of the unicast matching and the round in that slot, so the release is its only dequeue. Aged heads come first and keep their credited residual outputs out of the round.
+Input disable                       Ingress holds tready high and discards up to tlast, the open cell is discarded, every queue of the input is flushed, grants in flight return null cells, and every output terminates started packets of the input. A status bit shows when the flush, the grants in flight and the terminations are all complete, and an enable is accepted only after it and then at a packet boundary.
+Output disable                      No new grants, every input flushes its queues for the output and removes it from multicast residuals, the egress terminates started packets, discards its FIFO and stops. A status bit shows completion and an enable is accepted only after it.
+=================================== =====================================================================================

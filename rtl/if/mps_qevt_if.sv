@@ -1,0 +1,32 @@
+// ============================================================================
+// mps_qevt_if.sv : per-input queue events to the scheduler
+// ============================================================================
+
+// Both events are valid in phase 6 only. The head timestamps are the edge's
+// oldest head cell over the four classes after the event.
+interface mps_qevt_if #(
+  parameter int NUM_PORTS = 16
+);
+  import mps_pkg::*;
+  localparam int PORT_W = $clog2(NUM_PORTS);
+
+  logic              enq_valid;
+  logic [PORT_W-1:0] enq_output;
+  logic [TS_W-1:0]   enq_head_ts;
+
+  logic              deq_valid;
+  logic              deq_null;
+  logic [PORT_W-1:0] deq_output;
+  logic [TS_W-1:0]   deq_head_ts;
+
+  modport vbm (
+    output enq_valid, output enq_output, output enq_head_ts,
+    output deq_valid, output deq_null, output deq_output,
+    output deq_head_ts
+  );
+  modport sched (
+    input enq_valid, input enq_output, input enq_head_ts,
+    input deq_valid, input deq_null, input deq_output,
+    input deq_head_ts
+  );
+endinterface
