@@ -1,0 +1,100 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests, proofs and quality runs
+# ============================================================================
+
+BUILD   ?= small
+TRAFFIC ?= diagonal
+LOAD    ?= 0.95
+SLOTS   ?= 20000
+SEED    ?= 7
+JOBS    ?= $(shell nproc)
+
+include tools/tools.mk
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+BUILDS        = small large
+PARAMS_small  = -GNUM_PORTS=16 -GNUM_SEARCHERS=4 -GNUM_CELLS=512
+PARAMS_large  = -GNUM_PORTS=64 -GNUM_SEARCHERS=8 -GNUM_CELLS=1024
+MACRO_MODELS  = $(shell grep -v '^\s*//' rtl/mps_macros.f)
+
+VERILATOR     = verilator
+LINT_FLAGS    = --lint-only -Wall --top-module mps_top rtl/lint_waivers.vlt
+SIM_FLAGS     = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                --x-assign unique --x-initial unique -j 4 -O2
+SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-list rtl/mps_sva.f
+
+TESTS ?= top sched vbm egr ing rnd csr xbar ram
+
+.PHONY: lint elab test test-alt formal quality mutants clean
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint:
+	@pass=0; fail=0; \
+	for b in $(BUILDS); do \
+	  if $(VERILATOR) $(LINT_FLAGS) -f rtl/mps_$$b.f -f rtl/mps_macros.f -f rtl/mps_sva.f \
+	       > build/lint_verilator_$$b.log 2>&1; \
+	  then echo "lint verilator $$b PASS"; pass=$$((pass+1)); \
+	  else echo "lint verilator $$b FAIL"; cat build/lint_verilator_$$b.log | head -40; fail=$$((fail+1)); fi; \
+	  if slang --top mps_top -f rtl/mps_$$b.f -f rtl/mps_macros.f -f rtl/mps_sva.f \
+	       > build/lint_slang_$$b.log 2>&1 && grep -q ' 0 errors, 0 warnings' build/lint_slang_$$b.log; \
+	  then echo "lint slang $$b PASS"; pass=$$((pass+1)); \
+	  else echo "lint slang $$b FAIL"; tail -40 build/lint_slang_$$b.log; fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+lint elab test test-alt formal quality mutants: | build
+build:
+	@mkdir -p build
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+elab:
+	@pass=0; fail=0; \
+	for b in $(BUILDS); do \
+	  if $(ELAB_LINT) --top mps_top $(foreach f,$(MACRO_MODELS),$(ELAB_TRUSTED) $(f)) \
+	       -f rtl/mps_$$b.f > build/elab_$$b.log 2>&1; \
+	  then echo "elab $$b PASS"; pass=$$((pass+1)); \
+	  else echo "elab $$b FAIL"; tail -40 build/elab_$$b.log; fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test:
+	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
+	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) --top-params "$(PARAMS_$(BUILD))" \
+	  --build-dir build/test_$(BUILD)
+
+test-alt:
+	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
+	  --sim-run "$(ALT_SIM_RUN)" $(SIM_LISTS) --top-params "$(PARAMS_$(BUILD))" \
+	  --build-dir build/test_alt_$(BUILD)
+
+clean:
+	rm -rf build
+
+# ----------------------------------------------------------------------------
+# Proofs, each .sby run in its own folder under build/formal
+# ----------------------------------------------------------------------------
+formal:
+	@pass=0; fail=0; \
+	for job in dv/formal/*/*.sby; do \
+	  name=$$(basename $$(dirname $$job))_$$(basename $$job .sby); \
+	  if (cd $$(dirname $$job) && sby -f -d $(CURDIR)/build/formal/$$name $$(basename $$job)) \
+	       > build/formal_$$name.log 2>&1 && grep -q 'DONE (PASS' build/formal_$$name.log; \
+	  then echo "formal $$name PASS"; pass=$$((pass+1)); \
+	  else echo "formal $$name FAIL"; tail -20 build/formal_$$name.log; fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+# ----------------------------------------------------------------------------
+# Mutants (deliberate test bugs, each applied to a copy of rtl/)
+# ----------------------------------------------------------------------------
+mutants:
+	python3 dv/mutants/run.py --jobs $(JOBS) --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS)

@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+# ============================================================================
+# draw.py : draw mutant lines and faults into the mutant table
+# ============================================================================
+"""Draws RTL lines with shuf from a fixed random source, half of them control
+logic, picks each line's fault from a fixed list of operators and appends the
+new rows to dv/mutants/mutants.tsv. Existing rows are kept, so later draws
+only add rows."""
+
+import argparse
+import glob
+import os
+import re
+import subprocess
+
+TABLE = "dv/mutants/mutants.tsv"
+HEADER = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n"
+
+# Fixed operator list: name, pattern, replacement
+OPERATORS = [
+    ("eq_to_ne",     r"==",           "!="),
+    ("ne_to_eq",     r"!=",           "=="),
+    ("and_to_or",    r"&&",           "||"),
+    ("or_to_and",    r"\|\|",         "&&"),
+    ("not_dropped",  r"!(?!=)",       ""),
+    ("one_to_zero",  r"1'b1",         "1'b0"),
+    ("zero_to_one",  r"1'b0",         "1'b1"),
+    ("plus_minus",   r" \+ ",         " - "),
+    ("minus_plus",   r" - ",          " + "),
+    ("lt_to_le",     r" < ",          " <= "),
+    ("ge_to_gt",     r" >= ",         " > "),
+    ("gt_to_ge",     r" > ",          " >= "),
+    ("fill_zero",    r"'1\b",         "'0"),
+    ("clear_one",    r"'0\b",         "'1"),
+    ("inv_dropped",  r"~",            ""),
+    ("bitand_bitor", r"(?<![&])&(?![&])", "|"),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|count|credit|phase|full|empty|"
+                           r"grant|enable|kind|last|sop|ptr|pointer)\b|==|!=|&&|\|\|")
+SKIP = re.compile(r"^\s*(//|logic\b|input\b|output\b|localparam\b|parameter\b|module\b|"
+                  r"endmodule|import\b|typedef\b|for\s*\(genvar|`|\.)")
+
+# Units and the test run that each unit's rows name
+UNITS = {
+    "ing":    "ing",
+    "vbm":    "vbm",
+    "sched":  "sched",
+    "xbar":   "xbar",
+    "egr":    "egr",
+    "csr":    "csr",
+    "common": "ram",
+}
+
+
+def candidate_lines(units):
+    control, data = [], []
+    for unit in units:
+        for path in sorted(glob.glob("rtl/%s/*.sv" % unit)):
+            if path.endswith("_chk.sv"):
+                continue
+            with open(path) as handle:
+                for number, text in enumerate(handle, 1):
+                    code = text.split("//", 1)[0].rstrip()
+                    if not code.strip() or SKIP.match(code):
+                        continue
+                    if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                        continue
+                    entry = "%s:%d" % (path, number)
+                    (control if CONTROL_WORDS.search(code) else data).append(entry)
+    return control, data
+
+
+def shuf(entries, count, seed):
+    source = "build/mutants/random_source_%d" % seed
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write(bytes((seed * 131 + index * 71) % 251 for index in range(1 << 16)))
+    result = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source],
+                            input="\n".join(entries) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def mutate(code, row_index):
+    for offset in range(len(OPERATORS)):
+        name, pattern, replacement = OPERATORS[(row_index + offset) % len(OPERATORS)]
+        match = re.search(pattern, code)
+        if match:
+            return name, code[:match.start()] + replacement + code[match.end():]
+    return None, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--units", nargs="+", default=list(UNITS))
+    parser.add_argument("--test", nargs="*", default=[],
+                        help="unit=test/run pairs naming the catching run of each unit")
+    args = parser.parse_args()
+    tests = dict(pair.split("=", 1) for pair in args.test)
+
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            rows = [line.rstrip("\n").split("\t") for line in handle][1:]
+    taken = {(row[2], row[3]) for row in rows}
+
+    control, data = candidate_lines(args.units)
+    control = [entry for entry in control if tuple(entry.rsplit(":", 1)) not in taken]
+    data = [entry for entry in data if tuple(entry.rsplit(":", 1)) not in taken]
+    picks = [(entry, "control") for entry in shuf(control, args.count // 2, args.seed)]
+    picks += [(entry, "data") for entry in shuf(data, args.count - args.count // 2, args.seed + 1)]
+
+    next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
+    for entry, kind in picks:
+        path, number = entry.rsplit(":", 1)
+        with open(path) as handle:
+            text = handle.read().splitlines()[int(number) - 1]
+        code = text.split("//", 1)[0].rstrip()
+        operator, new_code = mutate(code, next_id)
+        unit = path.split("/")[1]
+        rows.append(["M%02d" % next_id, unit, path, number, kind, operator, code.strip(),
+                     new_code.strip(), tests.get(unit, UNITS[unit])])
+        next_id += 1
+
+    with open(TABLE, "w") as handle:
+        handle.write(HEADER)
+        for row in rows:
+            handle.write("\t".join(row) + "\n")
+
+
+if __name__ == "__main__":
+    main()

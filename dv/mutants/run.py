@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : apply each mutant to a copy and run its test
+# ============================================================================
+"""Applies every row of dv/mutants/mutants.tsv whose unit is listed in
+dv/mutants/active.txt to its own copy of rtl/, runs the row's test against
+that copy and reports killed, survived or not run. A build error or a
+wall-clock time-out is not a kill; a test failure, an assertion or the
+testbench's cycle watchdog is."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+ACTIVE = "dv/mutants/active.txt"
+WAIVED = "dv/mutants/waived.txt"
+
+
+def read_words(path):
+    if not os.path.exists(path):
+        return {}
+    entries = {}
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                key, _, reason = line.partition(" ")
+                entries[key] = reason.strip()
+    return entries
+
+
+def run_row(row, args):
+    ident, unit, path, number, kind, operator, old, new, test = row
+    work = os.path.abspath(os.path.join("build", "mutants", ident))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    for name in ("dv", "model", "sw"):
+        if os.path.exists(name):
+            os.symlink(os.path.abspath(name), os.path.join(work, name))
+
+    target = os.path.join(work, path)
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index = int(number) - 1
+    if index >= len(lines) or old not in lines[index]:
+        found = [i for i, line in enumerate(lines) if old in line]
+        if len(found) != 1:
+            return ident, "line gone", ""
+        index = found[0]
+    lines[index] = lines[index].replace(old, new, 1)
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+
+    command = [sys.executable, os.path.abspath("dv/run_tests.py"), "--tests", test.split("/")[0],
+               "--only", test, "--jobs", "1", "--sim-build", args.sim_build,
+               "--build-dir", "build", "--run-timeout", str(args.run_timeout)]
+    for file_list in args.file_lists:
+        command += ["--file-list", file_list]
+    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+    text = result.stdout
+    if "build failed" in text:
+        return ident, "build error", text
+    if "could not make" in text or "no runs listed" in text:
+        return ident, "not run", text
+    if "wall-clock time-out" in open_logs(work):
+        return ident, "time-out", text
+    if " FAIL " in text or "KNOWN FAILURE" in text:
+        return ident, "killed", text
+    if " PASS " in text:
+        return ident, "survived", text
+    return ident, "not run", text
+
+
+def open_logs(work):
+    text = ""
+    for folder, _, files in os.walk(os.path.join(work, "build", "logs")):
+        for name in files:
+            with open(os.path.join(folder, name), errors="replace") as handle:
+                text += handle.read()
+    return text
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim-build", required=True)
+    parser.add_argument("--file-list", dest="file_lists", action="append", default=[])
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--run-timeout", type=int, default=900)
+    parser.add_argument("--all", action="store_true", help="run every row, not only active units")
+    args = parser.parse_args()
+
+    with open(TABLE) as handle:
+        rows = [line.rstrip("\n").split("\t") for line in handle][1:]
+    active = read_words(ACTIVE)
+    waived = read_words(WAIVED)
+    selected = [row for row in rows if args.all or row[1] in active]
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, args), selected))
+
+    passed = failed = 0
+    for ident, outcome, _ in outcomes:
+        if outcome == "killed":
+            passed += 1
+        elif outcome == "survived" and ident in waived:
+            passed += 1
+            outcome = "survived, waived: " + waived[ident]
+        else:
+            failed += 1
+        print("mutant %-4s %s" % (ident, outcome))
+    skipped = len(rows) - len(selected)
+    if skipped:
+        print("%d rows not run: their units have not joined (dv/mutants/active.txt)" % skipped)
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,210 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : build and run the testbenches, count results
+# ============================================================================
+"""Builds every listed testbench, runs each line of its runs.txt and prints
+one result line per run and a closing 'N passed, N failed' line.
+
+A run passes when the simulation exits with 0 and prints TEST PASSED. Runs
+named in dv/known_failures.txt are reported as known failures and do not
+count as failed; they stay listed in the README's known issues."""
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.getcwd()
+
+# ----------------------------------------------------------------------------
+# Inputs
+# ----------------------------------------------------------------------------
+
+
+def read_lines(path):
+    if not os.path.exists(path):
+        return []
+    lines = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                lines.append(line)
+    return lines
+
+
+def known_failures():
+    known = {}
+    for line in read_lines(os.path.join(ROOT, "dv", "known_failures.txt")):
+        name, _, reason = line.partition(" ")
+        known[name] = reason.strip()
+    return known
+
+
+# ----------------------------------------------------------------------------
+# Steps
+# ----------------------------------------------------------------------------
+
+
+def run(command, log_path, timeout):
+    os.makedirs(os.path.dirname(log_path), exist_ok=True)
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            log.write("\nwall-clock time-out after %d s\n" % timeout)
+            code = -1
+    return code, time.time() - start
+
+
+def make_vectors(test, build_dir, timeout):
+    for line in read_lines(os.path.join(ROOT, "dv", test, "vectors.txt")):
+        words = shlex.split(line)
+        out_dir = os.path.join(build_dir, "vec", test, words[0])
+        command = [sys.executable, "model/mps_model.py"] + words[1:] + ["--out", out_dir]
+        code, _ = run(command, os.path.join(build_dir, "logs", test, "vec_" + words[0] + ".log"),
+                      timeout)
+        if code != 0:
+            return "vectors " + words[0]
+    return None
+
+
+def split_run(line):
+    words = shlex.split(line)
+    compile_args = [word for word in words[1:] if word.startswith("-G")]
+    plusargs = [word for word in words[1:] if not word.startswith("-G")]
+    return words[0], tuple(compile_args), plusargs
+
+
+def build(args, test, compile_args, build_dir):
+    tag = "default" if not compile_args else "_".join(a[2:].replace("=", "") for a in compile_args)
+    obj_dir = os.path.join(build_dir, "sim", test, tag)
+    command = shlex.split(args.sim_build) + [
+        "--top-module", "tb_" + test,
+        "-Mdir", obj_dir,
+        "-o", "sim",
+    ] + list(compile_args) + args.build_params.get(test, [])
+    for file_list in args.file_lists + [os.path.join("dv", test, "tb.f")]:
+        command += ["-f", file_list]
+    code, _ = run(command, os.path.join(build_dir, "logs", test, "build_" + tag + ".log"),
+                  args.build_timeout)
+    return (os.path.join(obj_dir, "sim") if code == 0 else None), tag
+
+
+def simulate(args, test, name, binary, plusargs, seed, build_dir):
+    vec_root = os.path.join(build_dir, "vec", test)
+    plusargs = [word.replace("@vec/", vec_root + "/") for word in plusargs]
+    command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % seed] + plusargs
+    log_path = os.path.join(build_dir, "logs", test, name + ".log")
+    code, seconds = run(command, log_path, args.run_timeout)
+    with open(log_path) as log:
+        text = log.read()
+    passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    return passed, seconds, log_path
+
+
+def simulate_once(args, test, name, compile_args, plusargs, build_dir):
+    vec_root = os.path.join(build_dir, "vec", test)
+    plusargs = [word.replace("@vec/", vec_root + "/") for word in plusargs]
+    command = shlex.split(args.sim_run) + ["--top", "tb_" + test, "--seed", str(args.seed)]
+    command += list(compile_args) + args.build_params.get(test, [])
+    for file_list in args.file_lists + [os.path.join("dv", test, "tb.f")]:
+        command += ["-f", file_list]
+    command += plusargs
+    log_path = os.path.join(build_dir, "logs", test, name + ".log")
+    code, seconds = run(command, log_path, args.run_timeout)
+    with open(log_path) as log:
+        text = log.read()
+    passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    return passed, seconds, log_path
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tests", nargs="+", required=True)
+    parser.add_argument("--sim-build", help="simulator build command (build, then run)")
+    parser.add_argument("--sim-run", help="simulator command that builds and runs at once")
+    parser.add_argument("--file-list", dest="file_lists", action="append", default=[])
+    parser.add_argument("--top-params", default="", help="-G words for tb_top")
+    parser.add_argument("--build-dir", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--run-timeout", type=int, default=1800)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--only", nargs="*", default=[], help="run only these test/run names")
+    args = parser.parse_args()
+    args.build_params = {"top": shlex.split(args.top_params)}
+    build_dir = os.path.join(ROOT, args.build_dir)
+    known = known_failures()
+
+    results = []
+
+    def one_test(test):
+        outcome = []
+        missing = make_vectors(test, build_dir, args.run_timeout)
+        runs = [split_run(line) for line in read_lines(os.path.join(ROOT, "dv", test, "runs.txt"))]
+        if args.only:
+            runs = [run_line for run_line in runs if test + "/" + run_line[0] in args.only]
+        if not runs:
+            outcome.append((test + "/runs", False, "no runs listed"))
+            return outcome
+        binaries = {}
+        for name, compile_args, plusargs in runs:
+            full = test + "/" + name
+            if missing:
+                outcome.append((full, False, "could not make " + missing))
+                continue
+            if args.sim_run:
+                passed, seconds, log_path = simulate_once(args, test, name, compile_args, plusargs,
+                                                          build_dir)
+                outcome.append((full, passed, "%.1f s, %s" % (seconds,
+                                                             os.path.relpath(log_path, ROOT))))
+                continue
+            if compile_args not in binaries:
+                binaries[compile_args] = build(args, test, compile_args, build_dir)
+            binary, tag = binaries[compile_args]
+            if binary is None:
+                outcome.append((full, False, "build failed, see logs/%s/build_%s.log" % (test, tag)))
+                continue
+            passed, seconds, log_path = simulate(args, test, name, binary, plusargs, args.seed,
+                                                 build_dir)
+            outcome.append((full, passed, "%.1f s, %s" % (seconds, os.path.relpath(log_path, ROOT))))
+        return outcome
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for outcome in pool.map(one_test, args.tests):
+            results.extend(outcome)
+
+    passed = failed = expected = 0
+    for name, ok, detail in results:
+        if ok:
+            passed += 1
+            state = "PASS"
+        elif name in known:
+            expected += 1
+            state = "KNOWN FAILURE (%s)" % known[name]
+        else:
+            failed += 1
+            state = "FAIL"
+        print("%-40s %s  %s" % (name, state, detail))
+    if expected:
+        print("%d known failures, listed in the README's known issues" % expected)
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
