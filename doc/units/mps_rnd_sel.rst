@@ -1,0 +1,149 @@
+================================================
+Random Candidate and Selector (mps_rnd, mps_sel)
+================================================
+
+1. Random Candidate
+===================
+
+1.1 Design
+----------
+
+``mps_rnd`` holds one Fibonacci LFSR per Benes stage, with the lengths and taps
+of the Interface Specification (section 7.3), chosen by ``NUM_PORTS`` at
+elaboration. The lengths are taken as the first 2n - 1 primes above N/2 from a
+constant list of primes, and elaboration stops with an error for a port count
+other than 4, 8, 16, 32 or 64, or when the summed state width falls below
+log2(N!) (section 7.5). At the end of every slot each LFSR advances by N/2
+steps in one cycle. The steps are unrolled, so every new state bit is an XOR of
+current state bits and the deepest term has at most L inputs. A seed load
+request (``cfg.seed_load`` in any cycle of the slot) is held in a flag, and the
+LFSRs then load their seed states instead of stepping. The seed state is
+formed from ``cfg.rnd_seed`` as it is in the last cycle of the slot. Reset
+loads the seed states of the reset value of RND_SEED (0x2545F491), which is a
+constant in the unit.
+
+The stage control words are the low N/2 bits of each state and stay constant
+for the whole slot. The network is evaluated with its stages in reverse order
+on the identity. Stage t and stage 2n - 2 - t work on the same bit, so this
+network is the inverse of the specified one and yields the output of every
+input directly, with no inversion step. Pipeline registers are placed after
+every four stages (three groups for 64 ports), and the result is registered
+as the new candidate at the end of phase 7.
+
+1.2 Cycle plan
+--------------
+
+The following table gives the work of slot k - 1 that produces random
+candidate k.
+
+======== ===================================================================
+Phase    Step
+======== ===================================================================
+0        LFSR states of slot k - 1 valid, stages 0 to 3 of the network
+1        Stages 4 to 7
+2        Stages 8 to 10
+3 to 7   Network output stable
+end of 7 Candidate k registered, LFSRs step or load their seeds
+======== ===================================================================
+
+``perm.perm`` holds candidate k throughout slot k and ``perm.valid`` is high in
+phase 0. Candidate 0 is the identity, which is the reset value of the
+candidate register.
+
+2. Selector
+===========
+
+2.1 Design
+----------
+
+``mps_sel`` scores the held matching (candidate 0) and the random candidate
+(candidate 1) on the corrected weights of the Interface Specification (section
+8.2) and registers the argmax. Every input has one row multiplexer that picks
+an 8-bit weight out of its snapshot row. It is shared by three reads per slot,
+selected by the phase: the edges granted by the previous computation, the held
+candidate and the random candidate. The snapshot holds for the whole slot, so
+each read takes one cycle.
+
+A candidate's weight at input i is replaced by the corrected weight when the
+previous computation granted input i the same output. The corrected weight is
+read from snapshot k + 1 with the registered grant output, and it is zero for
+an input without a grant. The sums use a binary tree of narrow adders. The
+lower ceil(n/2) levels take one cycle together with the replacement, and the
+upper levels the next. The widest add is SUM_W = 8 + log2(N) bits (14 for 64
+ports). The argmax compares every pair of candidates in parallel. A candidate
+wins when its sum is above that of every lower index and not below that of
+any higher index, so exactly one wins and ties keep the lower index.
+
+2.2 Cycle plan
+--------------
+
+The following table gives the steps of computation k, with cycles counted from
+the first cycle of slot k.
+
+====== ====== ================================================================
+Cycle  Phase  Step
+====== ====== ================================================================
+4      4      Held candidate C_k-1 registered, its weights read from snapshot k
+5      5      Random candidate k registered, its weights read from snapshot k
+6      6      Grants of computation k - 1 registered (none in slot 0)
+8      0      Corrected weights read from snapshot k + 1 at the granted edges
+9      1      Weights replaced, lower adder levels
+10     2      Upper adder levels, sums registered
+11     3      Argmax, C_k and its index registered
+12     4      ``chosen.valid`` and ``obs.result_valid`` high
+====== ====== ================================================================
+
+``chosen.perm`` changes only at the end of cycle 11 and holds until the next
+pulse. ``start.perm`` is the same register, so in phase 0 of slot k it holds
+C_k-2. Before the first choice both hold the identity. The first result is that
+of computation 0, in phase 4 of slot 1.
+
+2.3 Observation
+---------------
+
+The observation fields hold the values of computation k in cycle 12 (phase 4
+of slot k + 1), as listed in the following table.
+
+===================== ==========================================================
+Field                 Content
+===================== ==========================================================
+``snapshot``          ``snap.weight`` (snapshot of the current slot)
+``candidate``         C_k-1 at index 0, random candidate k at index 1
+``candidate_sum``     Sums over the corrected weights
+``corrected_valid``   Input granted by computation k - 1
+``corrected_output``  Output of that grant, zero for an input without a grant
+``corrected_weight``  Weight of that edge in snapshot k + 1, zero without a grant
+``chosen_index``      Index of the winning candidate
+``chosen``            C_k
+===================== ==========================================================
+
+3. Verification
+===============
+
+The unit testbench of the random candidate compares the 4-, 16- and 64-port
+builds in every cycle against a model of the Interface Specification (sections
+7.3 and 7.4) written in the testbench, across seed loads in the first and last
+phase of a slot, two requests in one slot, a seed changed after the request
+and a reset during the run. It checks that every draw is a permutation. From
+the reset seed the 4-port build draws all 24 permutations within the first 97
+slots after reset, and the test fails when any is missing after 500 slots.
+
+The formal proof of the selector runs at four ports with a free snapshot,
+random candidate and grants. It proves without a bound (PDR) that the chosen
+sum is never below the held candidate's sum, that the choice is the candidate
+with the largest sum and the lowest index among ties, and that the chosen
+matching is that candidate. A second harness option adds a reference of the
+candidates, the corrected weights and the sums, with the snapshot and the
+random candidate held through each slot, and is proved by k-induction at depth
+24, which is also unbounded. The same properties are
+asserted in simulation by the bound checker, together with the permutation
+checks of the chosen matching, the candidates and the random candidate.
+
+4. Not Built
+============
+
+The searchers are not built. The candidate count is a constant of two, and
+the candidate arrays, the sums and the argmax are written for any count. The
+shared row multiplexer has free phases 6 and 7 for two more candidates, and
+more would need their own multiplexers. Carry-save adders are not used,
+because the adds of the tree are at most 14 bits wide.

@@ -1,0 +1,1 @@
+dv/rnd/tb_rnd.sv
