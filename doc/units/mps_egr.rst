@@ -1,0 +1,323 @@
+===================
+Egress (mps_egr)
+===================
+
+1. Design
+=========
+
+1.1 Overview
+------------
+
+``mps_egr`` is built once per output. It stores every cell that the crossbar
+delivers in a 64-cell FIFO, reassembles the byte streams of the cells into
+packets per context (source, class, cell type) and sends them on the output
+stream with TID = {cell type is multicast, class, source}. Cells are processed
+in arrival order, by the rules of the Interface Specification (section 9.3).
+
+The unit is split into four modules. The following table lists them.
+
+===================== ==================================================================
+Module                Content
+===================== ==================================================================
+``mps_egr``           Lane input, cell FIFO RAM, cell loader, two cell buffers, output
+                      queue, credit return and statistics
+``mps_egr_seq``       Context store, context prefetch and the beat sequencer
+``mps_egr_align``     Beat pair select, byte shift, residue merge, context write
+``mps_egr_pkg``       The sequencer operation passed to the realigner
+===================== ==================================================================
+
+1.2 Ports
+---------
+
+The ports are listed below. ``slot`` and ``cfg`` are connected but not read,
+because cells are recognized by ``lane.sop`` and the output enables have no
+effect on the egress in this release.
+
+=================== ============================ ================================================
+Port                Type                         Use
+=================== ============================ ================================================
+``clk``, ``rst_n``  wires                        Clock and synchronous reset
+``slot``            ``mps_slot_if.unit``         Not read
+``cfg``             ``mps_cfg_if.unit``          Not read
+``lane``            ``mps_lane_if.dst``          Cells from the crossbar
+``credit``          ``mps_credit_if.egr``        One pulse per cell leaving the FIFO
+``stat``            ``mps_stat_if.egr``          ``tx_packet`` and ``tx_error`` pulses
+``m_axis_*``        flat                         Output stream (tvalid, tready, tdata[255:0],
+                                                 tkeep[31:0], tlast, tid[8:0], tuser[0:0])
+=================== ============================ ================================================
+
+1.3 Pipeline
+------------
+
+The lane is registered on entry. Every pair of beats forms one 512-bit word of
+the cell FIFO RAM. The loader copies the oldest complete cell, word by word,
+into one of two cell buffers (flops), and the cell leaves the FIFO and returns
+its credit when its last word is read. The sequencer takes cells from the
+buffers in order, reads the context of the next cell ahead of time, and issues
+one operation per cycle. An operation names a 32-byte window of the cell, the
+number of residue bytes placed in front of it, the byte count of the beat and
+whether the context is written. The realigner turns each operation into an
+output beat and, at the end of a cell, into the new residue.
+
+The following table gives the stages of one operation.
+
+========= ====================== ================================================================
+Stage     Module                 Work
+========= ====================== ================================================================
+S         ``mps_egr_seq``        Step decision from the cell state, operation registered
+A         ``mps_egr_align``      Two extended beats selected for the beat window and for the
+                                 tail window, context residue captured
+B         ``mps_egr_align``      Byte shift of both pairs, residue merge, tkeep, beat registered,
+                                 new residue registered
+C         ``mps_egr_align``      Context RAM write
+Q         ``mps_egr``            Beat written to the output queue, head drives ``m_axis_*``
+========= ====================== ================================================================
+
+The output queue has six entries. The sequencer issues an operation that
+carries a beat only while an entry is free, counting the beats still in stages
+A and B, so ``m_axis_tready`` never reaches the sequencer. From issue to the
+pop of the beat and the return of its entry takes five cycles, which six entries
+cover, so the output sends one beat per cycle for as long as operations are
+ready. When tready is low the head entry stays on the output unchanged.
+
+2. Cell FIFO
+============
+
+2.1 Storage
+-----------
+
+The FIFO is one single-port RAM of 256 words of 512 bits (64 cells of four
+words) behind ``mps_ram_sp``. Beat b of a cell is counted from ``lane.sop``, so
+the unit does not depend on the slot phase. Even beats are held in a register
+and written together with the following odd beat. A fill counter counts cells
+from their first beat until their last word is read, and the credit rule of
+the Interface Specification (section 8.5) keeps it at or below 64.
+
+2.2 Access plan
+---------------
+
+A cell write takes the cycles of beats 1, 3, 5 and 7 after sop, so two writes
+are never in consecutive cycles. The loader reads in every cycle without a
+write. The following table gives the plan for cells arriving in every slot,
+with beat b of a cell in phase b + 2 on the lane and in phase b + 3 after the
+input register.
+
+========== ========== ==================================================
+Phase      Access     Word
+========== ========== ==================================================
+0          write      word 2 of the arriving cell (beats 4 and 5)
+1          read       next word of the cell being loaded
+2          write      word 3 of the arriving cell (beats 6 and 7)
+3          read       next word of the cell being loaded
+4          write      word 0 of the next cell (beats 0 and 1)
+5          read       next word of the cell being loaded
+6          write      word 1 of the next cell (beats 2 and 3)
+7          read       next word of the cell being loaded
+========== ========== ==================================================
+
+The RAM thus gives four writes and four reads per slot, and a cell load of four
+reads keeps pace with one arriving cell per slot. With fewer arrivals the
+loader reads in every cycle. Cells that arrive at other phases keep the same
+pattern relative to their sop.
+
+2.3 Cell buffers
+----------------
+
+The two cell buffers are used in turn by the loader and the sequencer. A buffer
+is taken by the sequencer when its cell starts, and it may be refilled from the
+cycle in which the last operation of its cell is issued. A word read from the
+RAM in cycle t is written into the buffer at the end of cycle t + 1, and the
+last operation reads the buffer in stage A during cycle t + 1, so it still sees
+the old cell. The first word carries the header, so the context of the next
+cell can be fetched before the rest of the cell has been loaded.
+
+3. Context Store
+================
+
+3.1 Contents
+------------
+
+The contexts are indexed by {cell type is multicast, class, source}, 128 of
+them for 16 ports and 512 for 64 ports. The in-packet flags are held in a flop
+array that reset clears, so no RAM sweep is needed after reset. The residue of
+a context (a 5-bit length and 31 bytes) is held in a single-port RAM of 253
+bits per word behind ``mps_ram_sp``. Its contents are read only for a context
+whose in-packet flag is set, and every such context has been written since
+reset.
+
+3.2 Access plan
+---------------
+
+Each non-null cell reads its context once and writes it once. The read is
+issued for the next cell while the current cell is sequenced, and the write
+happens in stage C of the last operation of the cell. A write has priority,
+and a read waits for a free cycle. Two accesses per cell in an eight-cycle slot
+leave the RAM idle for most cycles.
+
+The read of the next cell waits for two conditions:
+
+* the previous cell of the same buffer has written its context (no operation of
+  that buffer with a context write in stages A to C), so the RAM holds the state
+  of every cell older than the current one,
+* the current cell has issued its first operation, because that operation takes
+  its residue from the RAM output in stage A, and the RAM output holds until the
+  next read.
+
+3.3 Bypass
+----------
+
+The current cell writes its context only after the next cell has read it. When
+the two cells share a context, the next cell takes the state of the current
+cell instead of the RAM data. The sequencer keeps the in-packet flag and the
+residue length of the last cell that wrote a context, and the realigner keeps
+the residue bytes of the last write in the register that feeds the RAM write.
+The bypass is chosen when the next cell starts:
+
+* when the current cell finishes in the same cycle, its final flag and length
+  are used directly and compared against its own context,
+* otherwise the saved flag and length of the last writer are used when the
+  context matches it.
+
+The residue bytes are taken in stage B from the saved residue register, which
+by then holds the residue of the previous cell. Back-to-back cells of one
+context therefore run without a gap.
+
+4. Sequencer
+============
+
+4.1 Cell start
+--------------
+
+The next cell starts in the cycle in which the current cell issues its last
+operation, or as soon as it is loaded and its context has been read when the
+sequencer is idle. Its start state follows from the header and the effective
+context state (flag and residue length r), as the following table shows.
+
+========================= =========================================================================
+Case                      Start state
+========================= =========================================================================
+Null cell                 One operation that only frees the buffer
+cont set, context idle,   One operation that writes the context idle (orphan discarded whole)
+no packet end
+cont set, context idle    First end consumed silently, bytes after it start at position 0
+cont set, in packet       Residue of r bytes in front of payload byte 0
+cont clear, in packet     Termination beat first (r residue bytes, tlast, tuser = 1), then as below
+cont clear, idle          Payload byte 0 starts a packet
+========================= =========================================================================
+
+4.2 Step rule
+-------------
+
+The sequencer keeps the limit ``lim``, the payload index just past the bytes
+that a full beat would take (the current position plus 32 minus the residue
+bytes in front), and the packet ends not yet consumed, shifted so that the
+next end is always entry 0. Each cycle one of the following operations is
+issued:
+
+* an end beat when the next end lies before ``lim``, with the bytes up to and
+  including the end, tlast and tuser set to the end's error bit,
+* a full beat when the cell still holds every byte before ``lim``,
+* otherwise a residue write of the remaining bytes and the residue in front.
+
+After a beat the sequencer checks whether the remaining bytes, if any, end the
+cell without a further beat. In that case the same operation also writes the
+context, with the residue taken from a second window that starts after the
+beat (the tail window). A cell of b output beats therefore takes b cycles, or
+one cycle when it sends no beat. The beat window starts at cell byte
+16 + ``lim`` - 32, and the residue bytes in front of payload byte 0 put that
+start up to 31 bytes below the payload, so windows are indexed in a cell
+extended by one beat of zeros below beat 0.
+
+5. Realigner
+============
+
+Stage A selects, for each of the two windows, the pair of extended beats that
+contains it (a 10-to-1 choice of 256-bit beats over both buffers). Stage B
+shifts each pair right by the window's byte offset, replaces the first bytes of
+the beat window by the residue bytes, and forms tkeep as 2^m - 1 from the byte
+count (all ones for 32, all zero for an empty termination beat). The new
+residue is the merged beat window for a residue write alone, and the shifted
+tail window when it comes with a beat. Bytes outside tkeep and residue bytes
+past the residue length are not cleared.
+
+6. Credits and Statistics
+=========================
+
+One credit is returned, as a one-cycle pulse of ``credit.ret``, in the cycle
+after the last word of a cell is read from the FIFO RAM. Null cells are read
+and return their credit like any other cell. Reads of one cell take at least
+four cycles, so at most one credit is returned per cycle.
+
+``stat.tx_packet`` pulses for every accepted last beat with tuser clear, and
+``stat.tx_error`` for every accepted last beat with tuser set, termination
+beats included. Both are registered, one cycle after the handshake.
+
+7. Throughput
+=============
+
+A full cell of 240 payload bytes gives seven or eight beats, so one cell per slot
+is sent at the arrival rate. The loader keeps pace with one cell per slot
+(section 2.2). Cells that hold several packet ends, or that start with a
+termination beat, can need more than eight cycles, and the FIFO then takes up
+the difference and the credits stop the scheduler.
+
+8. Verification
+===============
+
+8.1 Assertions
+--------------
+
+The checker ``mps_egr_chk`` is bound into every instance. The following table
+lists its assertions.
+
+==================== ============================================================================
+Assertion            Property
+==================== ============================================================================
+a_stall_stable       A beat that is not accepted stays on the output unchanged
+a_keep_inner         Beats without tlast have tkeep all ones and tuser clear
+a_keep_last          Last beats have tkeep of the form 2^m - 1, zero only with tuser set
+a_valid_known        tvalid is never unknown, and the other controls are known with tvalid
+a_no_overflow        A cell never starts while 64 cells are in the FIFO
+a_credit_pulse       A credit is returned only for a cell received and not yet returned
+a_credit_bound       Cells received without a credit returned never exceed 64
+a_credit_quiet       After the lane has been idle for a cell and the FIFO has been empty for two
+                     cycles, the credits returned equal the cells received
+==================== ============================================================================
+
+8.2 Unit test
+-------------
+
+``tb_egr`` drives cells directly on the lane, at most one per slot, within the
+64 credits that it counts itself from ``credit.ret``. Contexts are drawn from a
+pool of random (source, class, cell type) triples. Cells have random byte
+counts, up to four packet ends at random positions with random error marks,
+continuation flags that usually follow the context and otherwise form orphans
+and packet starts into open contexts, and null cells. The sink drives random
+tready with optional long stalls. A reference model applies the rules of the
+Interface Specification (sections 9.3 and 10.3) byte by byte and keeps the
+expected beats per TID. Every output beat is checked against it for bytes,
+tkeep, tlast and tuser in order per TID, and at the end the credits returned,
+the beat count and the ``tx_packet`` and ``tx_error`` pulses are compared with
+the cells sent and the expected packets.
+
+The following table describes the run settings.
+
+=============== ================================================================ =========
+Plusarg         Meaning                                                          Default
+=============== ================================================================ =========
+``+seed``       Stimulus seed                                                    1
+``+cells``      Cells sent                                                       2,000
+``+ctxs``       Contexts in the pool                                             6
+``+ready``      Percentage of cycles with tready high                            100
+``+stall``      Weight of long tready stalls (20 to 320 cycles)                  0
+``+rate``       Percentage of slots offered a cell                               100
+``+anyphase``   Cells start after random gaps of 0 to 3 cycles, not in phase 2   0
+``+null``       Percentage of null cells                                         5
+``+short``      Percentage of cells with a random byte count below 240           50
+``+ends``       Percentage of cells with packet ends                             60
+``+min_credit`` Lowest credit count allowed during the run                       0
+=============== ================================================================ =========
+
+The rate runs send full cells without packet ends in every slot with tready
+high and require at least 56 credits throughout, which holds only while the
+egress keeps up with one cell per slot.

@@ -1,0 +1,1 @@
+dv/egr/tb_egr.sv

@@ -1,0 +1,472 @@
+// ============================================================================
+// tb_egr.sv : egress unit test against a byte-level reference
+// ============================================================================
+
+module tb_egr;
+  import mps_pkg::*;
+
+  parameter int NUM_PORTS = 16;
+
+  localparam int PORT_W = $clog2(NUM_PORTS);
+
+  typedef struct {
+    logic [BEAT_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    bit                last;
+    bit                error;
+  } beat_t;
+
+  typedef struct {
+    bit [1:0] cell_type;
+    bit [1:0] cls;
+    bit [7:0] source;
+  } ctx_t;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and interfaces
+  // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  mps_slot_if                         slot ();
+  mps_cfg_if #(.NUM_PORTS(NUM_PORTS)) cfg ();
+  mps_lane_if                         lane ();
+  mps_credit_if                       credit ();
+  mps_stat_if                         stat ();
+
+  logic                   m_axis_tvalid;
+  logic                   m_axis_tready;
+  logic [BEAT_W-1:0]      m_axis_tdata;
+  logic [KEEP_W-1:0]      m_axis_tkeep;
+  logic                   m_axis_tlast;
+  logic [TID_W-1:0]       m_axis_tid;
+  logic [TUSER_OUT_W-1:0] m_axis_tuser;
+
+  mps_egr #(
+    .NUM_PORTS (NUM_PORTS)
+  ) dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot          (slot),
+    .cfg           (cfg),
+    .lane          (lane),
+    .credit        (credit),
+    .stat          (stat),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tkeep  (m_axis_tkeep),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tid    (m_axis_tid),
+    .m_axis_tuser  (m_axis_tuser)
+  );
+
+  assign cfg.input_enable     = '1;
+  assign cfg.output_enable    = '1;
+  assign cfg.class_weight     = '0;
+  assign cfg.weight_mode      = WEIGHT_QUEUE_LENGTH;
+  assign cfg.age_threshold    = '0;
+  assign cfg.age_boost        = '0;
+  assign cfg.mc_age_threshold = '0;
+  assign cfg.pack_timeout     = '0;
+  assign cfg.rnd_seed         = '0;
+  assign cfg.search_seed      = '0;
+  assign cfg.seed_load        = 1'b0;
+
+  // --------------------------------------------------------------------------
+  // Run settings
+  // --------------------------------------------------------------------------
+  int unsigned seed       = 1;
+  int          num_cells  = 2000;
+  int          num_ctx    = 6;
+  int          ready_pct  = 100;
+  int          stall_pct  = 0;
+  int          rate_pct   = 100;
+  int          any_phase  = 0;
+  int          null_pct   = 5;
+  int          short_pct  = 50;
+  int          ends_pct   = 60;
+  int          min_credit = 0;
+
+  int          errors     = 0;
+  longint      cycle      = 0;
+
+  // --------------------------------------------------------------------------
+  // Reference model
+  // --------------------------------------------------------------------------
+  bit          ref_inpkt [int];
+  byte         ref_residue [int][$];
+  beat_t       expected [int][$];
+  int          exp_packets = 0;
+  int          exp_errors  = 0;
+  int          exp_beats   = 0;
+
+  function automatic int ctx_key(ctx_t c);
+    return int'({c.cell_type[1], c.cls, c.source});
+  endfunction
+
+  function automatic void emit(int tid, byte bytes[$], bit last, bit error);
+    beat_t b;
+    b.data = '0;
+    b.keep = '0;
+    for (int i = 0; i < bytes.size(); i++) begin
+      b.data[8*i +: 8] = bytes[i];
+      b.keep[i]        = 1'b1;
+    end
+    b.last  = last;
+    b.error = error;
+    expected[tid].push_back(b);
+    exp_beats++;
+    if (last) begin
+      if (error) exp_errors++;
+      else       exp_packets++;
+    end
+  endfunction
+
+  // Section 9.3 applied byte by byte
+  function automatic void ref_cell(cell_header_t h, byte payload[]);
+    ctx_t c;
+    int   key;
+    int   tid;
+    int   start;
+    int   e;
+    byte  res[$];
+
+    if (h.cell_type == CELL_NULL) return;
+    c.cell_type = h.cell_type;
+    c.cls       = h.cls;
+    c.source    = h.source;
+    key         = ctx_key(c);
+    tid         = int'({h.cell_type[1], h.cls, h.source[5:0]});
+    if (!ref_inpkt.exists(key)) begin
+      ref_inpkt[key] = 1'b0;
+      ref_residue[key] = {};
+    end
+    res = ref_residue[key];
+
+    if (!h.cont && ref_inpkt[key]) begin
+      emit(tid, res, 1'b1, 1'b1);
+      res = {};
+      ref_inpkt[key] = 1'b0;
+    end
+
+    start = 0;
+    e     = 0;
+    if (h.cont && !ref_inpkt[key]) begin
+      if (h.end_count == 0) begin
+        ref_residue[key] = res;
+        return;
+      end
+      start = int'(h.end_offset[0]) + 1;
+      e     = 1;
+    end
+
+    for (int k = start; k < int'(h.byte_count); k++) begin
+      res.push_back(payload[k]);
+      ref_inpkt[key] = 1'b1;
+      if ((e < int'(h.end_count)) && (int'(h.end_offset[e]) == k)) begin
+        emit(tid, res, 1'b1, h.end_error[e]);
+        res = {};
+        ref_inpkt[key] = 1'b0;
+        e++;
+      end else if (res.size() == BEAT_BYTES) begin
+        emit(tid, res, 1'b0, 1'b0);
+        res = {};
+      end
+    end
+    ref_residue[key] = res;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Cell generation
+  // --------------------------------------------------------------------------
+  ctx_t pool[];
+
+  function automatic bit pct(int p);
+    return (($urandom % 100) < p);
+  endfunction
+
+  function automatic void make_cell(output cell_header_t h, output byte payload[]);
+    ctx_t c;
+    int   key;
+    int   bc;
+    int   ec;
+    int   offsets[$];
+    int   pick;
+    bit   open;
+
+    h = '0;
+    payload = new[PAYLOAD_BYTES];
+    foreach (payload[i]) payload[i] = 8'h00;
+    if (pct(null_pct)) return;
+
+    c   = pool[$urandom % pool.size()];
+    key = ctx_key(c);
+    open = ref_inpkt.exists(key) ? ref_inpkt[key] : 1'b0;
+
+    h.cell_type  = cell_type_e'(c.cell_type);
+    h.cls        = c.cls;
+    h.source     = c.source;
+    h.dest       = 8'd0;
+    h.cont       = open ? pct(90) : pct(8);
+    bc           = pct(short_pct) ? (1 + ($urandom % PAYLOAD_BYTES)) : PAYLOAD_BYTES;
+    h.byte_count = 8'(bc);
+
+    ec = pct(ends_pct) ? (1 + ($urandom % MAX_ENDS)) : 0;
+    if (ec > bc) ec = bc;
+    while (offsets.size() < ec) begin
+      pick = pct(15) ? (bc - 1) : int'($urandom % bc);
+      if (!(pick inside {offsets})) offsets.push_back(pick);
+    end
+    offsets.sort();
+    h.end_count = 3'(ec);
+    for (int i = 0; i < ec; i++) begin
+      h.end_offset[i] = 8'(offsets[i]);
+      h.end_error[i]  = pct(15);
+    end
+
+    for (int i = 0; i < bc; i++) payload[i] = 8'($urandom);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Slot phase
+  // --------------------------------------------------------------------------
+  logic [PHASE_W-1:0] phase_q;
+  logic [TS_W-1:0]    slot_q;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      phase_q <= '0;
+      slot_q  <= '0;
+    end else begin
+      phase_q <= phase_q + 3'd1;
+      if (phase_q == 3'd7) slot_q <= slot_q + 16'd1;
+    end
+  end
+
+  assign slot.phase = phase_q;
+  assign slot.slot  = slot_q;
+
+  // --------------------------------------------------------------------------
+  // Credits
+  // --------------------------------------------------------------------------
+  int credits = EGR_FIFO_CELLS;
+  int lowest  = EGR_FIFO_CELLS;
+  int sent    = 0;
+  int took    = 0;
+
+  // A run with a floor checks that the egress keeps up with one cell a slot
+  always @(posedge clk) begin
+    if (credits < lowest) lowest = credits;
+    if (rst_n && (credits < min_credit)) begin
+      $error("credits fell to %0d, below the floor of %0d", credits, min_credit);
+      errors++;
+      min_credit = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && credit.ret) begin
+      credits++;
+      took++;
+      if (credits > EGR_FIFO_CELLS) begin
+        $error("credit count %0d above the FIFO size", credits);
+        errors++;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lane driver
+  // --------------------------------------------------------------------------
+  // Stimulus changes on the falling edge, so phase_q then names the cycle
+  // that the next rising edge samples.
+  task automatic drive_cell(cell_header_t h, byte payload[]);
+    logic [CELL_BYTES*8-1:0] bits;
+    bits = '0;
+    bits[HEADER_W-1:0] = h;
+    for (int i = 0; i < PAYLOAD_BYTES; i++) begin
+      bits[8*(HEADER_BYTES + i) +: 8] = payload[i];
+    end
+    for (int b = 0; b < BEATS_PER_CELL; b++) begin
+      if (b != 0) @(negedge clk);
+      lane.valid = 1'b1;
+      lane.sop   = (b == 0);
+      lane.data  = bits[BEAT_W*b +: BEAT_W];
+    end
+  endtask
+
+  initial begin
+    cell_header_t h;
+    byte          payload[];
+    int           gap;
+    int           waited;
+
+    lane.valid = 1'b0;
+    lane.sop   = 1'b0;
+    lane.data  = '0;
+
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cells=%d", num_cells));
+    void'($value$plusargs("ctxs=%d", num_ctx));
+    void'($value$plusargs("ready=%d", ready_pct));
+    void'($value$plusargs("stall=%d", stall_pct));
+    void'($value$plusargs("rate=%d", rate_pct));
+    void'($value$plusargs("anyphase=%d", any_phase));
+    void'($value$plusargs("null=%d", null_pct));
+    void'($value$plusargs("short=%d", short_pct));
+    void'($value$plusargs("ends=%d", ends_pct));
+    void'($value$plusargs("min_credit=%d", min_credit));
+    void'($urandom(seed));
+
+    pool = new[num_ctx];
+    foreach (pool[i]) begin
+      pool[i].cell_type = pct(30) ? 2'd2 : 2'd1;
+      pool[i].cls       = 2'($urandom);
+      pool[i].source    = 8'($urandom % NUM_PORTS);
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    for (int n = 0; n < num_cells; n++) begin
+      // Beat b lands in phase b + 2, or anywhere after a short gap
+      gap    = $urandom % 4;
+      waited = 0;
+      forever begin
+        @(negedge clk);
+        if ((credits > 0) && pct(rate_pct) &&
+            ((any_phase != 0) ? (waited >= gap) : (phase_q == 3'd2))) begin
+          break;
+        end
+        lane.valid = 1'b0;
+        lane.sop   = 1'b0;
+        lane.data  = {8{$urandom}};
+        waited++;
+      end
+      make_cell(h, payload);
+      ref_cell(h, payload);
+      credits--;
+      sent++;
+      drive_cell(h, payload);
+    end
+    @(negedge clk);
+    lane.valid = 1'b0;
+    lane.sop   = 1'b0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Output sink and checks
+  // --------------------------------------------------------------------------
+  int stall_left = 0;
+  int got_packets = 0;
+  int got_errors  = 0;
+  int got_beats   = 0;
+
+  always @(posedge clk) begin
+    if (stall_left > 0) begin
+      stall_left--;
+      m_axis_tready <= 1'b0;
+    end else if (pct(stall_pct) && pct(2)) begin
+      stall_left = 20 + ($urandom % 300);
+      m_axis_tready <= 1'b0;
+    end else begin
+      m_axis_tready <= pct(ready_pct);
+    end
+  end
+
+  initial m_axis_tready = 1'b0;
+
+  always @(posedge clk) begin
+    beat_t b;
+    int    tid;
+    if (rst_n) begin
+      if (stat.tx_packet) got_packets++;
+      if (stat.tx_error)  got_errors++;
+      if (m_axis_tvalid && m_axis_tready) begin
+        got_beats++;
+        tid = int'(m_axis_tid);
+        if (!expected.exists(tid) || (expected[tid].size() == 0)) begin
+          $error("unexpected beat on tid %03h", tid);
+          errors++;
+        end else begin
+          b = expected[tid].pop_front();
+          if (m_axis_tkeep !== b.keep || m_axis_tlast !== b.last ||
+              m_axis_tuser[0] !== b.error) begin
+            $error("tid %03h beat: keep %08h last %0b user %0b, expected keep %08h last %0b user %0b",
+                   tid, m_axis_tkeep, m_axis_tlast, m_axis_tuser[0], b.keep, b.last, b.error);
+            errors++;
+          end
+          for (int i = 0; i < KEEP_W; i++) begin
+            if (b.keep[i] && (m_axis_tdata[8*i +: 8] !== b.data[8*i +: 8])) begin
+              $error("tid %03h byte %0d: %02h, expected %02h", tid, i,
+                     m_axis_tdata[8*i +: 8], b.data[8*i +: 8]);
+              errors++;
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int pending_beats();
+    int total = 0;
+    foreach (expected[t]) total += expected[t].size();
+    return total;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // End of test
+  // --------------------------------------------------------------------------
+  initial begin
+    longint limit;
+    wait (rst_n);
+    limit = longint'(num_cells) * 400 + 20000;
+    fork
+      begin
+        while ((sent < num_cells) || (pending_beats() != 0) || (credits != EGR_FIFO_CELLS)) begin
+          @(posedge clk);
+        end
+        repeat (50) @(posedge clk);
+      end
+      begin
+        while (cycle < limit) @(posedge clk);
+        $fatal(1, "TEST FAILED: watchdog at cycle %0d, %0d cells sent, %0d beats pending, credits %0d",
+               cycle, sent, pending_beats(), credits);
+      end
+    join_any
+    disable fork;
+
+    if (pending_beats() != 0) begin
+      $error("%0d expected beats never sent", pending_beats());
+      errors++;
+    end
+    if (took != sent) begin
+      $error("credits returned %0d, cells sent %0d", took, sent);
+      errors++;
+    end
+    if (got_packets != exp_packets || got_errors != exp_errors) begin
+      $error("stat pulses: %0d packets %0d errors, expected %0d and %0d",
+             got_packets, got_errors, exp_packets, exp_errors);
+      errors++;
+    end
+    if (got_beats != exp_beats) begin
+      $error("beats %0d, expected %0d", got_beats, exp_beats);
+      errors++;
+    end
+    $display("tb_egr: %0d cells, %0d beats, %0d packets, %0d error packets, %0d cycles, lowest credit %0d",
+             sent, got_beats, got_packets, got_errors, cycle, lowest);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+  end
+
+endmodule
