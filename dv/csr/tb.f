@@ -1,0 +1,1 @@
+dv/csr/tb_csr.sv

@@ -1,0 +1,1 @@
+dv/xbar/tb_xbar.sv

@@ -1,0 +1,366 @@
+// ============================================================================
+// mps_csr.sv : APB4 register block
+// ============================================================================
+
+module mps_csr #(
+  parameter int NUM_PORTS     = 16,
+  parameter int NUM_SEARCHERS = 4,
+  parameter int NUM_CELLS     = 512
+) (
+  input  logic        clk,
+  input  logic        rst_n,
+  input  logic        psel,
+  input  logic        penable,
+  input  logic        pwrite,
+  input  logic [15:0] paddr,
+  input  logic [31:0] pwdata,
+  input  logic [3:0]  pstrb,
+  // Protection attributes are accepted and ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [2:0]  pprot,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic [31:0] prdata,
+  output logic        pready,
+  output logic        pslverr,
+  mps_cfg_if.csr      cfg,
+  mps_stat_if.csr     stat [NUM_PORTS],
+  output logic        irq
+);
+
+  import mps_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Register map
+  // --------------------------------------------------------------------------
+  localparam int                   DATA_W                 = 32;
+  localparam int                   PORT_W                 = $clog2(NUM_PORTS);
+  localparam int                   NUM_STATS              = 4;
+  localparam int                   INT_W                  = 3;
+  localparam int                   INCREMENT_W            = 3;
+
+  localparam logic [15:0]          ADDR_ID                = 16'h0000;
+  localparam logic [15:0]          ADDR_BUILD             = 16'h0004;
+  localparam logic [15:0]          ADDR_CONTROL           = 16'h0008;
+  localparam logic [15:0]          ADDR_WEIGHT_MODE       = 16'h000C;
+  localparam logic [15:0]          ADDR_CLASS_WEIGHT      = 16'h0010;
+  localparam logic [15:0]          ADDR_AGE_THRESHOLD     = 16'h0014;
+  localparam logic [15:0]          ADDR_AGE_BOOST         = 16'h0018;
+  localparam logic [15:0]          ADDR_MC_AGE_THRESHOLD  = 16'h001C;
+  localparam logic [15:0]          ADDR_PACK_TIMEOUT      = 16'h0020;
+  localparam logic [15:0]          ADDR_RND_SEED          = 16'h0024;
+  localparam logic [15:0]          ADDR_SEARCH_SEED       = 16'h0028;
+  localparam logic [15:0]          ADDR_INT_STATUS        = 16'h0030;
+  localparam logic [15:0]          ADDR_INT_ENABLE        = 16'h0034;
+  localparam logic [15:0]          ADDR_INPUT_ENABLE_LO   = 16'h0040;
+  localparam logic [15:0]          ADDR_INPUT_ENABLE_HI   = 16'h0044;
+  localparam logic [15:0]          ADDR_OUTPUT_ENABLE_LO  = 16'h0048;
+  localparam logic [15:0]          ADDR_OUTPUT_ENABLE_HI  = 16'h004C;
+  localparam logic [11:0]          STAT_BASE_WORD         = 12'h010;
+
+  localparam logic [DATA_W-1:0]    ID_VALUE               = 32'h4D50_5331;
+  localparam logic [DATA_W-1:0]    BUILD_VALUE            = {16'(NUM_CELLS), 8'(NUM_SEARCHERS), 8'(NUM_PORTS)};
+  localparam logic [15:0]          CLASS_WEIGHT_RESET     = 16'h1111;
+  localparam logic [TS_W-1:0]      AGE_THRESHOLD_RESET    = 16'h0400;
+  localparam logic [WEIGHT_W-1:0]  AGE_BOOST_RESET        = 8'h40;
+  localparam logic [TS_W-1:0]      MC_AGE_RESET           = 16'h0400;
+  localparam logic [TIMEOUT_W-1:0] PACK_TIMEOUT_RESET     = 16'h0040;
+  localparam logic [SEED_W-1:0]    RND_SEED_RESET         = 32'h2545_F491;
+  localparam logic [SEED_W-1:0]    SEARCH_SEED_RESET      = 32'h9E37_79B9;
+
+  localparam int                   STAT_RX_PACKETS        = 0;
+  localparam int                   STAT_RX_DROPS          = 1;
+  localparam int                   STAT_TX_PACKETS        = 2;
+  localparam int                   STAT_TX_ERRORS         = 3;
+
+  if (NUM_PORTS > MAX_PORTS || NUM_PORTS < 2) begin : g_ports_check
+    $error("mps_csr supports 2 to 64 ports");
+  end
+
+  // --------------------------------------------------------------------------
+  // Ready
+  // --------------------------------------------------------------------------
+  logic ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready = ready_q;
+
+  // --------------------------------------------------------------------------
+  // Address decode
+  // --------------------------------------------------------------------------
+  logic              aligned;
+  logic [11:0]       address_word;
+  logic              stat_hit;
+  logic [PORT_W-1:0] stat_port;
+  logic [1:0]        stat_kind;
+  logic              register_hit;
+  logic              write_access;
+
+  assign aligned      = (paddr[1:0] == 2'b00);
+  assign address_word = paddr[15:4];
+  assign stat_hit     = aligned
+                        && (address_word >= STAT_BASE_WORD)
+                        && (address_word < STAT_BASE_WORD + 12'(NUM_PORTS));
+  assign stat_port    = PORT_W'(address_word - STAT_BASE_WORD);
+  assign stat_kind    = paddr[3:2];
+  assign write_access = psel && penable && pready && pwrite;
+
+  always_comb begin
+    case (paddr)
+      ADDR_ID,
+      ADDR_BUILD,
+      ADDR_CONTROL,
+      ADDR_WEIGHT_MODE,
+      ADDR_CLASS_WEIGHT,
+      ADDR_AGE_THRESHOLD,
+      ADDR_AGE_BOOST,
+      ADDR_MC_AGE_THRESHOLD,
+      ADDR_PACK_TIMEOUT,
+      ADDR_RND_SEED,
+      ADDR_SEARCH_SEED,
+      ADDR_INT_STATUS,
+      ADDR_INT_ENABLE,
+      ADDR_INPUT_ENABLE_LO,
+      ADDR_INPUT_ENABLE_HI,
+      ADDR_OUTPUT_ENABLE_LO,
+      ADDR_OUTPUT_ENABLE_HI: register_hit = 1'b1;
+      default:               register_hit = 1'b0;
+    endcase
+  end
+
+  function automatic logic write_to(input logic [15:0] address);
+    return write_access && (paddr == address);
+  endfunction
+
+  function automatic logic [DATA_W-1:0] merge_bytes(input logic [DATA_W-1:0] current);
+    logic [DATA_W-1:0] merged;
+    for (int b = 0; b < DATA_W / 8; b++) begin
+      merged[8*b+:8] = pstrb[b] ? pwdata[8*b+:8] : current[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Configuration registers
+  // --------------------------------------------------------------------------
+  logic                   weight_mode_q;
+  logic [15:0]            class_weight_q;
+  logic [TS_W-1:0]        age_threshold_q;
+  logic [WEIGHT_W-1:0]    age_boost_q;
+  logic [TS_W-1:0]        mc_age_threshold_q;
+  logic [TIMEOUT_W-1:0]   pack_timeout_q;
+  logic [SEED_W-1:0]      rnd_seed_q;
+  logic [SEED_W-1:0]      search_seed_q;
+  logic [INT_W-1:0]       int_enable_q;
+  logic                   seed_load_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      weight_mode_q      <= 1'b0;
+      class_weight_q     <= CLASS_WEIGHT_RESET;
+      age_threshold_q    <= AGE_THRESHOLD_RESET;
+      age_boost_q        <= AGE_BOOST_RESET;
+      mc_age_threshold_q <= MC_AGE_RESET;
+      pack_timeout_q     <= PACK_TIMEOUT_RESET;
+      rnd_seed_q         <= RND_SEED_RESET;
+      search_seed_q      <= SEARCH_SEED_RESET;
+      int_enable_q       <= '0;
+      seed_load_q        <= 1'b0;
+    end else begin
+      if (write_to(ADDR_WEIGHT_MODE)) begin
+        weight_mode_q <= 1'(merge_bytes(32'(weight_mode_q)));
+      end
+      if (write_to(ADDR_CLASS_WEIGHT)) begin
+        class_weight_q <= 16'(merge_bytes(32'(class_weight_q)));
+      end
+      if (write_to(ADDR_AGE_THRESHOLD)) begin
+        age_threshold_q <= TS_W'(merge_bytes(32'(age_threshold_q)));
+      end
+      if (write_to(ADDR_AGE_BOOST)) begin
+        age_boost_q <= WEIGHT_W'(merge_bytes(32'(age_boost_q)));
+      end
+      if (write_to(ADDR_MC_AGE_THRESHOLD)) begin
+        mc_age_threshold_q <= TS_W'(merge_bytes(32'(mc_age_threshold_q)));
+      end
+      if (write_to(ADDR_PACK_TIMEOUT)) begin
+        pack_timeout_q <= TIMEOUT_W'(merge_bytes(32'(pack_timeout_q)));
+      end
+      if (write_to(ADDR_RND_SEED)) begin
+        rnd_seed_q <= merge_bytes(rnd_seed_q);
+      end
+      if (write_to(ADDR_SEARCH_SEED)) begin
+        search_seed_q <= merge_bytes(search_seed_q);
+      end
+      if (write_to(ADDR_INT_ENABLE)) begin
+        int_enable_q <= INT_W'(merge_bytes(32'(int_enable_q)));
+      end
+      seed_load_q <= write_to(ADDR_CONTROL) && pstrb[0] && pwdata[0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Port enables
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0] input_enable_q;
+  logic [NUM_PORTS-1:0] output_enable_q;
+  logic [2*DATA_W-1:0]  input_enable_word;
+  logic [2*DATA_W-1:0]  output_enable_word;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_enable
+    localparam logic [15:0] INPUT_ADDR  = (p < DATA_W) ? ADDR_INPUT_ENABLE_LO : ADDR_INPUT_ENABLE_HI;
+    localparam logic [15:0] OUTPUT_ADDR = (p < DATA_W) ? ADDR_OUTPUT_ENABLE_LO : ADDR_OUTPUT_ENABLE_HI;
+    localparam int          BIT         = p % DATA_W;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        input_enable_q[p]  <= 1'b1;
+        output_enable_q[p] <= 1'b1;
+      end else begin
+        if (write_to(INPUT_ADDR) && pstrb[BIT/8]) begin
+          input_enable_q[p] <= pwdata[BIT];
+        end
+        if (write_to(OUTPUT_ADDR) && pstrb[BIT/8]) begin
+          output_enable_q[p] <= pwdata[BIT];
+        end
+      end
+    end
+  end
+
+  assign input_enable_word  = (2 * DATA_W)'(input_enable_q);
+  assign output_enable_word = (2 * DATA_W)'(output_enable_q);
+
+  // --------------------------------------------------------------------------
+  // Statistics and interrupt sources
+  // --------------------------------------------------------------------------
+  logic [DATA_W-1:0] counter_q [NUM_PORTS][NUM_STATS];
+  logic [NUM_PORTS-1:0] drop_dest;
+  logic [NUM_PORTS-1:0] drop_format;
+  logic [NUM_PORTS-1:0] drop_multicast;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stat
+    logic [NUM_STATS-1:0][INCREMENT_W-1:0] increment;
+
+    assign drop_dest[p]      = stat[p].drop_dest;
+    assign drop_format[p]    = stat[p].drop_format;
+    assign drop_multicast[p] = stat[p].drop_multicast;
+
+    // Drop kinds are separate pulses, so one cycle can count several.
+    assign increment[STAT_RX_PACKETS] = INCREMENT_W'(stat[p].rx_packet);
+    assign increment[STAT_RX_DROPS]   = INCREMENT_W'(stat[p].drop_dest)
+                                        + INCREMENT_W'(stat[p].drop_format)
+                                        + INCREMENT_W'(stat[p].drop_disabled)
+                                        + INCREMENT_W'(stat[p].drop_multicast);
+    assign increment[STAT_TX_PACKETS] = INCREMENT_W'(stat[p].tx_packet);
+    assign increment[STAT_TX_ERRORS]  = INCREMENT_W'(stat[p].tx_error);
+
+    for (genvar k = 0; k < NUM_STATS; k++) begin : g_counter
+      logic clear;
+
+      // A write with any value and any strobes clears the counter.
+      assign clear = write_access && stat_hit
+                     && (stat_port == PORT_W'(p)) && (stat_kind == 2'(k));
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          counter_q[p][k] <= '0;
+        end else begin
+          counter_q[p][k] <= (clear ? '0 : counter_q[p][k]) + DATA_W'(increment[k]);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Interrupt
+  // --------------------------------------------------------------------------
+  logic [INT_W-1:0] int_status_q;
+  logic [INT_W-1:0] int_set;
+  logic [INT_W-1:0] int_clear;
+  logic             irq_q;
+
+  assign int_set   = {|drop_multicast, |drop_format, |drop_dest};
+  assign int_clear = (write_to(ADDR_INT_STATUS) && pstrb[0]) ? pwdata[INT_W-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      int_status_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      int_status_q <= (int_status_q & ~int_clear) | int_set;
+      irq_q        <= |(int_status_q & int_enable_q);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // --------------------------------------------------------------------------
+  // Read data
+  // --------------------------------------------------------------------------
+  // Read data and the error flag are taken in the setup phase from the stable
+  // address, so the wide counter mux has a whole cycle.
+  logic [DATA_W-1:0] read_value;
+  logic [DATA_W-1:0] read_data_q;
+  logic              error_q;
+
+  always_comb begin
+    read_value = '0;
+    if (stat_hit) begin
+      read_value = counter_q[stat_port][stat_kind];
+    end else begin
+      case (paddr)
+        ADDR_ID:               read_value = ID_VALUE;
+        ADDR_BUILD:            read_value = BUILD_VALUE;
+        ADDR_WEIGHT_MODE:      read_value = 32'(weight_mode_q);
+        ADDR_CLASS_WEIGHT:     read_value = 32'(class_weight_q);
+        ADDR_AGE_THRESHOLD:    read_value = 32'(age_threshold_q);
+        ADDR_AGE_BOOST:        read_value = 32'(age_boost_q);
+        ADDR_MC_AGE_THRESHOLD: read_value = 32'(mc_age_threshold_q);
+        ADDR_PACK_TIMEOUT:     read_value = 32'(pack_timeout_q);
+        ADDR_RND_SEED:         read_value = rnd_seed_q;
+        ADDR_SEARCH_SEED:      read_value = search_seed_q;
+        ADDR_INT_STATUS:       read_value = 32'(int_status_q);
+        ADDR_INT_ENABLE:       read_value = 32'(int_enable_q);
+        ADDR_INPUT_ENABLE_LO:  read_value = input_enable_word[DATA_W-1:0];
+        ADDR_INPUT_ENABLE_HI:  read_value = input_enable_word[2*DATA_W-1:DATA_W];
+        ADDR_OUTPUT_ENABLE_LO: read_value = output_enable_word[DATA_W-1:0];
+        ADDR_OUTPUT_ENABLE_HI: read_value = output_enable_word[2*DATA_W-1:DATA_W];
+        default:               read_value = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_data_q <= '0;
+      error_q     <= 1'b0;
+    end else if (psel && !(penable && pready)) begin
+      read_data_q <= read_value;
+      error_q     <= !(register_hit || stat_hit);
+    end
+  end
+
+  assign prdata  = read_data_q;
+  assign pslverr = psel && penable && pready && error_q;
+
+  // --------------------------------------------------------------------------
+  // Configuration outputs
+  // --------------------------------------------------------------------------
+  assign cfg.input_enable     = input_enable_q;
+  assign cfg.output_enable    = output_enable_q;
+  assign cfg.class_weight     = class_weight_q;
+  assign cfg.weight_mode      = weight_mode_e'(weight_mode_q);
+  assign cfg.age_threshold    = age_threshold_q;
+  assign cfg.age_boost        = age_boost_q;
+  assign cfg.mc_age_threshold = mc_age_threshold_q;
+  assign cfg.pack_timeout     = pack_timeout_q;
+  assign cfg.rnd_seed         = rnd_seed_q;
+  assign cfg.search_seed      = search_seed_q;
+  assign cfg.seed_load        = seed_load_q;
+
+endmodule

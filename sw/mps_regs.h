@@ -1,0 +1,107 @@
+/* ============================================================================
+ * mps_regs.h : Mariposite-IQS register offsets and fields
+ * ============================================================================ */
+
+#ifndef MPS_REGS_H
+#define MPS_REGS_H
+
+/* ----------------------------------------------------------------------------
+ * Offsets
+ * ------------------------------------------------------------------------- */
+#define MPS_ID_OFFSET                0x0000u
+#define MPS_BUILD_OFFSET             0x0004u
+#define MPS_CONTROL_OFFSET           0x0008u
+#define MPS_WEIGHT_MODE_OFFSET       0x000Cu
+#define MPS_CLASS_WEIGHT_OFFSET      0x0010u
+#define MPS_AGE_THRESHOLD_OFFSET     0x0014u
+#define MPS_AGE_BOOST_OFFSET         0x0018u
+#define MPS_MC_AGE_THRESHOLD_OFFSET  0x001Cu
+#define MPS_PACK_TIMEOUT_OFFSET      0x0020u
+#define MPS_RND_SEED_OFFSET          0x0024u
+#define MPS_SEARCH_SEED_OFFSET       0x0028u
+#define MPS_INT_STATUS_OFFSET        0x0030u
+#define MPS_INT_ENABLE_OFFSET        0x0034u
+#define MPS_INPUT_ENABLE_LO_OFFSET   0x0040u
+#define MPS_INPUT_ENABLE_HI_OFFSET   0x0044u
+#define MPS_OUTPUT_ENABLE_LO_OFFSET  0x0048u
+#define MPS_OUTPUT_ENABLE_HI_OFFSET  0x004Cu
+
+/* Per-port statistics, 16 bytes per port; offsets at and above
+ * MPS_STATS_END(n) are unmapped in a build of n ports */
+#define MPS_STATS_BASE               0x0100u
+#define MPS_STATS_STRIDE             0x0010u
+#define MPS_STATS_END(n)             (MPS_STATS_BASE + MPS_STATS_STRIDE * (unsigned)(n))
+#define MPS_RX_PACKETS_OFFSET(p)     (MPS_STATS_BASE + MPS_STATS_STRIDE * (unsigned)(p) + 0x0u)
+#define MPS_RX_DROPS_OFFSET(p)       (MPS_STATS_BASE + MPS_STATS_STRIDE * (unsigned)(p) + 0x4u)
+#define MPS_TX_PACKETS_OFFSET(p)     (MPS_STATS_BASE + MPS_STATS_STRIDE * (unsigned)(p) + 0x8u)
+#define MPS_TX_ERRORS_OFFSET(p)      (MPS_STATS_BASE + MPS_STATS_STRIDE * (unsigned)(p) + 0xCu)
+
+/* ----------------------------------------------------------------------------
+ * Reset values (small build where they depend on the build)
+ * ------------------------------------------------------------------------- */
+#define MPS_ID_RESET                 0x4D505331u
+#define MPS_BUILD_RESET_SMALL        0x02000410u
+#define MPS_BUILD_RESET_LARGE        0x04000840u
+#define MPS_CONTROL_RESET            0x00000000u
+#define MPS_WEIGHT_MODE_RESET        0x00000000u
+#define MPS_CLASS_WEIGHT_RESET       0x00001111u
+#define MPS_AGE_THRESHOLD_RESET      0x00000400u
+#define MPS_AGE_BOOST_RESET          0x00000040u
+#define MPS_MC_AGE_THRESHOLD_RESET   0x00000400u
+#define MPS_PACK_TIMEOUT_RESET       0x00000040u
+#define MPS_RND_SEED_RESET           0x2545F491u
+#define MPS_SEARCH_SEED_RESET        0x9E3779B9u
+#define MPS_INT_STATUS_RESET         0x00000000u
+#define MPS_INT_ENABLE_RESET         0x00000000u
+#define MPS_STATS_RESET              0x00000000u
+
+/* Enable bits of existing ports reset to one, the others read zero */
+#define MPS_ENABLE_LO_RESET(n)       ((n) >= 32 ? 0xFFFFFFFFu : ((1u << (n)) - 1u))
+#define MPS_ENABLE_HI_RESET(n)       ((n) >= 64 ? 0xFFFFFFFFu : (n) <= 32 ? 0u : ((1u << ((n) - 32)) - 1u))
+
+/* ----------------------------------------------------------------------------
+ * Fields
+ * ------------------------------------------------------------------------- */
+#define MPS_BUILD_PORTS_SHIFT        0u
+#define MPS_BUILD_PORTS_MASK         0x000000FFu
+#define MPS_BUILD_SEARCHERS_SHIFT    8u
+#define MPS_BUILD_SEARCHERS_MASK     0x0000FF00u
+#define MPS_BUILD_CELLS_SHIFT        16u
+#define MPS_BUILD_CELLS_MASK         0xFFFF0000u
+
+#define MPS_CONTROL_SEED_LOAD_SHIFT  0u
+#define MPS_CONTROL_SEED_LOAD_MASK   0x00000001u
+
+#define MPS_WEIGHT_MODE_SHIFT        0u
+#define MPS_WEIGHT_MODE_MASK         0x00000001u
+#define MPS_WEIGHT_MODE_QUEUE_LENGTH 0u
+#define MPS_WEIGHT_MODE_AGE          1u
+
+/* Class c weight at bits 4c+3:4c, a weight of 0 acts as 1 */
+#define MPS_CLASS_WEIGHT_SHIFT(c)    (4u * (unsigned)(c))
+#define MPS_CLASS_WEIGHT_MASK(c)     (0xFu << MPS_CLASS_WEIGHT_SHIFT(c))
+
+#define MPS_AGE_THRESHOLD_SHIFT      0u
+#define MPS_AGE_THRESHOLD_MASK       0x0000FFFFu
+#define MPS_AGE_BOOST_SHIFT          0u
+#define MPS_AGE_BOOST_MASK           0x000000FFu
+#define MPS_MC_AGE_THRESHOLD_SHIFT   0u
+#define MPS_MC_AGE_THRESHOLD_MASK    0x0000FFFFu
+#define MPS_PACK_TIMEOUT_SHIFT       0u
+#define MPS_PACK_TIMEOUT_MASK        0x0000FFFFu
+
+/* INT_STATUS (write 1 to clear) and INT_ENABLE */
+#define MPS_INT_DEST_SHIFT           0u
+#define MPS_INT_DEST_MASK            0x00000001u
+#define MPS_INT_FORMAT_SHIFT         1u
+#define MPS_INT_FORMAT_MASK          0x00000002u
+#define MPS_INT_MULTICAST_SHIFT      2u
+#define MPS_INT_MULTICAST_MASK       0x00000004u
+#define MPS_INT_ALL_MASK             0x00000007u
+
+/* Port p enable in the LO register for p < 32, else in the HI register */
+#define MPS_ENABLE_OFFSET(lo, p)     ((lo) + ((unsigned)(p) >= 32u ? 4u : 0u))
+#define MPS_ENABLE_SHIFT(p)          ((unsigned)(p) % 32u)
+#define MPS_ENABLE_MASK(p)           (1u << MPS_ENABLE_SHIFT(p))
+
+#endif /* MPS_REGS_H */
