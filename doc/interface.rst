@@ -187,7 +187,7 @@ destination port that the build does not have. FORMAT is a format error.
 MULTICAST is a multicast packet dropped because multicast is not built in this
 release. A drop to a disabled output is counted in RX_DROPS and sets no bit.
 Writing 1 clears a bit. A set and a clear of one bit in the same cycle leave the
-bit set. ``irq`` is the OR of INT_STATUS and INT_ENABLE, taken from a register,
+bit set. ``irq`` is the OR over the bits of INT_STATUS AND INT_ENABLE, taken from a register,
 so it follows a change of either register by one cycle.
 
 **Statistics counters (RC).** Each is 32 bits and wraps. A write of any value

@@ -87,6 +87,7 @@ def split_run(line):
 def build(args, test, compile_args, build_dir):
     tag = "default" if not compile_args else "_".join(a[2:].replace("=", "") for a in compile_args)
     obj_dir = os.path.join(build_dir, "sim", test, tag)
+    os.makedirs(obj_dir, exist_ok=True)
     command = shlex.split(args.sim_build) + [
         "--top-module", "tb_" + test,
         "-Mdir", obj_dir,
