@@ -1,0 +1,197 @@
+====================================
+mps_ing Ingress Segmenter
+====================================
+
+1. Design
+=========
+
+Each input has one ingress segmenter. It takes the AXI4-Stream input of its
+port, drops the packets that the Interface Specification (section 10.1) rejects,
+packs the bytes of the accepted packets into one open cell per input and hands
+closed cells to the buffer manager in phase 0 of a slot. The open cell is held
+in flops. Closed cells wait in a cell FIFO of four entries. The input accepts
+one beat per cycle whenever a FIFO entry is free, whatever the alignment of the
+beat to the cell.
+
+The unit has the following ports.
+
+=================== ===================== ==================================================
+Port                Type                  Use
+=================== ===================== ==================================================
+``clk``, ``rst_n``  wires                 Clock and synchronous reset
+``slot``            ``mps_slot_if.unit``  Slot phase
+``cfg``             ``mps_cfg_if.unit``   ``output_enable`` and ``pack_timeout``
+``port_id``         [log2 N - 1:0]        Number of the input, written to the header source
+``s_axis_*``        flat                  Input stream of the port (tuser flat, 9 bits)
+``cell``            ``mps_cell_if.ing``   Closed cells to the buffer manager
+``stat``            ``mps_stat_if.ing``   One-cycle pulses of accepted and dropped packets
+=================== ===================== ==================================================
+
+The port ``cell`` is declared with the escaped name ``\cell`` because ``cell``
+is a keyword of SystemVerilog.
+
+2. Pipeline
+===========
+
+2.1 Input cycle
+---------------
+
+Every decision on a beat is taken in the cycle in which the beat is accepted.
+The beat is decoded (format check, byte count, tuser on the first beat), the
+close decision is formed from the registered state of the open cell, and the
+beat is written into the open cell or into its successor at the end of the same
+cycle. ``s_axis_tready`` is a register that is high whenever at least one FIFO
+entry is free after the current cycle, and it is gated with ``rst_n`` so that it
+is low from the first cycle of reset and in the cycle after reset.
+
+The beat is rotated by (16 + fill) mod 32 byte lanes, where fill is the payload
+byte count of the open cell, so that its byte k lands in the lane of payload
+byte fill + k. Every payload byte of the open cell then selects between its old
+value and one fixed lane of the rotated beat, under a compare against the fill
+and the new fill. A beat that straddles two cells continues at payload byte 0 of
+the next cell, which is 240 bytes later and so uses the same rotation with its
+two 16-byte halves exchanged. A beat that starts a cell uses the rotation of an
+empty cell. One rotator therefore serves every case. The longest path runs
+from tkeep through its byte count, the close decision, the rotator and an 8-bit
+compare to the byte multiplexer of the open cell.
+
+2.2 Close decision
+------------------
+
+The open cell closes in one of two ways. A close before the beat takes the
+open cell as it stands and places the beat, if any, in the next cell. It is
+taken on a key change at a first beat and on an expired timeout (when a FIFO
+entry is free). A close after the beat places the beat first. It is taken when
+the beat overflows the cell, when the beat ends a packet at payload byte 239 or
+ends the fourth packet of the cell, and when a format error marks the fourth end
+or the end of a full cell. At most one cell closes in a cycle, so one free FIFO entry is all that any
+beat needs.
+
+A cell that becomes full in the middle of a packet, with its last byte not a
+packet end, stays open until the next beat of that packet arrives. A format
+error on that beat then marks the end in the cell that holds the last good
+byte. A good beat instead overflows the full cell with none of its bytes placed
+there. The close is later than the moment the cell became full, never earlier,
+and the timeout still applies.
+
+2.3 Timeout count
+-----------------
+
+A counter holds the number of cycles since the first byte of the open cell was
+accepted, counting 1 in the cycle after. A registered flag is set when the count
+reaches PACK_TIMEOUT, and the cell closes before the beat in that cycle, so a
+beat accepted in the cycle in which the count reaches PACK_TIMEOUT starts the
+next cell. A PACK_TIMEOUT of 0 acts as 1. The count saturates at 65,535.
+
+2.4 Cell output
+---------------
+
+A closed cell is written whole into the FIFO in the cycle in which it closes.
+The FIFO is read one beat per cycle, two cycles ahead of the interface, from an
+entry pointer latched in phase 5. The following table gives the schedule of one
+slot.
+
+========= =============================================================
+Phase     Step
+========= =============================================================
+5         Entry pointer latched from the FIFO head
+6         Beat 0 read, offer flag set when a closed cell was waiting
+7         Beat 1 read, beat 0 registered, valid registered from the flag
+0         Handshake, beat 2 read, beat 0 on the interface
+1 to 5    Beats 3 to 7 read, beats 1 to 5 on the interface
+4 (end)   Entry of a cell handed over in phase 0 released
+========= =============================================================
+
+A cell that closes in phase 6 or later waits for the next slot. The entry of a
+handed-over cell stays in use until beat 7 has been read in phase 5. It is
+released at the end of phase 4, because a new cell written in phase 5 meets that
+read and the RAM returns the old word.
+
+2.5 Drops and statistics
+------------------------
+
+A first beat is dropped with the rest of its packet for a format error, a
+multicast flag, a destination at or above N or a disabled output, checked in
+that order, and one statistics pulse of the first kind found is given. A format
+error on a later beat gives a ``drop_format`` pulse, marks the end of the packet
+at its last good byte with the end error bit, and discards the beats up to
+tlast. ``rx_packet`` pulses at the last beat of every packet accepted whole.
+The output enable is read in the cycle of the first beat.
+
+3. Storage
+==========
+
+The open cell holds 240 payload bytes in flops with its fill, end count, end
+offsets, end error bits, cont bit and key. Payload bytes past the fill are kept
+at zero, because the first byte of every cell clears the rest of the cell, so a
+closed cell needs no mask and no state relies on its reset value.
+
+The cell FIFO is eight ``mps_ram_1r1w`` instances of 256 bits by four entries,
+one per beat of the cell, so that every beat is written in the close cycle and
+read in its own phase. Each instance holds 1,024 bits and is kept in flops by
+the wrapper. Word 0 carries the header in bytes 0 to 15. The open cell is kept
+apart from the FIFO, so four closed cells can wait while the open cell still
+fills, as section 4.2 of the specification states.
+
+4. Timeout Bound
+================
+
+With ready high in phase 0 of every slot, a partial cell leaves the open cell
+within PACK_TIMEOUT + 11 cycles of the cycle in which its first byte was
+accepted, and every closed cell is handed over within 31 cycles of its close.
+A PACK_TIMEOUT of 0 counts as 1 in both bounds.
+
+The 11 cycles are spent waiting for a FIFO entry. In the worst case the offer of
+phase 6 finds the FIFO empty, four short cells close in phases 6, 7, 0 and 1,
+and the cell started in phase 1 expires in phase 2. The first handshake is in
+phase 0 of the next slot, and its entry becomes free in phase 5 of that slot.
+The 31 cycles are the same case seen from the fourth of those cells, closed in
+phase 1 and handed over three slots after the first handshake.
+
+Both bounds are maxima over PACK_TIMEOUT and are reached only at 1. Two
+further properties pin the timeout for every value. The timeout flag of the
+unit is set exactly when the independent age of the open cell has reached
+PACK_TIMEOUT, and a cell older than PACK_TIMEOUT is still open only when no FIFO
+entry was free in the cycle before (``s_axis_tready`` low).
+
+The proof (``dv/formal/ing``) runs the unit at four ports with PACK_TIMEOUT held
+constant at any value from 0 to 4, reset in the first cycle only, ready assumed
+high in phase 0, and every other input free except the beat data, which is tied
+to zero because no control decision reads it. Independent counters in the
+harness time the open cell from its first byte and each closed cell from its
+close. The four properties are proved unbounded by PDR in about a minute. With
+either bound lowered by one cycle the prover returns a counterexample, so both
+are exact at these sizes, and a timeout that fires one cycle early or late
+fails the timer properties. The checker carries the same properties as concurrent
+assertions. The two bounds are enabled there while ready has been high in every
+phase 0 since reset.
+
+5. Limits
+=========
+
+A packet can be truncated after its open cell was closed by the timeout in the
+middle of the packet. Its last good byte then lies in a cell already queued, and
+no end is marked. The next cell of the same key starts a packet, and the egress
+terminates the open packet with the error flag at that point (section 10.3 of
+the specification), so the packet still ends in error, later. The testbench
+accepts this case only when the timeout could have fired before the error beat.
+
+6. Verification
+===============
+
+The unit testbench (``dv/ing``) drives random packets of 1 to 600 bytes, with a
+share up to 9,216 bytes, in runs of equal flow keys, with random gaps inside and
+between packets, random tkeep errors on any beat, multicast flags, missing and
+disabled destinations, and random ready from the buffer manager side. Its
+reference is written from sections 4 and 10.1 of the specification. It queues
+every accepted byte under its flow key and matches each cell that leaves
+against the front of that queue: bytes, cont bit, packet ends and their error
+bits, header fields, zero bytes past the count, and the close rule that
+justifies a cell that is neither full nor at its fourth end (a key change at the
+next accepted packet, or a handshake later than PACK_TIMEOUT after its first
+byte). At the end every queue must be empty and the five statistics counts must
+equal those of the reference. Runs cover ready always high, random and with long
+stalls, PACK_TIMEOUT of 0, 1, random and 2,000, a heavy error mix, a reset in
+mid-traffic, and the 64-port build.
+
+The timing of the unit has not been checked by synthesis.

@@ -1,0 +1,1 @@
+dv/ing/tb_ing.sv

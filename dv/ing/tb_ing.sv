@@ -1,0 +1,706 @@
+// ============================================================================
+// tb_ing.sv : random packet testbench of the ingress segmenter
+// ============================================================================
+
+module tb_ing
+  import mps_pkg::*;
+#(
+  parameter int NUM_PORTS = 16
+);
+
+  // --------------------------------------------------------------------------
+  // Build
+  // --------------------------------------------------------------------------
+  localparam int                PORT_W    = $clog2(NUM_PORTS);
+  localparam logic [PORT_W-1:0] PORT_ID   = PORT_W'(5);
+  localparam int                NUM_KEYS  = MAX_PORTS * NUM_CLASSES;
+
+  // --------------------------------------------------------------------------
+  // Run settings
+  // --------------------------------------------------------------------------
+  int unsigned seed;
+  int          num_packets;
+  int          ready_mode;
+  int          timeout_setting;
+  int          long_percent;
+  int          error_percent;
+  int          reset_at;
+  bit          verbose;
+  longint      max_cycles;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and slot timer
+  // --------------------------------------------------------------------------
+  logic         clk;
+  logic         rst_n;
+  longint       cycle;
+
+  mps_slot_if                           slot ();
+  mps_cfg_if #(.NUM_PORTS(NUM_PORTS))   cfg ();
+  mps_cell_if                           cell_bus ();
+  mps_stat_if                           stat ();
+
+  logic                  s_axis_tvalid;
+  logic                  s_axis_tready;
+  logic [BEAT_W-1:0]     s_axis_tdata;
+  logic [KEEP_W-1:0]     s_axis_tkeep;
+  logic                  s_axis_tlast;
+  logic [TUSER_IN_W-1:0] s_axis_tuser;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot.phase <= '0;
+      slot.slot  <= '0;
+    end else begin
+      slot.phase <= slot.phase + 1'b1;
+      if (slot.phase == 3'd7) begin
+        slot.slot <= slot.slot + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  assign cfg.input_enable     = '1;
+  assign cfg.class_weight     = '0;
+  assign cfg.weight_mode      = WEIGHT_QUEUE_LENGTH;
+  assign cfg.age_threshold    = '0;
+  assign cfg.age_boost        = '0;
+  assign cfg.mc_age_threshold = '0;
+  assign cfg.rnd_seed         = '0;
+  assign cfg.search_seed      = '0;
+  assign cfg.seed_load        = 1'b0;
+
+  mps_ing #(
+    .NUM_PORTS (NUM_PORTS)
+  ) u_dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot          (slot),
+    .cfg           (cfg),
+    .port_id       (PORT_ID),
+    .s_axis_tvalid (s_axis_tvalid),
+    .s_axis_tready (s_axis_tready),
+    .s_axis_tdata  (s_axis_tdata),
+    .s_axis_tkeep  (s_axis_tkeep),
+    .s_axis_tlast  (s_axis_tlast),
+    .s_axis_tuser  (s_axis_tuser),
+    .cell_out      (cell_bus),
+    .stat          (stat)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reference state
+  // --------------------------------------------------------------------------
+  // Every accepted byte is queued under its flow key with its packet marks.
+  // Cells leaving the unit are matched against the front of their key's queue.
+  typedef struct {
+    logic [7:0] data;
+    bit         start;
+    bit         last;
+    bit         error;
+    int         packet;
+    longint     accept_cycle;
+    longint     error_cycle;
+  } ref_byte_t;
+
+  ref_byte_t   expected [NUM_KEYS][$];
+  longint      pushed [NUM_KEYS];
+  longint      consumed [NUM_KEYS];
+  int          last_cell_count [NUM_KEYS];
+  int          packet_key [$];
+  int          errors;
+  int          cells_checked;
+  int          timeout_closes;
+  int          key_closes;
+  int          full_closes;
+  int          end_closes;
+  int          unmarked_truncations;
+  int          truncations;
+
+  // Counts of the reference and of the unit
+  int          exp_rx;
+  int          exp_dest;
+  int          exp_format;
+  int          exp_disabled;
+  int          exp_multicast;
+  int          got_rx;
+  int          got_dest;
+  int          got_format;
+  int          got_disabled;
+  int          got_multicast;
+
+  // Input packet state of the reference
+  bit          ref_in_packet;
+  bit          ref_discard;
+  int          ref_key;
+  int          ref_packet;
+  longint      ref_last_global;
+
+  function automatic int effective_timeout();
+    return (cfg.pack_timeout == '0) ? 1 : int'(cfg.pack_timeout);
+  endfunction
+
+  function automatic bit keep_is_full(input logic [KEEP_W-1:0] keep);
+    return keep == '1;
+  endfunction
+
+  function automatic bit keep_is_last(input logic [KEEP_W-1:0] keep);
+    for (int m = 1; m <= KEEP_W; m++) begin
+      if (keep == KEEP_W'((64'd1 << m) - 1)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int keep_count(input logic [KEEP_W-1:0] keep);
+    int count;
+    count = 0;
+    for (int lane = 0; lane < KEEP_W; lane++) begin
+      count += int'(keep[lane]);
+    end
+    return count;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reference input side, called once per accepted beat
+  // --------------------------------------------------------------------------
+  task automatic model_beat(input logic [BEAT_W-1:0] data, input logic [KEEP_W-1:0] keep,
+                            input logic last, input logic [TUSER_IN_W-1:0] user);
+    bit        bad;
+    int        dest;
+    int        count;
+    ref_byte_t entry;
+    longint    index;
+
+    bad = last ? !keep_is_last(keep) : !keep_is_full(keep);
+
+    if (!ref_in_packet) begin
+      dest = int'(user[5:0]);
+      ref_discard = 1'b1;
+      if (bad) begin
+        exp_format++;
+      end else if (user[8]) begin
+        exp_multicast++;
+      end else if (dest >= NUM_PORTS) begin
+        exp_dest++;
+      end else if (!cfg.output_enable[dest]) begin
+        exp_disabled++;
+      end else begin
+        ref_discard = 1'b0;
+        ref_key     = dest * NUM_CLASSES + int'(user[7:6]);
+        ref_packet  = packet_key.size();
+        packet_key.push_back(ref_key);
+      end
+      if (!ref_discard) begin
+        count = keep_count(keep);
+        for (int lane = 0; lane < count; lane++) begin
+          entry.data         = data[8*lane+:8];
+          entry.start        = (lane == 0);
+          entry.last         = last && (lane == count - 1);
+          entry.error        = 1'b0;
+          entry.packet       = ref_packet;
+          entry.accept_cycle = cycle;
+          entry.error_cycle  = 0;
+          expected[ref_key].push_back(entry);
+          pushed[ref_key]++;
+        end
+        ref_last_global = pushed[ref_key] - 1;
+        if (last) begin
+          exp_rx++;
+        end
+      end
+    end else if (!ref_discard) begin
+      if (bad) begin
+        exp_format++;
+        truncations++;
+        ref_discard = 1'b1;
+        index = ref_last_global - consumed[ref_key];
+        if (index >= 0) begin
+          expected[ref_key][index].last        = 1'b1;
+          expected[ref_key][index].error       = 1'b1;
+          expected[ref_key][index].error_cycle = cycle;
+        end else if (index != -1 || last_cell_count[ref_key] >= PAYLOAD_BYTES) begin
+          $error("truncated packet end lies before the last cell of its key");
+          errors++;
+        end else begin
+          unmarked_truncations++;
+        end
+      end else begin
+        count = keep_count(keep);
+        for (int lane = 0; lane < count; lane++) begin
+          entry.data         = data[8*lane+:8];
+          entry.start        = 1'b0;
+          entry.last         = last && (lane == count - 1);
+          entry.error        = 1'b0;
+          entry.packet       = ref_packet;
+          entry.accept_cycle = cycle;
+          entry.error_cycle  = 0;
+          expected[ref_key].push_back(entry);
+          pushed[ref_key]++;
+        end
+        ref_last_global = pushed[ref_key] - 1;
+        if (last) begin
+          exp_rx++;
+        end
+      end
+    end
+
+    ref_in_packet = !last;
+    if (last) begin
+      ref_discard = 1'b0;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reference output side, called once per cell
+  // --------------------------------------------------------------------------
+  task automatic check_cell(input logic [BEATS_PER_CELL-1:0][BEAT_W-1:0] beats,
+                            input longint transfer_cycle);
+    cell_header_t header;
+    logic [CELL_BYTES-1:0][7:0] bytes;
+    int key;
+    int count;
+    int ends;
+    int end_index;
+    bit justified;
+    ref_byte_t last_byte;
+    ref_byte_t first_byte;
+
+    bytes  = beats;
+    header = cell_header_t'(beats[0][HEADER_W-1:0]);
+    count  = int'(header.byte_count);
+    ends   = int'(header.end_count);
+    cells_checked++;
+
+    // Header format
+    if (header.cell_type != CELL_UNICAST || header.source != PORT_FIELD_W'(PORT_ID) ||
+        header.reserved_low != '0 || header.reserved_end != 1'b0 || header.reserved_high != '0) begin
+      $error("cell %0d: bad type, source or reserved field %h", cells_checked, beats[0][HEADER_W-1:0]);
+      errors++;
+    end
+    if (count < 1 || count > PAYLOAD_BYTES || ends > MAX_ENDS || header.dest >= NUM_PORTS) begin
+      $error("cell %0d: byte count %0d, end count %0d, dest %0d", cells_checked, count, ends, header.dest);
+      errors++;
+      return;
+    end
+    for (int e = 0; e < MAX_ENDS; e++) begin
+      if (e < ends) begin
+        if (int'(header.end_offset[e]) >= count || (e > 0 && header.end_offset[e] <= header.end_offset[e-1])) begin
+          $error("cell %0d: end offset %0d of %0d out of order", cells_checked, header.end_offset[e], e);
+          errors++;
+        end
+      end else if (header.end_offset[e] != '0 || header.end_error[e] != 1'b0) begin
+        $error("cell %0d: unused end entry %0d not zero", cells_checked, e);
+        errors++;
+      end
+    end
+    for (int p = count; p < PAYLOAD_BYTES; p++) begin
+      if (bytes[HEADER_BYTES+p] != 8'h00) begin
+        $error("cell %0d: payload byte %0d past the count is %h", cells_checked, p, bytes[HEADER_BYTES+p]);
+        errors++;
+        break;
+      end
+    end
+
+    key = int'(header.dest) * NUM_CLASSES + int'(header.cls);
+    if (verbose) begin
+      $display("[%0d] cell %0d key %0d cont %0d count %0d ends %0d off %h err %b queue %0d", transfer_cycle,
+               cells_checked, key, header.cont, count, ends, header.end_offset, header.end_error,
+               expected[key].size());
+    end
+    if (expected[key].size() < count) begin
+      $error("cell %0d: key %0d carries %0d bytes, %0d expected", cells_checked, key, count, expected[key].size());
+      errors++;
+      return;
+    end
+
+    // Bytes, cont and packet ends
+    first_byte = expected[key][0];
+    if (header.cont != !first_byte.start) begin
+      $error("cell %0d: cont %0d, expected %0d", cells_checked, header.cont, !first_byte.start);
+      errors++;
+    end
+    end_index = 0;
+    for (int p = 0; p < count; p++) begin
+      ref_byte_t item;
+      item = expected[key][p];
+      if (bytes[HEADER_BYTES+p] != item.data) begin
+        $error("cell %0d: key %0d payload byte %0d is %h, expected %h", cells_checked, key, p,
+               bytes[HEADER_BYTES+p], item.data);
+        errors++;
+        break;
+      end
+      if (item.last) begin
+        if (end_index < ends && int'(header.end_offset[end_index]) == p) begin
+          if (header.end_error[end_index] != item.error) begin
+            $error("cell %0d: end %0d error bit %0d, expected %0d", cells_checked, end_index,
+                   header.end_error[end_index], item.error);
+            errors++;
+          end
+          end_index++;
+        end else if (item.error && p == count - 1 && count < PAYLOAD_BYTES &&
+                     item.error_cycle > first_byte.accept_cycle + effective_timeout()) begin
+          // Closed by the timeout before the error beat came
+          unmarked_truncations++;
+        end else begin
+          $error("cell %0d: packet end at payload byte %0d missing", cells_checked, p);
+          errors++;
+        end
+      end else if (end_index < ends && int'(header.end_offset[end_index]) == p) begin
+        $error("cell %0d: unexpected packet end at payload byte %0d", cells_checked, p);
+        errors++;
+        end_index++;
+      end
+    end
+    if (end_index != ends) begin
+      $error("cell %0d: %0d ends found, header has %0d", cells_checked, end_index, ends);
+      errors++;
+    end
+
+    // Close rule
+    last_byte = expected[key][count-1];
+    justified = 1'b0;
+    if (count == PAYLOAD_BYTES) begin
+      justified = 1'b1;
+      full_closes++;
+    end else if (ends == MAX_ENDS) begin
+      justified = int'(header.end_offset[MAX_ENDS-1]) == count - 1;
+      end_closes++;
+    end else if (last_byte.last && packet_key.size() > last_byte.packet + 1 &&
+                 packet_key[last_byte.packet+1] != key) begin
+      justified = 1'b1;
+      key_closes++;
+    end else if (transfer_cycle > first_byte.accept_cycle + effective_timeout()) begin
+      justified = 1'b1;
+      timeout_closes++;
+    end
+    if (!justified) begin
+      $error("cell %0d: closed with %0d bytes and %0d ends by no rule (first byte cycle %0d, sent %0d)",
+             cells_checked, count, ends, first_byte.accept_cycle, transfer_cycle);
+      errors++;
+    end
+
+    for (int p = 0; p < count; p++) begin
+      void'(expected[key].pop_front());
+    end
+    consumed[key] += count;
+    last_cell_count[key] = count;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Cell side: random ready and capture
+  // --------------------------------------------------------------------------
+  logic [BEATS_PER_CELL-1:0][BEAT_W-1:0] capture;
+  int      capture_beat;
+  longint  capture_cycle;
+  int      stall_left;
+
+  initial begin
+    cell_bus.ready = 1'b0;
+    capture_beat   = -1;
+    stall_left     = 0;
+  end
+
+  always @(negedge clk) begin
+    // Ready of this cycle, sampled at the next rising edge
+    case (ready_mode)
+      0: cell_bus.ready = 1'b1;
+      1: cell_bus.ready = ($urandom_range(99) < 70);
+      default: begin
+        if (stall_left > 0) begin
+          stall_left--;
+          cell_bus.ready = 1'b0;
+        end else if ($urandom_range(99) < 3) begin
+          stall_left     = $urandom_range(200, 10);
+          cell_bus.ready = 1'b0;
+        end else begin
+          cell_bus.ready = 1'b1;
+        end
+      end
+    endcase
+
+    if (rst_n) begin
+      if (capture_beat >= 0) begin
+        capture[capture_beat] = cell_bus.data;
+        capture_beat++;
+        if (capture_beat == BEATS_PER_CELL) begin
+          check_cell(capture, capture_cycle);
+          capture_beat = -1;
+        end
+      end
+      if (cell_bus.valid && cell_bus.ready && slot.phase == PHASE_CELL_START) begin
+        capture[0]    = cell_bus.data;
+        capture_beat  = 1;
+        capture_cycle = cycle;
+      end
+      if (slot.phase != PHASE_CELL_START && cell_bus.valid) begin
+        $error("cell valid outside phase 0");
+        errors++;
+      end
+    end else begin
+      capture_beat = -1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      got_rx        += int'(stat.rx_packet);
+      got_dest      += int'(stat.drop_dest);
+      got_format    += int'(stat.drop_format);
+      got_disabled  += int'(stat.drop_disabled);
+      got_multicast += int'(stat.drop_multicast);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Input driver
+  // --------------------------------------------------------------------------
+  int key_pool_dest [6];
+  int key_pool_cls [6];
+
+  task automatic idle_input();
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata  = {8{$urandom()}};
+    s_axis_tkeep  = $urandom();
+    s_axis_tlast  = $urandom_range(1);
+    s_axis_tuser  = $urandom();
+  endtask
+
+  // Drive one beat from a negative edge and return at the negative edge after
+  // its acceptance, feeding the reference with it.
+  task automatic send_beat(input logic [BEAT_W-1:0] data, input logic [KEEP_W-1:0] keep,
+                           input logic last, input logic [TUSER_IN_W-1:0] user);
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = data;
+    s_axis_tkeep  = keep;
+    s_axis_tlast  = last;
+    s_axis_tuser  = user;
+    while (!s_axis_tready) begin
+      @(negedge clk);
+    end
+    if (verbose) begin
+      $display("[%0d] beat keep %h last %0d user %h", cycle, keep, last, user);
+    end
+    model_beat(data, keep, last, user);
+    @(negedge clk);
+    idle_input();
+  endtask
+
+  task automatic send_packet(input int length, input logic [TUSER_IN_W-1:0] user,
+                             input int error_beat, input bit inner_gaps);
+    int beats;
+    int bytes_left;
+    logic [BEAT_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic [TUSER_IN_W-1:0] beat_user;
+
+    beats      = (length + BEAT_BYTES - 1) / BEAT_BYTES;
+    bytes_left = length;
+    for (int b = 0; b < beats; b++) begin
+      for (int word = 0; word < BEAT_W / 32; word++) begin
+        data[32*word+:32] = $urandom();
+      end
+      if (bytes_left >= BEAT_BYTES) begin
+        keep = '1;
+      end else begin
+        keep = KEEP_W'((64'd1 << bytes_left) - 1);
+      end
+      if (b == error_beat) begin
+        case ($urandom_range(2))
+          0: keep = keep & ~(KEEP_W'(1) << $urandom_range(KEEP_W - 1));
+          1: keep = keep | (KEEP_W'(1) << $urandom_range(KEEP_W - 1)) | 32'h8000_0000;
+          default: keep = '0;
+        endcase
+        if (keep == '1 && b != beats - 1) begin
+          keep = 32'h7fff_ffff;
+        end
+      end
+      beat_user = (b == 0) ? user : TUSER_IN_W'($urandom());
+      send_beat(data, keep, b == beats - 1, beat_user);
+      bytes_left -= BEAT_BYTES;
+      if (inner_gaps && $urandom_range(99) < 10) begin
+        repeat ($urandom_range(3 * effective_timeout() / 2 + 2, 1)) @(negedge clk);
+      end
+    end
+  endtask
+
+  task automatic run_traffic();
+    int key_slot;
+    int length;
+    int error_beat;
+    int dest;
+    logic [TUSER_IN_W-1:0] user;
+
+    for (int k = 0; k < 6; k++) begin
+      key_pool_dest[k] = $urandom_range(NUM_PORTS - 1);
+      key_pool_cls[k]  = $urandom_range(NUM_CLASSES - 1);
+    end
+    key_slot = 0;
+
+    for (int n = 0; n < num_packets; n++) begin
+      // Runs of equal keys
+      if ($urandom_range(99) < 35) begin
+        key_slot = $urandom_range(5);
+      end
+      dest = key_pool_dest[key_slot];
+      user = {1'b0, 2'(key_pool_cls[key_slot]), 6'(dest)};
+      case ($urandom_range(99))
+        0, 1:    user[8] = 1'b1;
+        2, 3:    user[5:0] = 6'($urandom_range(63, NUM_PORTS));
+        default: ;
+      endcase
+
+      if ($urandom_range(99) < long_percent) begin
+        length = $urandom_range(9216, 601);
+      end else if ($urandom_range(99) < 30) begin
+        length = $urandom_range(64, 1);
+      end else begin
+        length = $urandom_range(600, 1);
+      end
+      error_beat = -1;
+      if ($urandom_range(99) < error_percent) begin
+        error_beat = $urandom_range((length + BEAT_BYTES - 1) / BEAT_BYTES - 1);
+      end
+
+      send_packet(length, user, error_beat, $urandom_range(99) < 10);
+
+      // Gap between packets
+      case ($urandom_range(9))
+        0, 1, 2, 3, 4: ;
+        5, 6, 7: repeat ($urandom_range(8, 1)) @(negedge clk);
+        8: repeat ($urandom_range(40, 1)) @(negedge clk);
+        default: repeat ($urandom_range(2 * effective_timeout() + 4, 1)) @(negedge clk);
+      endcase
+
+      // Occasional enable change
+      if ($urandom_range(99) < 2) begin
+        cfg.output_enable = ~(NUM_PORTS'($urandom_range(1)) << $urandom_range(NUM_PORTS - 1));
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("packets=%d", num_packets)) num_packets = 2000;
+    if (!$value$plusargs("ready_mode=%d", ready_mode)) ready_mode = 1;
+    if (!$value$plusargs("timeout=%d", timeout_setting)) timeout_setting = -1;
+    if (!$value$plusargs("long=%d", long_percent)) long_percent = 5;
+    if (!$value$plusargs("errors=%d", error_percent)) error_percent = 4;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4_000_000;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+
+    cycle              = 0;
+    errors             = 0;
+    cells_checked      = 0;
+    ref_in_packet      = 1'b0;
+    ref_discard        = 1'b0;
+    cfg.output_enable  = ~NUM_PORTS'(1 << $urandom_range(NUM_PORTS - 1));
+    cfg.pack_timeout   = (timeout_setting >= 0) ? TIMEOUT_W'(timeout_setting) : TIMEOUT_W'($urandom_range(300, 1));
+    for (int k = 0; k < NUM_KEYS; k++) begin
+      pushed[k]          = 0;
+      consumed[k]        = 0;
+      last_cell_count[k] = 0;
+    end
+    $display("tb_ing: seed %0d, %0d packets, ready mode %0d, PACK_TIMEOUT %0d", seed, num_packets,
+             ready_mode, cfg.pack_timeout);
+
+    rst_n = 1'b0;
+    idle_input();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    fork
+      run_traffic();
+      begin
+        if (reset_at >= 0) begin
+          repeat (reset_at) @(negedge clk);
+          apply_reset();
+        end
+      end
+    join
+
+    // Drain
+    begin
+      longint limit;
+      limit = cycle + 20 * effective_timeout() + 20000;
+      while (cycle < limit && !all_drained()) begin
+        @(negedge clk);
+      end
+    end
+    repeat (16) @(negedge clk);
+
+    for (int k = 0; k < NUM_KEYS; k++) begin
+      if (expected[k].size() != 0) begin
+        $error("key %0d: %0d bytes never left the unit", k, expected[k].size());
+        errors++;
+      end
+    end
+    if (got_rx != exp_rx || got_dest != exp_dest || got_format != exp_format ||
+        got_disabled != exp_disabled || got_multicast != exp_multicast) begin
+      $error("counts rx %0d/%0d dest %0d/%0d format %0d/%0d disabled %0d/%0d multicast %0d/%0d (unit/reference)",
+             got_rx, exp_rx, got_dest, exp_dest, got_format, exp_format, got_disabled, exp_disabled,
+             got_multicast, exp_multicast);
+      errors++;
+    end
+    $display("tb_ing: %0d cells, closes full %0d, four ends %0d, key %0d, timeout %0d; %0d truncations, %0d unmarked",
+             cells_checked, full_closes, end_closes, key_closes, timeout_closes, truncations,
+             unmarked_truncations);
+    $display("tb_ing: rx %0d, drops dest %0d format %0d disabled %0d multicast %0d", got_rx, got_dest,
+             got_format, got_disabled, got_multicast);
+    if (cells_checked == 0) begin
+      $error("no cell left the unit");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+  end
+
+  function automatic bit all_drained();
+    for (int k = 0; k < NUM_KEYS; k++) begin
+      if (expected[k].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return capture_beat < 0;
+  endfunction
+
+  // Reset in mid-traffic: every byte not yet sent as a cell is lost, and the
+  // first beat after reset starts a packet.
+  task automatic apply_reset();
+    $display("tb_ing: reset at cycle %0d", cycle);
+    rst_n = 1'b0;
+    repeat ($urandom_range(4, 1)) @(negedge clk);
+    for (int k = 0; k < NUM_KEYS; k++) begin
+      consumed[k] += expected[k].size();
+      expected[k].delete();
+      last_cell_count[k] = PAYLOAD_BYTES;
+    end
+    ref_in_packet = 1'b0;
+    ref_discard   = 1'b0;
+    rst_n         = 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Watchdog
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
+    end
+  end
+
+endmodule
