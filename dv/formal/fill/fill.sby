@@ -1,0 +1,33 @@
+[tasks]
+grants_kind kind default
+grants_pdr  pdr
+reach       cover
+
+[options]
+pdr: mode prove
+kind: mode prove
+kind: depth 24
+cover: mode cover
+cover: depth 40
+
+[engines]
+pdr: abc pdr
+kind: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang --top fv_fill mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_snap_if.sv mps_match_if.sv mps_issue_if.sv mps_grant_if.sv mps_xsel_if.sv mps_credit_if.sv mps_fill.sv fv_fill.sv
+prep -top fv_fill
+
+[files]
+../../../rtl/mps_pkg.sv
+../../../rtl/if/mps_slot_if.sv
+../../../rtl/if/mps_cfg_if.sv
+../../../rtl/if/mps_snap_if.sv
+../../../rtl/if/mps_match_if.sv
+../../../rtl/if/mps_issue_if.sv
+../../../rtl/if/mps_grant_if.sv
+../../../rtl/if/mps_xsel_if.sv
+../../../rtl/if/mps_credit_if.sv
+../../../rtl/sched/mps_fill.sv
+fv_fill.sv

@@ -1,0 +1,1 @@
+dv/wgt/tb_wgt.sv

@@ -1,0 +1,528 @@
+// ============================================================================
+// tb_wgt.sv : ledger, weight, grant, credit and select test of wgt and fill
+// ============================================================================
+
+module tb_wgt;
+  import mps_pkg::*;
+
+  localparam int NUM_PORTS  = 4;
+  localparam int PORT_W     = $clog2(NUM_PORTS);
+  localparam int NUM_CELLS  = 1024;
+  localparam int WATCHDOG   = 2_000_000;
+  localparam int FILL_SLOTS = 1000;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and design
+  // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  mps_slot_if                              slot ();
+  mps_cfg_if    #(.NUM_PORTS(NUM_PORTS))   cfg ();
+  mps_qevt_if   #(.NUM_PORTS(NUM_PORTS))   qevt   [NUM_PORTS] ();
+  mps_issue_if  #(.NUM_PORTS(NUM_PORTS))   issue ();
+  mps_snap_if   #(.NUM_PORTS(NUM_PORTS))   snap ();
+  mps_match_if  #(.NUM_PORTS(NUM_PORTS))   chosen ();
+  mps_grant_if  #(.NUM_PORTS(NUM_PORTS))   grant  [NUM_PORTS] ();
+  mps_xsel_if   #(.NUM_PORTS(NUM_PORTS))   xsel ();
+  mps_credit_if                            credit [NUM_PORTS] ();
+
+  mps_slot_timer u_timer (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .slot  (slot)
+  );
+
+  mps_wgt #(
+    .NUM_PORTS (NUM_PORTS),
+    .NUM_CELLS (NUM_CELLS)
+  ) u_wgt (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .slot  (slot),
+    .cfg   (cfg),
+    .qevt  (qevt),
+    .issue (issue),
+    .snap  (snap)
+  );
+
+  mps_fill #(
+    .NUM_PORTS (NUM_PORTS)
+  ) u_fill (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .slot   (slot),
+    .cfg    (cfg),
+    .snap   (snap),
+    .chosen (chosen),
+    .issue  (issue),
+    .grant  (grant),
+    .xsel   (xsel),
+    .credit (credit)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stimulus signals
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0]             enq_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] enq_output;
+  logic [NUM_PORTS-1:0][TS_W-1:0]   enq_head_ts;
+  logic [NUM_PORTS-1:0]             deq_valid;
+  logic [NUM_PORTS-1:0]             deq_null;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] deq_output;
+  logic [NUM_PORTS-1:0][TS_W-1:0]   deq_head_ts;
+  logic [NUM_PORTS-1:0]             credit_ret;
+  grant_kind_e [NUM_PORTS-1:0]      grant_kind;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] grant_port;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign qevt[p].enq_valid   = enq_valid[p];
+    assign qevt[p].enq_output  = enq_output[p];
+    assign qevt[p].enq_head_ts = enq_head_ts[p];
+    assign qevt[p].deq_valid   = deq_valid[p];
+    assign qevt[p].deq_null    = deq_null[p];
+    assign qevt[p].deq_output  = deq_output[p];
+    assign qevt[p].deq_head_ts = deq_head_ts[p];
+    assign credit[p].ret       = credit_ret[p];
+    assign grant_kind[p]       = grant[p].kind;
+    assign grant_port[p]       = grant[p].output_port;
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference ledger, written from the specification
+  // --------------------------------------------------------------------------
+  int                   occ      [NUM_PORTS][NUM_PORTS];
+  int                   gif      [NUM_PORTS][NUM_PORTS];
+  logic [TS_W-1:0]      ts       [NUM_PORTS][NUM_PORTS];
+  int                   credits  [NUM_PORTS];
+  int                   returned [NUM_PORTS];
+  int                   owed     [NUM_PORTS];
+  logic [NUM_PORTS-1:0] input_enable_s;
+  logic [NUM_PORTS-1:0] output_enable_s;
+  weight_mode_e         weight_mode_s;
+  logic [TS_W-1:0]      age_threshold_s;
+  logic [WEIGHT_W-1:0]  age_boost_s;
+  logic [WEIGHT_W-1:0]  snapshot      [NUM_PORTS][NUM_PORTS];
+  logic [WEIGHT_W-1:0]  snapshot_next [NUM_PORTS][NUM_PORTS];
+
+  // Pipeline of the expected grants and selects
+  int                   chosen_perm  [NUM_PORTS];
+  bit                   chosen_seen;
+  bit                   grant_exp    [NUM_PORTS];
+  bit                   deq_due      [NUM_PORTS];
+  int                   deq_port     [NUM_PORTS];
+  bit                   select_valid [2][NUM_PORTS];
+  int                   select_input [2][NUM_PORTS];
+
+  int                   phase;
+  int                   slot_count;
+  int                   errors;
+  int                   cycles;
+  longint               grants_seen;
+  longint               zero_credit_cycles;
+  longint               boosted_weights;
+  longint               age_mode_weights;
+  longint               saturated_weights;
+
+  function automatic int compress_ref(int x);
+    if (x < 64) return x;
+    if (x < 192) return 64 + (x - 64) / 2;
+    if (x < 448) return 128 + (x - 192) / 4;
+    if (x < 960) return 192 + (x - 448) / 8;
+    return 255;
+  endfunction
+
+  function automatic int saturate_ref(int x);
+    return (x > 255) ? 255 : x;
+  endfunction
+
+  function automatic logic [WEIGHT_W-1:0] weight_ref(int i, int j);
+    int avail;
+    int age;
+    avail = occ[i][j] - gif[i][j];
+    age   = (slot_count - int'(ts[i][j])) & 32'hFFFF;
+    if (avail == 0 || !input_enable_s[i] || !output_enable_s[j] || credits[j] == 0) begin
+      return '0;
+    end
+    if (weight_mode_s == WEIGHT_AGE) begin
+      age_mode_weights++;
+      return WEIGHT_W'(saturate_ref(1 + compress_ref(age)));
+    end
+    if (age >= int'(age_threshold_s) && age_boost_s != 0) boosted_weights++;
+    return WEIGHT_W'(saturate_ref(compress_ref(avail)
+                                  + ((age >= int'(age_threshold_s)) ? int'(age_boost_s) : 0)));
+  endfunction
+
+  function automatic void model_reset();
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        occ[i][j]           = 0;
+        gif[i][j]           = 0;
+        ts[i][j]            = '0;
+        snapshot[i][j]      = '0;
+        snapshot_next[i][j] = '0;
+      end
+      credits[i]         = EGR_FIFO_CELLS;
+      returned[i]        = 0;
+      owed[i]            = 0;
+      grant_exp[i]       = 1'b0;
+      deq_due[i]         = 1'b0;
+      deq_port[i]        = 0;
+      chosen_perm[i]     = i;
+      select_valid[0][i] = 1'b0;
+      select_valid[1][i] = 1'b0;
+      select_input[0][i] = 0;
+      select_input[1][i] = 0;
+    end
+    chosen_seen     = 1'b0;
+    input_enable_s  = '0;
+    output_enable_s = '0;
+    weight_mode_s   = WEIGHT_QUEUE_LENGTH;
+    age_threshold_s = '0;
+    age_boost_s     = '0;
+    phase           = 0;
+    slot_count      = 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Model updates on the clock
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      if (phase == int'(PHASE_EVENT)) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (enq_valid[i]) begin
+            occ[i][enq_output[i]]++;
+            ts[i][enq_output[i]] = enq_head_ts[i];
+          end
+        end
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (deq_valid[i]) begin
+            gif[i][deq_output[i]]--;
+            if (!deq_null[i]) occ[i][deq_output[i]]--;
+            ts[i][deq_output[i]] = deq_head_ts[i];
+          end
+          deq_due[i] = 1'b0;
+        end
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          select_valid[1][j] = select_valid[0][j];
+          select_input[1][j] = select_input[0][j];
+          select_valid[0][j] = 1'b0;
+          select_input[0][j] = 0;
+          credits[j] += returned[j];
+          returned[j] = 0;
+        end
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (grant_exp[i]) begin
+            gif[i][chosen_perm[i]]++;
+            credits[chosen_perm[i]]--;
+            owed[chosen_perm[i]]++;
+            select_valid[0][chosen_perm[i]] = 1'b1;
+            select_input[0][chosen_perm[i]] = i;
+            deq_due[i]  = 1'b1;
+            deq_port[i] = chosen_perm[i];
+          end
+          grant_exp[i] = 1'b0;
+        end
+        chosen_seen     = 1'b0;
+        input_enable_s  = cfg.input_enable;
+        output_enable_s = cfg.output_enable;
+        weight_mode_s   = cfg.weight_mode;
+        age_threshold_s = cfg.age_threshold;
+        age_boost_s     = cfg.age_boost;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          for (int j = 0; j < NUM_PORTS; j++) begin
+            snapshot_next[i][j] = weight_ref(i, j);
+          end
+        end
+      end
+
+      if (phase == int'(PHASE_SNAPSHOT)) begin
+        snapshot = snapshot_next;
+      end
+
+      if (chosen.valid) begin
+        for (int i = 0; i < NUM_PORTS; i++) chosen_perm[i] = int'(chosen.perm[i]);
+        chosen_seen = 1'b1;
+      end
+
+      phase = (phase + 1) % SLOT_CYCLES;
+      if (phase == 0) slot_count = (slot_count + 1) & 32'hFFFF;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Checks before each rising edge
+  // --------------------------------------------------------------------------
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (int'(slot.phase) != phase || int'(slot.slot) != slot_count) begin
+        $error("slot timer at phase %0d slot %0d, model at %0d %0d", slot.phase, slot.slot,
+               phase, slot_count);
+        errors++;
+      end
+
+      // Grants of the chosen matching under the current ledger
+      if (phase == int'(PHASE_EVENT)) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          int j;
+          j = chosen_perm[i];
+          grant_exp[i] = chosen_seen && input_enable_s[i] && output_enable_s[j]
+                      && (occ[i][j] - gif[i][j] > 0) && (credits[j] > 0);
+        end
+      end
+
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        bit valid_exp;
+        valid_exp = (phase == int'(PHASE_EVENT)) && grant_exp[i];
+        if ((grant_kind[i] == GRANT_UNICAST) != valid_exp
+            || (grant_kind[i] != GRANT_UNICAST && grant_kind[i] != GRANT_NONE)) begin
+          $error("slot %0d phase %0d input %0d: grant kind %s, expected %0d", slot_count,
+                 phase, i, grant_kind[i].name(), valid_exp);
+          errors++;
+        end else if (valid_exp && int'(grant_port[i]) != chosen_perm[i]) begin
+          $error("slot %0d input %0d: grant to %0d, expected %0d", slot_count, i,
+                 grant_port[i], chosen_perm[i]);
+          errors++;
+        end
+        if (issue.grant_valid[i] != valid_exp
+            || (valid_exp && int'(issue.grant_output[i]) != chosen_perm[i])) begin
+          $error("slot %0d phase %0d input %0d: issued grant differs", slot_count, phase, i);
+          errors++;
+        end
+        if (valid_exp) grants_seen++;
+      end
+
+      // Ledger state seen by fill
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (issue.credit_nonzero[j] != (credits[j] > 0)) begin
+          $error("slot %0d phase %0d output %0d: credit_nonzero %0d, credit %0d", slot_count,
+                 phase, j, issue.credit_nonzero[j], credits[j]);
+          errors++;
+        end
+        if (credits[j] == 0) zero_credit_cycles++;
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if (snap.avail_nonzero[i][j] != (occ[i][j] - gif[i][j] > 0)) begin
+            $error("slot %0d phase %0d edge (%0d, %0d): avail_nonzero %0d, avail %0d",
+                   slot_count, phase, i, j, snap.avail_nonzero[i][j], occ[i][j] - gif[i][j]);
+            errors++;
+          end
+          if (snap.weight[i][j] != snapshot[i][j]) begin
+            $error("slot %0d phase %0d edge (%0d, %0d): weight %0d, expected %0d", slot_count,
+                   phase, i, j, snap.weight[i][j], snapshot[i][j]);
+            errors++;
+          end
+          if (phase == 0 && snapshot[i][j] == 8'd255) saturated_weights++;
+        end
+      end
+
+      // Crossbar selects of the grants two slots back
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        bit valid_exp;
+        valid_exp = (phase == int'(PHASE_SELECT)) && select_valid[1][j];
+        if (xsel.valid[j] != valid_exp
+            || (valid_exp && int'(xsel.input_port[j]) != select_input[1][j])) begin
+          $error("slot %0d phase %0d output %0d: select %0d/%0d, expected %0d/%0d", slot_count,
+                 phase, j, xsel.valid[j], xsel.input_port[j], valid_exp, select_input[1][j]);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stimulus, driven on the falling edge after the checks
+  // --------------------------------------------------------------------------
+  int          run_slots;
+  int unsigned seed;
+  int          reset_slot;
+  int          return_percent [NUM_PORTS];
+
+  function automatic logic [TS_W-1:0] head_ts(int i, int j, bit was_empty);
+    int pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 3) return TS_W'($urandom());
+    if (was_empty) return TS_W'(slot_count);
+    return TS_W'(int'(ts[i][j]) + $urandom_range(0, 3));
+  endfunction
+
+  task automatic drive_events();
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      int cells;
+      int j;
+      cells = 0;
+      for (int k = 0; k < NUM_PORTS; k++) cells += occ[i][k];
+
+      // Enqueue, with input 0 filling edge (0, 0) while output 0 is off
+      j = (slot_count < FILL_SLOTS && i == 0) ? 0 : $urandom_range(0, NUM_PORTS - 1);
+      enq_valid[i]   = (cells < NUM_CELLS) && ((slot_count < FILL_SLOTS && i == 0)
+                                               || ($urandom_range(0, 99) < 45));
+      enq_output[i]  = PORT_W'(j);
+      enq_head_ts[i] = head_ts(i, j, occ[i][j] == 0);
+
+      // Dequeue of last slot's grant
+      deq_valid[i]   = deq_due[i];
+      deq_output[i]  = PORT_W'(deq_port[i]);
+      deq_null[i]    = deq_due[i] && ($urandom_range(0, 99) < 10);
+      deq_head_ts[i] = head_ts(i, deq_port[i], 1'b0);
+    end
+  endtask
+
+  task automatic drive_noise();
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      enq_valid[i]   = 1'($urandom());
+      enq_output[i]  = PORT_W'($urandom());
+      enq_head_ts[i] = TS_W'($urandom());
+      deq_valid[i]   = 1'($urandom());
+      deq_null[i]    = 1'($urandom());
+      deq_output[i]  = PORT_W'($urandom());
+      deq_head_ts[i] = TS_W'($urandom());
+    end
+  endtask
+
+  task automatic drive_config();
+    int pick;
+    if ($urandom_range(0, 299) != 0) return;
+    pick = $urandom_range(0, 5);
+    case (pick)
+      0: cfg.input_enable  = ($urandom_range(0, 2) == 0) ? NUM_PORTS'($urandom()) : '1;
+      1: cfg.output_enable = (slot_count < FILL_SLOTS) ? NUM_PORTS'({$urandom()} & ~1)
+                           : ($urandom_range(0, 2) == 0) ? NUM_PORTS'($urandom()) : '1;
+      2: cfg.weight_mode   = weight_mode_e'($urandom_range(0, 1));
+      3: cfg.age_threshold = ($urandom_range(0, 1) == 0) ? TS_W'($urandom_range(0, 40))
+                                                         : TS_W'($urandom());
+      4: cfg.age_boost     = WEIGHT_W'($urandom());
+      default: cfg.class_weight = 16'($urandom());
+    endcase
+  endtask
+
+  task automatic drive_returns();
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      credit_ret[j] = 1'b0;
+      if (owed[j] > 0 && $urandom_range(0, 99) < return_percent[j]) begin
+        credit_ret[j] = 1'b1;
+        owed[j]--;
+        returned[j]++;
+      end
+    end
+  endtask
+
+  task automatic drive_chosen();
+    chosen.valid = 1'b0;
+    if (phase == 4 && !(slot_count == 0)) begin
+      int order [NUM_PORTS];
+      for (int i = 0; i < NUM_PORTS; i++) order[i] = i;
+      order.shuffle();
+      chosen.valid = 1'b1;
+      for (int i = 0; i < NUM_PORTS; i++) chosen.perm[i] = PORT_W'(order[i]);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (cycles > 0) begin
+      if (phase == int'(PHASE_EVENT)) drive_events();
+      else drive_noise();
+      drive_config();
+      drive_returns();
+      drive_chosen();
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    errors = 0;
+    cycles = 0;
+    grants_seen = 0;
+    zero_credit_cycles = 0;
+    boosted_weights = 0;
+    age_mode_weights = 0;
+    saturated_weights = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("slots=%d", run_slots)) run_slots = 3000;
+    if (!$value$plusargs("reset_slot=%d", reset_slot)) reset_slot = -1;
+    process::self().srandom(seed);
+
+    // Spec table values of the compression
+    if (compress_ref(63) != 63 || compress_ref(64) != 64 || compress_ref(191) != 127
+        || compress_ref(192) != 128 || compress_ref(447) != 191 || compress_ref(448) != 192
+        || compress_ref(959) != 255 || compress_ref(960) != 255 || compress_ref(70) != 67) begin
+      $error("reference compression disagrees with the table");
+      errors++;
+    end
+
+    for (int j = 0; j < NUM_PORTS; j++) return_percent[j] = (j == 3) ? 2 : 30;
+    cfg.input_enable     = '1;
+    cfg.output_enable    = NUM_PORTS'(~1);
+    cfg.class_weight     = 16'h1111;
+    cfg.weight_mode      = WEIGHT_QUEUE_LENGTH;
+    cfg.age_threshold    = 16'h0400;
+    cfg.age_boost        = 8'h40;
+    cfg.mc_age_threshold = 16'h0400;
+    cfg.pack_timeout     = 16'h0040;
+    cfg.rnd_seed         = 32'h2545F491;
+    cfg.search_seed      = 32'h9E3779B9;
+    cfg.seed_load        = 1'b0;
+    chosen.valid         = 1'b0;
+    chosen.perm          = '0;
+    credit_ret           = '0;
+    drive_noise();
+    model_reset();
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Output 0 comes back once edge (0, 0) has filled past the last range
+    wait (slot_count == FILL_SLOTS);
+    @(negedge clk);
+    cfg.output_enable = '1;
+
+    if (reset_slot > 0) begin
+      wait (slot_count == reset_slot && phase == 3);
+      @(negedge clk);
+      rst_n = 1'b0;
+      for (int j = 0; j < NUM_PORTS; j++) owed[j] = 0;
+      repeat (5) @(negedge clk);
+      rst_n = 1'b1;
+      wait (slot_count == FILL_SLOTS);
+      @(negedge clk);
+      cfg.output_enable = '1;
+    end
+
+    // Credits of output 3 stall, then recover
+    wait (slot_count == FILL_SLOTS + 200);
+    return_percent[3] = 0;
+    wait (slot_count == FILL_SLOTS + 400);
+    return_percent[3] = 40;
+
+    wait (slot_count == run_slots);
+    $display("grants %0d, cycles with an output out of credit %0d, saturated weights %0d",
+             grants_seen, zero_credit_cycles, saturated_weights);
+    $display("boosted weights %0d, weights in age mode %0d", boosted_weights, age_mode_weights);
+    if (grants_seen == 0 || zero_credit_cycles == 0 || saturated_weights == 0
+        || boosted_weights == 0 || age_mode_weights == 0) begin
+      $error("stimulus missed a case: grants, credit, saturation, boost or age mode");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+  end
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG) $fatal(1, "TEST FAILED: watchdog after %0d cycles", cycles);
+    if (errors > 20) $fatal(1, "TEST FAILED with %0d errors", errors);
+  end
+
+endmodule

@@ -1,0 +1,183 @@
+// ============================================================================
+// mps_wgt.sv : edge ledger and weight snapshot
+// ============================================================================
+
+module mps_wgt
+  import mps_pkg::*;
+#(
+  parameter int NUM_PORTS = 16,
+  parameter int NUM_CELLS = 1024
+) (
+  input  logic      clk,
+  input  logic      rst_n,
+  mps_slot_if.unit  slot,
+  mps_cfg_if.unit   cfg,
+  mps_qevt_if.sched qevt [NUM_PORTS],
+  mps_issue_if.wgt  issue,
+  mps_snap_if.wgt   snap
+);
+
+  localparam int PORT_W  = $clog2(NUM_PORTS);
+  localparam int AVAIL_W = $clog2(NUM_CELLS + 1);
+  localparam int GIF_W   = 2;
+
+  // --------------------------------------------------------------------------
+  // Queue events per input
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0]              enq_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0]  enq_output;
+  logic [NUM_PORTS-1:0][TS_W-1:0]    enq_age;
+  logic [NUM_PORTS-1:0]              deq_valid;
+  logic [NUM_PORTS-1:0]              deq_null;
+  logic [NUM_PORTS-1:0][PORT_W-1:0]  deq_output;
+  logic [NUM_PORTS-1:0][TS_W-1:0]    deq_age;
+
+  // The age of the new head is taken once per input here, so the edges only
+  // select it or increment their own age.
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_event
+    assign enq_valid[i]  = qevt[i].enq_valid;
+    assign enq_output[i] = qevt[i].enq_output;
+    assign enq_age[i]    = slot.slot - qevt[i].enq_head_ts;
+    assign deq_valid[i]  = qevt[i].deq_valid;
+    assign deq_null[i]   = qevt[i].deq_null;
+    assign deq_output[i] = qevt[i].deq_output;
+    assign deq_age[i]    = slot.slot - qevt[i].deq_head_ts;
+  end
+
+  // --------------------------------------------------------------------------
+  // Ledger
+  // --------------------------------------------------------------------------
+  // Each edge keeps avail = occ - gif instead of occ, and the head age
+  // (T - ts) mod 2^16 instead of ts. Both are exact, and they keep the
+  // subtractions out of the phase 7 weight path.
+  logic                                             ledger_update;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              enq_hit;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              deq_hit;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              grant_hit;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][AVAIL_W-1:0] avail_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][AVAIL_W-1:0] avail_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GIF_W-1:0]   gif_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GIF_W-1:0]   gif_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][TS_W-1:0]    age_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][TS_W-1:0]    age_next;
+
+  assign ledger_update = (slot.phase == PHASE_EVENT);
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        enq_hit[i][j]   = enq_valid[i] && (enq_output[i] == PORT_W'(unsigned'(j)));
+        deq_hit[i][j]   = deq_valid[i] && (deq_output[i] == PORT_W'(unsigned'(j)));
+        grant_hit[i][j] = issue.grant_valid[i] && (issue.grant_output[i] == PORT_W'(unsigned'(j)));
+
+        avail_next[i][j] = avail_q[i][j]
+                         + AVAIL_W'(enq_hit[i][j])
+                         + AVAIL_W'(deq_hit[i][j] && deq_null[i])
+                         - AVAIL_W'(grant_hit[i][j]);
+        gif_next[i][j]   = gif_q[i][j]
+                         + GIF_W'(grant_hit[i][j])
+                         - GIF_W'(deq_hit[i][j]);
+
+        if (deq_hit[i][j]) begin
+          age_next[i][j] = deq_age[i];
+        end else if (enq_hit[i][j]) begin
+          age_next[i][j] = enq_age[i];
+        end else begin
+          age_next[i][j] = age_q[i][j] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!rst_n) begin
+        avail_q[i] <= '0;
+        gif_q[i]   <= '0;
+      end else if (ledger_update) begin
+        avail_q[i] <= avail_next[i];
+        gif_q[i]   <= gif_next[i];
+      end
+    end
+  end
+
+  // Ages are not reset. Every edge with avail > 0 has had a queue event since
+  // reset, which loaded its age, and a weight reads the age only then.
+  always_ff @(posedge clk) begin
+    if (ledger_update) begin
+      age_q <= age_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Configuration sampled with the ledger
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0] input_enable_q;
+  logic [NUM_PORTS-1:0] output_enable_q;
+  weight_mode_e         weight_mode_q;
+  logic [TS_W-1:0]      age_threshold_q;
+  logic [WEIGHT_W-1:0]  age_boost_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_enable_q  <= '0;
+      output_enable_q <= '0;
+      weight_mode_q   <= WEIGHT_QUEUE_LENGTH;
+      age_threshold_q <= '0;
+      age_boost_q     <= '0;
+    end else if (ledger_update) begin
+      input_enable_q  <= cfg.input_enable;
+      output_enable_q <= cfg.output_enable;
+      weight_mode_q   <= cfg.weight_mode;
+      age_threshold_q <= cfg.age_threshold;
+      age_boost_q     <= cfg.age_boost;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Weights under the ledger
+  // --------------------------------------------------------------------------
+  logic                                              snapshot_load;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_q;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        logic [WEIGHT_W-1:0] boost;
+        logic                edge_open;
+
+        avail_nonzero[i][j] = (avail_q[i][j] != '0);
+        edge_open = avail_nonzero[i][j] && input_enable_q[i] && output_enable_q[j]
+                 && issue.credit_nonzero[j];
+        boost = (age_q[i][j] >= age_threshold_q) ? age_boost_q : '0;
+
+        if (!edge_open) begin
+          weight_next[i][j] = '0;
+        end else if (weight_mode_q == WEIGHT_AGE) begin
+          weight_next[i][j] = add_saturate(WEIGHT_W'(1), compress(age_q[i][j]));
+        end else begin
+          weight_next[i][j] = add_saturate(compress(COMPRESS_IN_W'(avail_q[i][j])), boost);
+        end
+      end
+    end
+  end
+
+  // Snapshot
+  assign snapshot_load = (slot.phase == PHASE_SNAPSHOT);
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!rst_n) begin
+        weight_q[i] <= '0;
+      end else if (snapshot_load) begin
+        weight_q[i] <= weight_next[i];
+      end
+    end
+  end
+
+  assign snap.weight        = weight_q;
+  assign snap.avail_nonzero = avail_nonzero;
+
+endmodule
