@@ -27,7 +27,7 @@ SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-li
 
 TESTS ?= top sched vbm egr ing rnd csr xbar ram
 
-.PHONY: lint elab test test-alt formal quality mutants clean
+.PHONY: lint elab test test-alt formal quality mutants synth clean
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -85,11 +85,15 @@ clean:
 formal:
 	@pass=0; fail=0; \
 	for job in dv/formal/*/*.sby; do \
-	  name=$$(basename $$(dirname $$job))_$$(basename $$job .sby); \
-	  if (cd $$(dirname $$job) && sby -f -d $(CURDIR)/build/formal/$$name $$(basename $$job)) \
-	       > build/formal_$$name.log 2>&1 && grep -q 'DONE (PASS' build/formal_$$name.log; \
-	  then echo "formal $$name PASS"; pass=$$((pass+1)); \
-	  else echo "formal $$name FAIL"; tail -20 build/formal_$$name.log; fail=$$((fail+1)); fi; \
+	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
+	  for task in $${tasks:-single}; do \
+	    name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
+	    [ "$$task" = single ] && task=""; \
+	    if (cd $$(dirname $$job) && timeout 1200 sby -f -d $(CURDIR)/build/formal/$$name $$(basename $$job) $$task) \
+	         > build/formal_$$name.log 2>&1 && grep -q 'DONE (PASS' build/formal_$$name.log; \
+	    then echo "formal $$name PASS"; pass=$$((pass+1)); \
+	    else echo "formal $$name FAIL"; tail -20 build/formal_$$name.log; fail=$$((fail+1)); fi; \
+	  done; \
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
@@ -98,3 +102,15 @@ formal:
 # ----------------------------------------------------------------------------
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS) --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS)
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing of one build at the slow corner (outside CI)
+# ----------------------------------------------------------------------------
+MACRO_NAMES = $(basename $(notdir $(MACRO_MODELS)))
+
+synth: | build
+	@mkdir -p build/synth_$(BUILD)
+	$(SYNTH) --top mps_top --sdc syn/mps_top.sdc -f rtl/mps_rtl.f $(PARAMS_$(BUILD)) \
+	  --stat build/synth_$(BUILD)/cells.txt -o build/synth_$(BUILD)/mps_top.v \
+	  2>&1 | tee build/synth_$(BUILD)/synth.log
+	@grep -q 'FLOW-040' build/synth_$(BUILD)/synth.log

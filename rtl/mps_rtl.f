@@ -1,5 +1,6 @@
-// Common sources of both builds
+// Sources of both builds, in compile order
 rtl/mps_pkg.sv
+rtl/egr/mps_egr_pkg.sv
 rtl/if/mps_slot_if.sv
 rtl/if/mps_cell_if.sv
 rtl/if/mps_qevt_if.sv
@@ -13,3 +14,18 @@ rtl/if/mps_sched_obs_if.sv
 rtl/if/mps_snap_if.sv
 rtl/if/mps_match_if.sv
 rtl/if/mps_issue_if.sv
+rtl/common/mps_reset_sync.sv
+rtl/common/mps_ram_sp.sv
+rtl/common/mps_ram_1r1w.sv
+rtl/ing/mps_ing.sv
+rtl/sched/mps_rnd.sv
+rtl/sched/mps_sel.sv
+rtl/sched/mps_wgt.sv
+rtl/sched/mps_fill.sv
+rtl/sched/mps_sched.sv
+rtl/xbar/mps_xbar.sv
+rtl/egr/mps_egr_seq.sv
+rtl/egr/mps_egr_align.sv
+rtl/egr/mps_egr.sv
+rtl/csr/mps_csr.sv
+rtl/top/mps_slot_timer.sv

@@ -76,7 +76,7 @@ module mps_top
   // --------------------------------------------------------------------------
   mps_cfg_if       #(.NUM_PORTS(NUM_PORTS)) cfg ();
   mps_stat_if                               stat     [NUM_PORTS] ();
-  mps_cell_if                               cell     [NUM_PORTS] ();
+  mps_cell_if                               cells    [NUM_PORTS] ();
   mps_qevt_if      #(.NUM_PORTS(NUM_PORTS)) qevt     [NUM_PORTS] ();
   mps_grant_if     #(.NUM_PORTS(NUM_PORTS)) grant    [NUM_PORTS] ();
   mps_lane_if                               lane_in  [NUM_PORTS] ();
@@ -133,7 +133,7 @@ module mps_top
       .s_axis_tkeep  (s_axis_tkeep[port]),
       .s_axis_tlast  (s_axis_tlast[port]),
       .s_axis_tuser  (s_axis_tuser[port]),
-      .cell          (cell[port]),
+      .cell_out      (cells[port]),
       .stat          (stat[port])
     );
 
@@ -146,7 +146,7 @@ module mps_top
       .slot    (slot),
       .cfg     (cfg),
       .port_id (PORT_ID),
-      .cell    (cell[port]),
+      .cell_in (cells[port]),
       .qevt    (qevt[port]),
       .grant   (grant[port]),
       .lane    (lane_in[port])
