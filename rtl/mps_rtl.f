@@ -29,3 +29,9 @@ rtl/egr/mps_egr_align.sv
 rtl/egr/mps_egr.sv
 rtl/csr/mps_csr.sv
 rtl/top/mps_slot_timer.sv
+rtl/vbm/mps_vbm_list.sv
+rtl/vbm/mps_vbm_wrr.sv
+rtl/vbm/mps_vbm_oldest.sv
+rtl/vbm/mps_vbm_store.sv
+rtl/vbm/mps_vbm.sv
+rtl/top/mps_top.sv

@@ -7,3 +7,4 @@ rtl/csr/mps_csr_chk.sv
 rtl/ing/mps_ing_chk.sv
 rtl/sched/mps_wgt_chk.sv
 rtl/sched/mps_fill_chk.sv
+rtl/vbm/mps_vbm_chk.sv

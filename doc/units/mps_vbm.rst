@@ -1,0 +1,279 @@
+==========================================
+mps_vbm Buffer Manager Microarchitecture
+==========================================
+
+1. Design
+=========
+
+Each input has one buffer manager. It stores the cells handed over by the
+ingress, keeps them in linked lists per queue and returns them on its lane
+when the scheduler grants an edge. Everything runs on the slot of eight
+cycles, and every step has a fixed phase, so an enqueue and a dequeue can be
+taken in every slot without arbitration.
+
+The unit is split into five modules.
+
+======================= ===========================================================
+Module                  Function
+======================= ===========================================================
+``mps_vbm``             Cell handshake, queue index, queue events, top of the unit
+``mps_vbm_list``        Head, tail and link RAMs, queue flags, head stamps, free list
+``mps_vbm_wrr``         Class pointer and count per edge, class pick after a grant
+``mps_vbm_oldest``      Oldest head stamp of one edge (two instances)
+``mps_vbm_store``       Even and odd cell banks, lane driver
+======================= ===========================================================
+
+1.1 Parameters and sizes
+------------------------
+
+The tables are sized from the two parameters as follows. Queue q of output j
+and class c is q = 4j + c, and the four multicast queues follow at 4N + c.
+
+========================= ======================== ============ ============
+Item                      Size                     16 ports     64 ports
+========================= ======================== ============ ============
+Cells (``NUM_CELLS``)     parameter                512          1,024
+Queues                    4N + 4                   68           260
+Head RAM                  queues x log2(cells)     68 x 9       260 x 10
+Tail RAM                  queues x log2(cells)     68 x 9       260 x 10
+Link RAM                  cells x (log2(cells)+16) 512 x 25     1,024 x 26
+Even and odd banks, each  4 cells x 256 bits       2,048 x 256  4,096 x 256
+Queue flags (flops)       queues                   68           260
+Head stamps (flops)       queues x 16              68 x 16      260 x 16
+Class state (flops)       N x (2 + 4)              16 x 6       64 x 6
+========================= ======================== ============ ============
+
+The link word of a cell holds the pointer and enqueue stamp of its successor.
+The multicast group field will be added to it when multicast is built.
+
+1.2 Ports
+---------
+
+The unit has the following ports.
+
+=========== ========================== =========================================
+Port        Interface                  Use
+=========== ========================== =========================================
+``clk``     wire                       Clock
+``rst_n``   wire                       Synchronous reset, active low
+``slot``    ``mps_slot_if.unit``       Phase and slot counter
+``cfg``     ``mps_cfg_if.unit``        Class weights
+``port_id`` ``[log2(N)-1:0]``          Input number, read by the checker only
+``cell``    ``mps_cell_if.vbm``        Cells from the ingress
+``qevt``    ``mps_qevt_if.vbm``        Enqueue and dequeue events
+``grant``   ``mps_grant_if.vbm``       Grants from the fill
+``lane``    ``mps_lane_if.src``        Cell beats toward the crossbar
+=========== ========================== =========================================
+
+Because ``cell`` is a keyword of SystemVerilog configurations, the port is
+declared as the escaped identifier ``\cell`` and connected as ``.\cell (...)``.
+
+2. Slot Operation
+=================
+
+2.1 Enqueue
+-----------
+
+``cell.ready`` is high in phase 0 when a preallocated free cell is held. On a
+transfer, the queue index is taken from the header in phase 0 and the cell
+pointer from the preallocation register. The queue operation then runs in the
+same slot, as listed below.
+
+===== ===========================================================================
+Phase Enqueue step
+===== ===========================================================================
+0     Header decoded, queue and cell registered
+1     Tail of the queue read
+2     Queue flag and head stamp set when the queue was empty, tail registered
+3     Tail written, link word of the old tail written with (cell, stamp)
+4     Head written when the queue was empty
+5     Edge oldest head stamp computed
+6     Enqueue event presented
+===== ===========================================================================
+
+The stamp is the slot counter of the slot of the transfer. Beat b arrives in
+phase b and is written to its bank one cycle later.
+
+2.2 Grant to lane
+-----------------
+
+A grant in phase 6 of slot g reaches the lane in slot g + 2, as the
+following pipeline shows.
+
+============= ===== ==================================================================
+Slot          Phase Step
+============= ===== ==================================================================
+g             6     Grant captured
+g             7     Class pick on the queue flags, which include the enqueue of slot g
+g + 1         0     Head and tail of the picked queue read
+g + 1         1     Link word of the head read, head and single-cell flag registered
+g + 1         2     Queue flag cleared or head stamp taken from the link word
+g + 1         3     Head written with the successor
+g + 1         5     Edge oldest head stamp computed, read pointer loaded
+g + 1         6     Dequeue event presented, beat 0 read from the even bank
+g + 1         7     Beat 1 read
+g + 2         0-5   Beats 2 to 7 read, beat b on the lane in phase b
+g + 2         5     Cell pushed onto the free list
+g + 2         6     Free list popped into the preallocation register when it is empty
+g + 3         0     The cell can be handed to the ingress again
+============= ===== ==================================================================
+
+A grant that finds all four classes of the edge empty skips the list and bank
+accesses. It presents a dequeue event with ``deq_null`` set and drives eight
+all-zero beats, which form a null cell.
+
+The class pick follows the weighted round robin of the interface
+specification. The pointer and count of an edge change only on a grant that
+serves a class, so a null grant leaves them unchanged.
+
+2.3 Same slot and same queue
+----------------------------
+
+The dequeue of grant g - 1 and the enqueue of slot g act in that order. When
+both name one queue and the dequeue removes its only cell, the enqueue treats
+the queue as empty and writes the head, and the dequeue writes no head. When
+the queue holds more cells, the dequeue rewrites the head and the enqueue
+appends after the tail, which is a different cell. Both orders read the
+state that the previous slot left in the RAMs, so no bypass is needed.
+
+2.4 Queue events
+----------------
+
+Both events are computed from the queue flags and head stamps after the
+updates of phase 2, so they describe the edge after every event of the slot.
+For an enqueue and a dequeue on one edge, ``enq_head_ts`` and
+``deq_head_ts`` are therefore equal. The oldest head is the one with the
+largest (T - ts) mod 2^16 among the nonempty classes, the lower class on a
+tie. An edge with no cell reports the current slot counter.
+
+Every cell of one input carries its own stamp, because at most one cell is
+enqueued per slot. Ties therefore occur only across a wrap of the slot counter.
+
+3. RAM Access Plan
+==================
+
+Every RAM is single-port. The tables below give the access of each RAM in
+each phase. A cell is counted in the slot in which its step is taken, and an
+access is made only when its step has work. No RAM has more than one access
+in a cycle, so none has more than eight in a slot.
+
+3.1 Head, tail and link RAMs
+----------------------------
+
+The list RAMs are accessed as follows.
+
+===== ========================= ========================= ==================================
+Phase Head RAM                  Tail RAM                  Link RAM
+===== ========================= ========================= ==================================
+0     read head(dequeue queue)  read tail(dequeue queue)
+1                               read tail(enqueue queue)  read link(dequeue head)
+2
+3     write head(dequeue queue) write tail(enqueue queue) write link(old tail) = (cell, stamp)
+4     write head(enqueue queue)
+5                                                         write link(retired cell) = free head
+6                                                         read link(free head) for the pop
+7
+===== ========================= ========================= ==================================
+
+The head RAM has at most three accesses per slot, the tail RAM three and the
+link RAM four.
+
+3.2 Cell banks
+--------------
+
+The banks are accessed as follows, with b the beat number.
+
+===== ======================= =======================
+Phase Even bank               Odd bank
+===== ======================= =======================
+0     read beat 2             write beat 7 (previous)
+1     write beat 0            read beat 3
+2     read beat 4             write beat 1
+3     write beat 2            read beat 5
+4     read beat 6             write beat 3
+5     write beat 4            read beat 7
+6     read beat 0 (next)      write beat 5
+7     write beat 6            read beat 1 (next)
+===== ======================= =======================
+
+The write stream runs one cycle behind the cell interface and the read stream
+two cycles ahead of the lane, so each bank writes in one parity of phase and
+reads in the other. Each bank has eight accesses per slot at full load. The
+address of beat b of cell k is 4k + b div 2.
+
+A retired cell returns to the free list in phase 5 of slot g + 2, after its
+last read, and a new cell is written from phase 1 of the following slot at
+the earliest.
+
+4. Free List
+============
+
+The free list is a linked list through the link RAM, pushed and popped at its
+head. Cells at and above a high-water mark have never been used and are
+handed out first, so reset needs no sweep. Reset preallocates cell 0 and sets
+the mark to 1.
+
+The preallocation register is refilled in phase 6 from the high-water mark,
+or by a pop from the list that completes in phase 7. A cell therefore returns
+to the ingress in slot g + 3 after the grant of slot g that freed it, and
+``cell.ready`` in slot s is high exactly when fewer than ``NUM_CELLS`` cells
+are held, counting every transfer before slot s and releasing the cells of
+grants of slot s - 3 and earlier.
+
+A whole queue can be spliced onto the free list in constant time by writing
+link(tail) = free head and moving the free head to the queue head. The
+splice is not built in this release, because flushing is not. The link RAM is
+idle in phases 0, 2 and 7, so the splice fits without a change of the plan.
+
+5. Verification
+===============
+
+5.1 Assertions
+--------------
+
+The checker ``mps_vbm_chk`` holds the following concurrent assertions.
+
+=============== =====================================================================
+Assertion       Property
+=============== =====================================================================
+a_*_port        At most one access per cycle on each list RAM and bank
+a_count         Free cells, preallocated, retiring and queued cells add up to the size
+a_ownership     Each cell is unused, free, held or queued, and moves only between
+                allowed states
+a_order         A followed cell leaves its queue after exactly the cells ahead of it
+a_nonempty      The queue flags match the queue lengths
+a_deq_queue     A dequeue names a nonempty queue
+a_ready_*       Ready only in phase 0, and always when a free cell exists
+a_refused       A cell offered without ready is not taken
+a_header        Taken cells are unicast, to a built output, from this input
+a_grant_kind    Grants are unicast or none
+a_enq_phase     Events only in phase 6
+a_lane_*        Every lane cell has exactly eight beats, sop on the first
+=============== =====================================================================
+
+5.2 Proof
+---------
+
+The list core ``mps_vbm_list`` is proved in a harness that replaces the class
+pick by a free choice among nonempty queues, made in phase 7 as the pick is,
+and tags a freely chosen enqueued cell. The harness holds the slot counter at
+zero, because no proved property reads the stamps. The properties are cell
+conservation, ownership, the order of the tagged cell, the queue flags and a
+single access per RAM port and cycle. The proof is bounded, with the depths
+below in cycles (eight per slot).
+
+============ ======= ======= ======= ====================================
+Task         Queues  Cells   Depth   Purpose
+============ ======= ======= ======= ====================================
+``cells4``   4       4       56      Free list reuse within the bound
+``cells16``  20      16      40      Queue count of four ports
+``cover4``   4       4       56      Reuse and ordered dequeue reached
+============ ======= ======= ======= ====================================
+
+5.3 Testbench
+-------------
+
+The testbench ``tb_vbm`` runs the unit at 16 ports with 512 cells and at 64
+ports with 1,024 cells. A reference holds a FIFO per queue, the round robin
+state per edge and the count of held cells. It checks every lane beat of every
+cell, null cells, every event field, and ``cell.ready`` in every phase.

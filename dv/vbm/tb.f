@@ -1,0 +1,2 @@
+dv/vbm/tb_vbm_env.sv
+dv/vbm/tb_vbm.sv

@@ -1,0 +1,505 @@
+// ============================================================================
+// tb_vbm_env.sv : buffer manager stimulus, reference and checks
+// ============================================================================
+
+module tb_vbm_env
+  import mps_pkg::*;
+#(
+  parameter int NUM_PORTS = 16,
+  parameter int NUM_CELLS = 512
+) (
+  input  logic clk,
+  input  logic enable,
+  output logic done,
+  output int   errors
+);
+
+  localparam int PORT_W      = $clog2(NUM_PORTS);
+  localparam int LANE_DELAY  = 2;
+  localparam int FREE_DELAY  = 3;
+
+  // --------------------------------------------------------------------------
+  // Device under test
+  // --------------------------------------------------------------------------
+  logic              rst_n;
+  logic [PORT_W-1:0] port_id;
+
+  mps_slot_if                          slot_bus ();
+  mps_cfg_if   #(.NUM_PORTS(NUM_PORTS)) cfg ();
+  mps_cell_if                          cell_bus ();
+  mps_qevt_if  #(.NUM_PORTS(NUM_PORTS)) qevt ();
+  mps_grant_if #(.NUM_PORTS(NUM_PORTS)) grant ();
+  mps_lane_if                          lane ();
+
+  mps_vbm #(
+    .NUM_PORTS (NUM_PORTS),
+    .NUM_CELLS (NUM_CELLS)
+  ) u_dut (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .slot    (slot_bus),
+    .cfg     (cfg),
+    .port_id (port_id),
+    .cell_in  (cell_bus),
+    .qevt    (qevt),
+    .grant   (grant),
+    .lane    (lane)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reference state
+  // --------------------------------------------------------------------------
+  typedef struct {
+    int unsigned tag;
+    int unsigned stamp;
+    int          dest;
+    int          cls;
+  } ref_cell_t;
+
+  typedef struct {
+    bit          valid;
+    bit          is_null;
+    ref_cell_t   entry;
+  } lane_expect_t;
+
+  ref_cell_t    queues [NUM_PORTS][NUM_CLASSES][$];
+  int           rr_pointer [NUM_PORTS];
+  int           rr_count [NUM_PORTS];
+  lane_expect_t lane_plan [int];
+  int           return_slots [$];
+  int           held;
+
+  bit           deq_expected;
+  bit           deq_expected_null;
+  int           deq_expected_output;
+  bit           enq_expected;
+  int           enq_expected_output;
+
+  // Stimulus settings
+  int           total_slots;
+  int           cell_percent;
+  int           grant_percent;
+  int           empty_grant_percent;
+  int           hot_percent;
+  string        mode;
+  int           seed;
+
+  int unsigned  next_tag;
+  bit           presenting;
+  ref_cell_t    presented;
+  bit           accepted_now;
+  bit           transferring;
+  ref_cell_t    transfer;
+  int           enqueued;
+  int           dequeued;
+  int           null_grants;
+  int           full_slots;
+  int           both_slots;
+  int           refused;
+
+  // --------------------------------------------------------------------------
+  // Cell content
+  // --------------------------------------------------------------------------
+  function automatic int unsigned mix(int unsigned tag, int beat, int word);
+    int unsigned x;
+    x = tag * 32'h9E3779B1 + beat * 32'h85EBCA77 + word * 32'hC2B2AE3D + 32'h165667B1;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B3C6D;
+    x = x ^ (x >> 12);
+    x = x * 32'h297A2D39;
+    x = x ^ (x >> 15);
+    return x;
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] beat_data(ref_cell_t c, int beat);
+    logic [BEAT_W-1:0] data;
+    cell_header_t      header;
+    for (int w = 0; w < BEAT_W / 32; w++) begin
+      data[32*w+:32] = mix(c.tag, beat, w);
+    end
+    if (beat == 0) begin
+      header            = '0;
+      header.cell_type  = CELL_UNICAST;
+      header.cls        = CLASS_W'(c.cls);
+      header.cont       = data[4];
+      header.source     = PORT_FIELD_W'(port_id);
+      header.dest       = PORT_FIELD_W'(c.dest);
+      header.byte_count = 8'(1 + (c.tag % 240));
+      data[HEADER_W-1:0] = header;
+    end
+    return data;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reference helpers
+  // --------------------------------------------------------------------------
+  function automatic bit edge_nonempty(int edge_output);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (queues[edge_output][c].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Oldest head stamp of an edge, the current slot when the edge is empty
+  function automatic int unsigned oldest_stamp(int edge_output, int unsigned now);
+    int unsigned best_age;
+    int unsigned best_stamp;
+    bit          found;
+    found      = 1'b0;
+    best_age   = 0;
+    best_stamp = now;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (queues[edge_output][c].size() != 0) begin
+        int unsigned age;
+        age = (now - queues[edge_output][c][0].stamp) & 32'hFFFF;
+        if (!found || (age > best_age)) begin
+          found      = 1'b1;
+          best_age   = age;
+          best_stamp = queues[edge_output][c][0].stamp;
+        end
+      end
+    end
+    return best_stamp & 32'hFFFF;
+  endfunction
+
+  function automatic int weight_of(int c);
+    int w;
+    w = int'(cfg.class_weight[c]);
+    return (w == 0) ? 1 : w;
+  endfunction
+
+  // Weighted round robin of the specification, -1 when every class is empty
+  function automatic int pick_class(int edge_output);
+    int c;
+    c = rr_pointer[edge_output];
+    if ((queues[edge_output][c].size() != 0) && (rr_count[edge_output] < weight_of(c))) begin
+      rr_count[edge_output]++;
+      return c;
+    end
+    for (int step = 1; step <= NUM_CLASSES; step++) begin
+      int candidate;
+      candidate = (c + step) % NUM_CLASSES;
+      if (queues[edge_output][candidate].size() != 0) begin
+        rr_pointer[edge_output] = candidate;
+        rr_count[edge_output]   = 1;
+        return candidate;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int random_nonempty_edge();
+    int candidates [$];
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (edge_nonempty(j)) candidates.push_back(j);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Settings per mode
+  // --------------------------------------------------------------------------
+  function automatic void apply_mode(int slot_index);
+    case (mode)
+      "sustained": begin
+        cell_percent        = 100;
+        grant_percent       = 100;
+        empty_grant_percent = 0;
+      end
+      "deep": begin
+        // Half fill, then one enqueue and one dequeue per slot
+        cell_percent        = 100;
+        grant_percent       = (slot_index < NUM_CELLS / 2) ? 0 : 100;
+        empty_grant_percent = 0;
+      end
+      "full": begin
+        // Fill past capacity, drain, and repeat
+        if ((slot_index % (3 * NUM_CELLS)) < (3 * NUM_CELLS / 2)) begin
+          cell_percent  = 100;
+          grant_percent = 15;
+        end else begin
+          cell_percent  = 25;
+          grant_percent = 100;
+        end
+        empty_grant_percent = 3;
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Slot loop
+  // --------------------------------------------------------------------------
+  int unsigned now;
+  int          phase;
+  int          slot_index;
+  int          cycles;
+
+  task automatic check(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) begin
+        $error("[%0dx%0d] slot %0d phase %0d: %s", NUM_PORTS, NUM_CELLS, slot_index, phase, what);
+      end
+    end
+  endtask
+
+  // Observe cycle outputs, then advance the reference
+  task automatic observe();
+    // Cell handshake in phase 0
+    if (phase == 0) begin
+      while ((return_slots.size() != 0) && (return_slots[0] <= slot_index)) begin
+        void'(return_slots.pop_front());
+        held--;
+      end
+      check(cell_bus.ready == (held < NUM_CELLS),
+            $sformatf("ready %0b with %0d cells held", cell_bus.ready, held));
+      if (!cell_bus.ready) full_slots++;
+      accepted_now = presenting && cell_bus.ready;
+      transferring = accepted_now;
+      enq_expected = accepted_now;
+      if (accepted_now) begin
+        presented.stamp = now;
+        queues[presented.dest][presented.cls].push_back(presented);
+        transfer = presented;
+        enq_expected_output = presented.dest;
+        held++;
+        enqueued++;
+        presenting = 1'b0;
+      end else if (presenting) begin
+        refused++;
+      end
+    end else begin
+      check(!cell_bus.ready, "ready outside phase 0");
+    end
+
+    // Queue events in phase 6, then the grant of this slot
+    if (phase == int'(PHASE_EVENT)) begin
+      check(qevt.enq_valid == enq_expected, "enqueue event valid");
+      if (enq_expected && qevt.enq_valid) begin
+        check(int'(qevt.enq_output) == enq_expected_output,
+              $sformatf("enqueue output %0d, expected %0d", qevt.enq_output, enq_expected_output));
+        check(int'(qevt.enq_head_ts) == oldest_stamp(enq_expected_output, now),
+              $sformatf("enqueue head stamp %0d, expected %0d", qevt.enq_head_ts,
+                        oldest_stamp(enq_expected_output, now)));
+      end
+      check(qevt.deq_valid == deq_expected, "dequeue event valid");
+      if (deq_expected && qevt.deq_valid) begin
+        check(qevt.deq_null == deq_expected_null,
+              $sformatf("dequeue null %0b, expected %0b", qevt.deq_null, deq_expected_null));
+        check(int'(qevt.deq_output) == deq_expected_output,
+              $sformatf("dequeue output %0d, expected %0d", qevt.deq_output, deq_expected_output));
+        check(int'(qevt.deq_head_ts) == oldest_stamp(deq_expected_output, now),
+              $sformatf("dequeue head stamp %0d, expected %0d", qevt.deq_head_ts,
+                        oldest_stamp(deq_expected_output, now)));
+      end
+      if (enq_expected && deq_expected && !deq_expected_null) both_slots++;
+
+      deq_expected = (grant.kind == GRANT_UNICAST);
+      if (deq_expected) begin
+        int j;
+        int c;
+        lane_expect_t plan;
+        j = int'(grant.output_port);
+        c = pick_class(j);
+        deq_expected_output = j;
+        deq_expected_null   = (c < 0);
+        plan.valid   = 1'b1;
+        plan.is_null = (c < 0);
+        if (c >= 0) begin
+          plan.entry = queues[j][c].pop_front();
+          return_slots.push_back(slot_index + FREE_DELAY);
+          dequeued++;
+        end else begin
+          null_grants++;
+        end
+        lane_plan[slot_index + LANE_DELAY] = plan;
+      end
+    end else begin
+      check(!qevt.enq_valid && !qevt.deq_valid, "queue event outside phase 6");
+    end
+
+    // Lane
+    if (lane_plan.exists(slot_index)) begin
+      lane_expect_t plan;
+      plan = lane_plan[slot_index];
+      check(lane.valid, "lane valid missing");
+      check(lane.sop == (phase == 0), "lane sop");
+      if (plan.is_null) begin
+        check(lane.data == '0, $sformatf("null cell beat %0d not zero", phase));
+      end else begin
+        check(lane.data == beat_data(plan.entry, phase),
+              $sformatf("lane beat %0d of cell tag %0d (dest %0d class %0d) differs",
+                        phase, plan.entry.tag, plan.entry.dest, plan.entry.cls));
+      end
+      if (phase == 7) lane_plan.delete(slot_index);
+    end else begin
+      check(!lane.valid && !lane.sop, "unexpected lane beat");
+    end
+  endtask
+
+  // Drive the inputs of the next cycle
+  task automatic drive(int next_phase, bit stopping);
+    cfg.class_weight <= cfg.class_weight;
+    if (next_phase == 0) begin
+      apply_mode(slot_index);
+      if (stopping) begin
+        cell_percent  = 0;
+        grant_percent = 100;
+        empty_grant_percent = 0;
+      end
+      if (chance(2)) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          cfg.class_weight[c] <= CLASS_WEIGHT_W'($urandom_range(15));
+        end
+      end
+      if (!presenting && chance(cell_percent)) begin
+        presenting    = 1'b1;
+        presented.tag = next_tag++;
+        presented.cls = $urandom_range(NUM_CLASSES - 1);
+        if (chance(hot_percent)) begin
+          presented.dest = $urandom_range(2);
+        end else begin
+          presented.dest = $urandom_range(NUM_PORTS - 1);
+        end
+      end
+    end
+    cell_bus.valid <= presenting && (next_phase == 0);
+    if ((next_phase != 0) && transferring) begin
+      cell_bus.data <= beat_data(transfer, next_phase);
+    end else if (presenting) begin
+      cell_bus.data <= beat_data(presented, next_phase);
+    end else begin
+      cell_bus.data <= BEAT_W'({8{mix(slot_index, next_phase, 7)}});
+    end
+
+    grant.kind        <= GRANT_NONE;
+    grant.output_port <= PORT_W'($urandom_range(NUM_PORTS - 1));
+    if (next_phase == int'(PHASE_EVENT)) begin
+      if (chance(grant_percent)) begin
+        int j;
+        j = random_nonempty_edge();
+        if (chance(empty_grant_percent) || (j < 0 && chance(empty_grant_percent * 4))) begin
+          j = $urandom_range(NUM_PORTS - 1);
+        end
+        if (j >= 0) begin
+          grant.kind        <= GRANT_UNICAST;
+          grant.output_port <= PORT_W'(j);
+        end
+      end
+    end else if (chance(5)) begin
+      grant.kind <= grant_kind_e'($urandom_range(3));
+    end
+  endtask
+
+  function automatic int queued_cells();
+    int total;
+    total = 0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        total += queues[j][c].size();
+      end
+    end
+    return total;
+  endfunction
+
+  initial begin
+    done   = 1'b0;
+    errors = 0;
+    rst_n  = 1'b0;
+    port_id = '0;
+    slot_bus.phase = '0;
+    slot_bus.slot  = '0;
+    cell_bus.valid = 1'b0;
+    cell_bus.data  = '0;
+    grant.kind        = GRANT_NONE;
+    grant.output_port = '0;
+    cfg.input_enable  = '1;
+    cfg.output_enable = '1;
+    cfg.class_weight  = 16'h1111;
+    cfg.weight_mode   = WEIGHT_QUEUE_LENGTH;
+    cfg.age_threshold = 16'h0400;
+    cfg.age_boost     = 8'h40;
+    cfg.mc_age_threshold = 16'h0400;
+    cfg.pack_timeout  = 16'h0040;
+    cfg.rnd_seed      = 32'h2545F491;
+    cfg.search_seed   = 32'h9E3779B9;
+    cfg.seed_load     = 1'b0;
+
+    wait (enable);
+
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+
+    if (!$value$plusargs("slots=%d", total_slots)) total_slots = 3000;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("cell_pct=%d", cell_percent)) cell_percent = 70;
+    if (!$value$plusargs("grant_pct=%d", grant_percent)) grant_percent = 70;
+    if (!$value$plusargs("empty_pct=%d", empty_grant_percent)) empty_grant_percent = 10;
+    if (!$value$plusargs("hot_pct=%d", hot_percent)) hot_percent = 30;
+    port_id = PORT_W'($urandom_range(NUM_PORTS - 1));
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg.class_weight[c] = CLASS_WEIGHT_W'($urandom_range(15));
+    end
+
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      rr_pointer[j] = 0;
+      rr_count[j]   = 0;
+    end
+    held         = 0;
+    next_tag     = 1;
+    presenting   = 1'b0;
+    transferring = 1'b0;
+    deq_expected = 1'b0;
+    enq_expected = 1'b0;
+
+    repeat (5) @(negedge clk);
+
+    // Inputs change at the falling edge and outputs are read one time unit
+    // later, both ahead of the rising edge that ends the cycle. Slot 0 starts
+    // in the first cycle after reset.
+    rst_n      = 1'b1;
+    now        = 0;
+    phase      = 0;
+    slot_index = 0;
+    cycles     = 0;
+
+    forever begin
+      bit stopping;
+      bit finished;
+      stopping = (slot_index >= total_slots);
+      slot_bus.phase <= PHASE_W'(phase);
+      slot_bus.slot  <= TS_W'(now);
+      drive(phase, stopping);
+      #1;
+      observe();
+      finished = stopping && (queued_cells() == 0) && (lane_plan.size() == 0)
+                 && !deq_expected && (phase == 7) && (held == return_slots.size());
+      if (finished) break;
+      if (phase == 7) begin
+        slot_index++;
+        now = (now + 1) & 32'hFFFF;
+      end
+      phase = (phase + 1) % 8;
+      cycles++;
+      if (cycles > 8 * (total_slots + 4 * NUM_CELLS + 100)) begin
+        $fatal(1, "TEST FAILED [%0dx%0d]: watchdog after %0d cycles", NUM_PORTS, NUM_CELLS, cycles);
+      end
+      @(negedge clk);
+    end
+
+    check(enqueued == dequeued, $sformatf("%0d cells in, %0d out", enqueued, dequeued));
+    $display("[%0dx%0d] seed %0d mode %s: %0d slots, %0d cells in, %0d out, %0d null grants, %0d slots with enqueue and dequeue, %0d slots not ready, %0d refusals, %0d errors",
+             NUM_PORTS, NUM_CELLS, seed, mode, slot_index, enqueued, dequeued, null_grants, both_slots,
+             full_slots, refused, errors);
+    done = 1'b1;
+  end
+
+endmodule
