@@ -14,13 +14,11 @@ package mps_pkg;
   localparam int MAX_PORTS       = 64;
   localparam int PORT_FIELD_W    = 8;
   localparam int GROUP_W         = 6;
-  localparam int NUM_GROUPS      = 64;
   localparam int BEAT_W          = 256;
   localparam int BEAT_BYTES      = 32;
   localparam int KEEP_W          = 32;
   localparam int BEATS_PER_CELL  = 8;
   localparam int BEAT_IDX_W      = 3;
-  localparam int CELL_BYTES      = 256;
   localparam int HEADER_BYTES    = 16;
   localparam int HEADER_W        = 128;
   localparam int PAYLOAD_BYTES   = 240;
@@ -34,7 +32,6 @@ package mps_pkg;
   localparam int CLASS_WEIGHT_W  = 4;
   localparam int TIMEOUT_W       = 16;
   localparam int SEED_W          = 32;
-  localparam int COUNTER_W       = 32;
 
   // s_axis_tuser, sampled on the first beat of a packet
   localparam int TUSER_IN_W      = 9;
