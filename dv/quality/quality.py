@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+# =============================================================================
+# quality.py : throughput and matching quality of a scheduler run
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+try:
+    from scipy.optimize import linear_sum_assignment
+except ImportError:
+    linear_sum_assignment = None
+
+# Targets of the requirements
+SERVED_RATIO_MIN = 0.99
+OCCUPANCY_GROWTH_MAX = 1.10
+WEIGHT_RATIO_MIN = 0.90
+TREND_BASE = (10000, 15000)
+TREND_TAIL = 5000
+
+
+def fail(text):
+    print(f'quality: {text}')
+    sys.exit(1)
+
+
+def read_header(path):
+    with open(path) as handle:
+        words = handle.readline().split()
+    if not words or words[0] != '#':
+        fail(f'{path} has no header line')
+    fields = dict(zip(words[1::2], words[2::2]))
+    return int(fields['ports']), int(fields['slots']), fields['traffic'], float(fields['load'])
+
+
+def verdict(met):
+    return 'met' if met else 'MISSED'
+
+
+def main():
+    parser = argparse.ArgumentParser(description='scheduler quality figures')
+    parser.add_argument('run', help='folder written by the quality harness')
+    args = parser.parse_args()
+
+    compute_path = os.path.join(args.run, 'compute.txt')
+    matrix_path = os.path.join(args.run, 'matrices.bin')
+    slot_path = os.path.join(args.run, 'slots.txt')
+    for path in (compute_path, matrix_path, slot_path):
+        if not os.path.exists(path):
+            fail(f'missing {path}')
+    if linear_sum_assignment is None:
+        fail('scipy is not installed (pip install scipy)')
+
+    ports, slots, traffic, load = read_header(compute_path)
+    slot_table = np.loadtxt(slot_path, dtype=np.int64, ndmin=2)
+    compute = np.loadtxt(compute_path, dtype=np.int64, ndmin=2)
+    matrices = np.fromfile(matrix_path, dtype=np.uint8)
+    if slot_table.shape != (slots, 6):
+        fail(f'slots.txt holds {slot_table.shape[0]} slots, expected {slots}')
+    count = compute.shape[0]
+    if count < slots - 1 or compute.shape[1] != 4 + ports:
+        fail(f'compute.txt holds {count} computations for {slots} slots')
+    if matrices.size != count * ports * ports:
+        fail(f'matrices.bin holds {matrices.size} bytes for {count} computations')
+    matrices = matrices.reshape(count, ports, ports)
+
+    # Served over offered
+    offered = slot_table[:, 1].sum()
+    accepted = slot_table[:, 2].sum()
+    served = slot_table[:, 3].sum()
+    served_ratio = served / offered if offered else 0.0
+
+    # Occupancy trend
+    occupancy = slot_table[:, 5].astype(float)
+    base = occupancy[TREND_BASE[0]:TREND_BASE[1]]
+    tail = occupancy[-TREND_TAIL:]
+    trend_known = slots >= TREND_BASE[1] and base.size > 0
+    growth = tail.mean() / base.mean() if trend_known and base.mean() > 0 else float('nan')
+
+    # Chosen weight against maximum-weight matching
+    chosen_index = compute[:, 3]
+    sums = compute[:, 1:3]
+    chosen_sum = sums[np.arange(count), chosen_index]
+    chosen_perm = compute[:, 4:]
+    rows = np.arange(ports)
+    recomputed = matrices[np.arange(count)[:, None], rows[None, :], chosen_perm].astype(np.int64).sum(1)
+    inconsistent = int((recomputed != chosen_sum).sum())
+    best = np.empty(count, np.int64)
+    for k in range(count):
+        row, col = linear_sum_assignment(matrices[k], maximize=True)
+        best[k] = int(matrices[k][row, col].astype(np.int64).sum())
+    weight_ratio = chosen_sum.mean() / best.mean() if best.mean() > 0 else float('nan')
+
+    print(f'run: {ports} ports, {traffic} traffic, load {load:.3f}, {slots} slots, '
+          f'{count} computations')
+    print(f'{"figure":44s} {"value":>12s} {"target":>12s}  result')
+    print(f'{"served / offered cells":44s} {served_ratio:12.4f} {">= " + str(SERVED_RATIO_MIN):>12s}  '
+          f'{verdict(served_ratio >= SERVED_RATIO_MIN)}')
+    if trend_known:
+        print(f'{"occupancy last 5000 / slots 10000-15000":44s} {growth:12.4f} '
+              f'{"<= " + str(OCCUPANCY_GROWTH_MAX):>12s}  {verdict(growth <= OCCUPANCY_GROWTH_MAX)}')
+    else:
+        print(f'{"occupancy last 5000 / slots 10000-15000":44s} {"n/a":>12s} '
+              f'{"<= " + str(OCCUPANCY_GROWTH_MAX):>12s}  MISSED (run shorter than 15000 slots)')
+    print(f'{"mean chosen / maximum matching weight":44s} {weight_ratio:12.4f} '
+          f'{">= " + str(WEIGHT_RATIO_MIN):>12s}  {verdict(weight_ratio >= WEIGHT_RATIO_MIN)}'
+          + ('' if traffic == 'diagonal' else ' (target set for diagonal traffic)'))
+    print(f'offered {offered} cells, accepted {accepted}, served {served}, '
+          f'refused at full buffers {offered - accepted}')
+    print(f'mean occupancy: slots 10000-15000 {base.mean() if base.size else float("nan"):.1f}, '
+          f'last 5000 {tail.mean():.1f} cells')
+    print(f'mean chosen weight {chosen_sum.mean():.1f}, mean maximum weight {best.mean():.1f}, '
+          f'random candidate chosen in {int((chosen_index != 0).sum())} computations')
+    if inconsistent:
+        print(f'warning: {inconsistent} computations report a chosen sum that differs from the '
+              f'dumped matrix')
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())

@@ -1,0 +1,1 @@
+dv/quality/tb_quality.sv

@@ -1,0 +1,1 @@
+dv/sched/tb_sched.sv

@@ -1,0 +1,583 @@
+// ============================================================================
+// tb_sched.sv : mps_sched testbench against model vectors
+// ============================================================================
+
+
+module tb_sched #(
+  parameter int NUM_PORTS     = 16,
+  parameter int NUM_SEARCHERS = 4,
+  parameter int MAX_SLOTS     = (NUM_PORTS > 16) ? 2048 : 8192
+);
+  import mps_pkg::*;
+
+  localparam int PORT_W         = $clog2(NUM_PORTS);
+  localparam int NUM_CANDIDATES = 2;
+  localparam int SUM_W          = WEIGHT_W + PORT_W;
+  localparam int ROWS           = MAX_SLOTS * NUM_PORTS;
+  localparam int ROW_W          = NUM_PORTS * WEIGHT_W;
+  localparam int HALF_PERIOD    = 5;
+  localparam int MAX_REPORTS    = 30;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and the unit under test
+  // --------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  mps_slot_if                                                         slot_if ();
+  mps_cfg_if       #(.NUM_PORTS(NUM_PORTS))                           cfg_if ();
+  mps_qevt_if      #(.NUM_PORTS(NUM_PORTS))                           qevt_if [NUM_PORTS] ();
+  mps_grant_if     #(.NUM_PORTS(NUM_PORTS))                           grant_if [NUM_PORTS] ();
+  mps_credit_if                                                       credit_if [NUM_PORTS] ();
+  mps_xsel_if      #(.NUM_PORTS(NUM_PORTS))                           xsel_if ();
+  mps_sched_obs_if #(.NUM_PORTS(NUM_PORTS), .NUM_CANDIDATES(NUM_CANDIDATES)) obs_if ();
+
+  mps_sched #(
+    .NUM_PORTS     (NUM_PORTS),
+    .NUM_SEARCHERS (NUM_SEARCHERS)
+  ) dut (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .slot   (slot_if),
+    .cfg    (cfg_if),
+    .qevt   (qevt_if),
+    .grant  (grant_if),
+    .credit (credit_if),
+    .xsel   (xsel_if),
+    .obs    (obs_if)
+  );
+
+  // --------------------------------------------------------------------------
+  // Per-port wiring of the interface arrays
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0]             enq_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] enq_output;
+  logic [NUM_PORTS-1:0][TS_W-1:0]   enq_head_ts;
+  logic [NUM_PORTS-1:0]             deq_valid;
+  logic [NUM_PORTS-1:0]             deq_null;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] deq_output;
+  logic [NUM_PORTS-1:0][TS_W-1:0]   deq_head_ts;
+  logic [NUM_PORTS-1:0]             credit_ret;
+  grant_kind_e                      grant_kind   [NUM_PORTS];
+  logic [PORT_W-1:0]                grant_output [NUM_PORTS];
+
+  for (genvar g = 0; g < NUM_PORTS; g++) begin : g_port
+    assign qevt_if[g].enq_valid   = enq_valid[g];
+    assign qevt_if[g].enq_output  = enq_output[g];
+    assign qevt_if[g].enq_head_ts = enq_head_ts[g];
+    assign qevt_if[g].deq_valid   = deq_valid[g];
+    assign qevt_if[g].deq_null    = deq_null[g];
+    assign qevt_if[g].deq_output  = deq_output[g];
+    assign qevt_if[g].deq_head_ts = deq_head_ts[g];
+    assign credit_if[g].ret       = credit_ret[g];
+    assign grant_kind[g]          = grant_if[g].kind;
+    assign grant_output[g]        = grant_if[g].output_port;
+  end
+
+  // --------------------------------------------------------------------------
+  // Model vectors
+  // --------------------------------------------------------------------------
+  logic [31:0]      meta_mem        [0:2];
+  logic [255:0]     config_mem      [0:MAX_SLOTS-1];
+  logic [15:0]      arrival_mem     [0:ROWS-1];
+  logic [63:0]      qevt_mem        [0:ROWS-1];
+  logic [7:0]       egress_mem      [0:ROWS-1];
+  logic [15:0]      grant_mem       [0:ROWS-1];
+  logic [15:0]      xsel_mem        [0:ROWS-1];
+  logic [ROW_W-1:0] snapshot_mem    [0:ROWS-1];
+  logic [63:0]      compute_mem     [0:MAX_SLOTS-1];
+  logic [47:0]      compute_row_mem [0:ROWS-1];
+
+  // --------------------------------------------------------------------------
+  // Buffer manager and egress state
+  // --------------------------------------------------------------------------
+  logic [TS_W-1:0] stamp_q [NUM_PORTS][NUM_PORTS][NUM_CLASSES][$];
+  int              class_pointer [NUM_PORTS][NUM_PORTS];
+  int              class_count   [NUM_PORTS][NUM_PORTS];
+  bit              pick_valid    [NUM_PORTS];
+  int              pick_output   [NUM_PORTS];
+  int              pick_class    [NUM_PORTS];
+  int              egress_count  [NUM_PORTS];
+  bit              egress_arrival[NUM_PORTS];
+
+  // --------------------------------------------------------------------------
+  // Run state and results
+  // --------------------------------------------------------------------------
+  int          slots;
+  int          reset_at;
+  bit          valid_noise;
+  int          reset_phase;
+  int unsigned tb_seed;
+  int          errors;
+  int          env_errors;
+  int          result_count;
+  int          results_this_slot;
+  int          checked_results;
+  int          checked_grants;
+  int          latency_min;
+  int          latency_max;
+  int          latency_count;
+  longint      cycle_total;
+  longint      snap_seen [0:MAX_SLOTS-1];
+  string       vector_dir;
+
+  // --------------------------------------------------------------------------
+  // Reporting
+  // --------------------------------------------------------------------------
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= MAX_REPORTS) $error("%s", text);
+  endfunction
+
+  function automatic void env_fail(string text);
+    env_errors++;
+    errors++;
+    if (errors <= MAX_REPORTS) $error("environment disagrees with model: %s", text);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Buffer manager rules
+  // --------------------------------------------------------------------------
+  function automatic logic [TS_W-1:0] head_ts(int i, int j, int slot);
+    logic [TS_W-1:0] best;
+    logic [TS_W-1:0] best_age;
+    logic [TS_W-1:0] age;
+    bit              found;
+    best     = '0;
+    best_age = '0;
+    found    = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (stamp_q[i][j][c].size() != 0) begin
+        age = TS_W'(slot) - stamp_q[i][j][c][0];
+        if (!found || age > best_age) begin
+          best     = stamp_q[i][j][c][0];
+          best_age = age;
+          found    = 1;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int pick(int i, int j, logic [15:0] weights);
+    int current;
+    int weight;
+    int candidate;
+    current = class_pointer[i][j];
+    weight  = int'(weights[4*current +: 4]);
+    if (weight == 0) weight = 1;
+    if (stamp_q[i][j][current].size() != 0 && class_count[i][j] < weight) begin
+      class_count[i][j]++;
+      return current;
+    end
+    for (int step = 1; step <= NUM_CLASSES; step++) begin
+      candidate = (current + step) % NUM_CLASSES;
+      if (stamp_q[i][j][candidate].size() != 0) begin
+        class_pointer[i][j] = candidate;
+        class_count[i][j]   = 1;
+        return candidate;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void environment_reset();
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) stamp_q[i][j][c].delete();
+        class_pointer[i][j] = 0;
+        class_count[i][j]   = 0;
+      end
+      pick_valid[i]     = 0;
+      pick_output[i]    = 0;
+      pick_class[i]     = 0;
+      egress_count[i]   = 0;
+      egress_arrival[i] = 0;
+    end
+    for (int k = 0; k < MAX_SLOTS; k++) snap_seen[k] = -1;
+    result_count      = 0;
+    results_this_slot = 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Inputs of one cycle, driven just after its rising edge
+  // --------------------------------------------------------------------------
+  task automatic drive_reset_values();
+    slot_if.phase            = '0;
+    slot_if.slot             = '0;
+    cfg_if.input_enable      = '1;
+    cfg_if.output_enable     = '1;
+    cfg_if.class_weight      = 16'h1111;
+    cfg_if.weight_mode       = WEIGHT_QUEUE_LENGTH;
+    cfg_if.age_threshold     = 16'h0400;
+    cfg_if.age_boost         = 8'h40;
+    cfg_if.mc_age_threshold  = 16'h0400;
+    cfg_if.pack_timeout      = 16'h0040;
+    cfg_if.rnd_seed          = 32'h2545F491;
+    cfg_if.search_seed       = 32'h9E3779B9;
+    cfg_if.seed_load         = 1'b0;
+    enq_valid                = '0;
+    deq_valid                = '0;
+    deq_null                 = '0;
+    credit_ret               = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      enq_output[i]  = PORT_W'($urandom);
+      enq_head_ts[i] = TS_W'($urandom);
+      deq_output[i]  = PORT_W'($urandom);
+      deq_head_ts[i] = TS_W'($urandom);
+    end
+  endtask
+
+  task automatic drive_cycle(int cycle);
+    int          phase;
+    int          slot;
+    int          row;
+    logic [255:0] line;
+    logic [15:0] arrival;
+    logic [63:0] expected_event;
+    logic [7:0]  egress;
+    int          j;
+    int          c;
+
+    phase = cycle % SLOT_CYCLES;
+    slot  = cycle / SLOT_CYCLES;
+    line  = config_mem[slot];
+    slot_if.phase = PHASE_W'(phase);
+    slot_if.slot  = TS_W'(slot);
+
+    // Configuration and seed load
+    if (phase == int'(line[171:169])) begin
+      cfg_if.input_enable  = NUM_PORTS'(line[63:0]);
+      cfg_if.output_enable = NUM_PORTS'(line[127:64]);
+      cfg_if.class_weight  = line[143:128];
+      cfg_if.age_threshold = line[159:144];
+      cfg_if.age_boost     = line[167:160];
+      cfg_if.weight_mode   = weight_mode_e'(line[168]);
+      cfg_if.rnd_seed      = line[207:176];
+      cfg_if.search_seed   = line[239:208];
+    end
+    cfg_if.seed_load = line[172] && (phase == int'(line[175:173]));
+
+    // Egress drain and credit return
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      egress = egress_mem[slot * NUM_PORTS + o];
+      credit_ret[o] = 1'b0;
+      if (phase == int'(egress[2:0])) begin
+        if (egress[3] && egress_count[o] > 0) begin
+          egress_count[o]--;
+          credit_ret[o] = 1'b1;
+        end
+        if (credit_ret[o] != egress[4])
+          env_fail($sformatf("slot %0d output %0d credit return %0b, model %0b",
+                             slot, o, credit_ret[o], egress[4]));
+      end
+    end
+
+    // Queue events in phase 6, noise on the idle fields otherwise
+    enq_valid = '0;
+    deq_valid = '0;
+    deq_null  = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      enq_output[i]  = PORT_W'($urandom);
+      enq_head_ts[i] = TS_W'($urandom);
+      deq_output[i]  = PORT_W'($urandom);
+      deq_head_ts[i] = TS_W'($urandom);
+    end
+    if (valid_noise && phase != int'(PHASE_EVENT)) begin
+      enq_valid = NUM_PORTS'({$urandom, $urandom});
+      deq_valid = NUM_PORTS'({$urandom, $urandom});
+      deq_null  = NUM_PORTS'({$urandom, $urandom});
+    end
+    if (phase == int'(PHASE_EVENT)) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        row     = slot * NUM_PORTS + i;
+        arrival = arrival_mem[row];
+        if (arrival[0]) begin
+          j = int'(arrival[15:8]);
+          c = int'(arrival[2:1]);
+          stamp_q[i][j][c].push_back(TS_W'(slot));
+          enq_valid[i]  = 1'b1;
+          enq_output[i] = PORT_W'(j);
+        end
+        if (pick_valid[i]) begin
+          deq_valid[i]  = 1'b1;
+          deq_output[i] = PORT_W'(pick_output[i]);
+          if (pick_class[i] < 0) begin
+            deq_null[i] = 1'b1;
+          end else begin
+            void'(stamp_q[i][pick_output[i]][pick_class[i]].pop_front());
+          end
+          pick_valid[i] = 0;
+        end
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (enq_valid[i]) enq_head_ts[i] = head_ts(i, int'(enq_output[i]), slot);
+        if (deq_valid[i]) deq_head_ts[i] = head_ts(i, int'(deq_output[i]), slot);
+        expected_event = qevt_mem[slot * NUM_PORTS + i];
+        if (enq_valid[i] != expected_event[0] || deq_valid[i] != expected_event[32]
+            || (enq_valid[i] && ({enq_output[i], enq_head_ts[i]}
+                                 != {PORT_W'(expected_event[15:8]), expected_event[31:16]}))
+            || (deq_valid[i] && ({deq_null[i], deq_output[i], deq_head_ts[i]}
+                                 != {expected_event[33], PORT_W'(expected_event[47:40]),
+                                     expected_event[63:48]})))
+          env_fail($sformatf("slot %0d input %0d queue event %h %h %h / %h %h %h %h, model %h",
+                             slot, i, enq_valid[i], enq_output[i], enq_head_ts[i], deq_valid[i],
+                             deq_null[i], deq_output[i], deq_head_ts[i], expected_event));
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Outputs of one cycle, checked in its second half
+  // --------------------------------------------------------------------------
+  task automatic check_cycle(int cycle);
+    int          phase;
+    int          slot;
+    int          row;
+    logic [15:0] expected;
+    logic [63:0] summary;
+    logic [47:0] detail;
+    bit          match_now;
+    bit          match_next;
+    bit          select_ok;
+    bit          select_any;
+    int          k;
+
+    phase = cycle % SLOT_CYCLES;
+    slot  = cycle / SLOT_CYCLES;
+
+    // Snapshot k throughout slot k
+    match_now  = 1;
+    match_next = (slot + 1 < slots);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (obs_if.snapshot[i] != snapshot_mem[slot * NUM_PORTS + i]) match_now = 0;
+      if (match_next && obs_if.snapshot[i] != snapshot_mem[(slot + 1) * NUM_PORTS + i])
+        match_next = 0;
+    end
+    if (!match_now) begin
+      for (int i = 0; i < NUM_PORTS; i++)
+        if (obs_if.snapshot[i] != snapshot_mem[slot * NUM_PORTS + i])
+          fail($sformatf("slot %0d phase %0d snapshot row %0d: %h, expected %h", slot, phase, i,
+                         obs_if.snapshot[i], snapshot_mem[slot * NUM_PORTS + i]));
+      if (match_next && snap_seen[slot + 1] < 0) snap_seen[slot + 1] = cycle_total;
+    end else if (snap_seen[slot] < 0) begin
+      snap_seen[slot] = cycle_total;
+    end
+
+    // Computation results
+    if (obs_if.result_valid) begin
+      k = result_count;
+      result_count++;
+      results_this_slot++;
+      if (k > slot) fail($sformatf("slot %0d: result of computation %0d before its snapshot",
+                                   slot, k));
+      if (k < slots) begin
+        summary = compute_mem[k];
+        checked_results++;
+        if (obs_if.candidate_sum[0] != SUM_W'(summary[15:0])
+            || obs_if.candidate_sum[1] != SUM_W'(summary[31:16]))
+          fail($sformatf("computation %0d sums %0d %0d, expected %0d %0d", k,
+                         obs_if.candidate_sum[0], obs_if.candidate_sum[1],
+                         summary[15:0], summary[31:16]));
+        if (obs_if.chosen_index != summary[32])
+          fail($sformatf("computation %0d chosen index %0d, expected %0d", k,
+                         obs_if.chosen_index, summary[32]));
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          detail = compute_row_mem[k * NUM_PORTS + i];
+          if (obs_if.candidate[0][i] != PORT_W'(detail[7:0]))
+            fail($sformatf("computation %0d held candidate input %0d: %0d, expected %0d", k, i,
+                           obs_if.candidate[0][i], detail[7:0]));
+          if (obs_if.candidate[1][i] != PORT_W'(detail[15:8]))
+            fail($sformatf("computation %0d random candidate input %0d: %0d, expected %0d", k, i,
+                           obs_if.candidate[1][i], detail[15:8]));
+          if (obs_if.chosen[i] != PORT_W'(detail[23:16]))
+            fail($sformatf("computation %0d chosen input %0d: %0d, expected %0d", k, i,
+                           obs_if.chosen[i], detail[23:16]));
+          if (obs_if.corrected_valid[i] != detail[24])
+            fail($sformatf("computation %0d corrected valid input %0d: %0b, expected %0b", k, i,
+                           obs_if.corrected_valid[i], detail[24]));
+          else if (detail[24] && (obs_if.corrected_output[i] != PORT_W'(detail[39:32])
+                                  || obs_if.corrected_weight[i] != detail[47:40]))
+            fail($sformatf("computation %0d corrected edge input %0d: %0d weight %0d, expected %0d weight %0d",
+                           k, i, obs_if.corrected_output[i], obs_if.corrected_weight[i],
+                           detail[39:32], detail[47:40]));
+        end
+      end
+    end
+
+    // Grants in phase 6, then the class pick
+    if (phase == int'(PHASE_EVENT)) begin
+      if (slot >= 1 && result_count < slot)
+        fail($sformatf("slot %0d: grants presented before the result of computation %0d",
+                       slot, slot - 1));
+      checked_grants++;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        row      = slot * NUM_PORTS + i;
+        expected = grant_mem[row];
+        if (expected[8]) begin
+          if (grant_kind[i] != GRANT_UNICAST || grant_output[i] != PORT_W'(expected[7:0]))
+            fail($sformatf("slot %0d input %0d grant %s to %0d, expected unicast to %0d", slot, i,
+                           grant_kind[i].name(), grant_output[i], expected[7:0]));
+        end else if (grant_kind[i] != GRANT_NONE) begin
+          fail($sformatf("slot %0d input %0d grant %s to %0d, expected none", slot, i,
+                         grant_kind[i].name(), grant_output[i]));
+        end
+        if (grant_kind[i] == GRANT_UNICAST) begin
+          pick_valid[i]  = 1;
+          pick_output[i] = int'(grant_output[i]);
+          pick_class[i]  = pick(i, int'(grant_output[i]), cfg_if.class_weight);
+        end
+      end
+    end
+
+    // Crossbar selects in phase 0
+    if (phase == int'(PHASE_SELECT)) begin
+      select_ok  = 1;
+      select_any = 0;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        expected = xsel_mem[slot * NUM_PORTS + o];
+        egress_arrival[o] = xsel_if.valid[o];
+        if (xsel_if.valid[o] != expected[8]
+            || (expected[8] && xsel_if.input_port[o] != PORT_W'(expected[7:0]))) begin
+          select_ok = 0;
+          fail($sformatf("slot %0d output %0d select %0b from %0d, expected %0b from %0d", slot,
+                         o, xsel_if.valid[o], xsel_if.input_port[o], expected[8],
+                         expected[7:0]));
+        end
+        if (expected[8]) select_any = 1;
+      end
+      if (slot >= 3 && select_ok && select_any && snap_seen[slot - 3] >= 0) begin
+        latency_count++;
+        if (int'(cycle_total - snap_seen[slot - 3]) < latency_min)
+          latency_min = int'(cycle_total - snap_seen[slot - 3]);
+        if (int'(cycle_total - snap_seen[slot - 3]) > latency_max)
+          latency_max = int'(cycle_total - snap_seen[slot - 3]);
+      end
+    end
+
+    // End of slot: rate check and egress arrivals
+    if (phase == SLOT_CYCLES - 1) begin
+      if (slot >= 1 && results_this_slot != 1)
+        fail($sformatf("slot %0d: %0d results, expected one", slot, results_this_slot));
+      results_this_slot = 0;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (egress_arrival[o]) egress_count[o]++;
+        egress_arrival[o] = 0;
+        if (egress_count[o] > EGR_FIFO_CELLS)
+          fail($sformatf("slot %0d output %0d egress FIFO holds %0d cells", slot, o,
+                         egress_count[o]));
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Clock and watchdog
+  // --------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle_total <= cycle_total + 1;
+    if (cycle_total > longint'(2 * (slots + 64) * SLOT_CYCLES + 1000))
+      $fatal(1, "TEST FAILED: watchdog after %0d cycles", cycle_total);
+  end
+
+  // --------------------------------------------------------------------------
+  // Test sequence
+  // --------------------------------------------------------------------------
+  task automatic apply_reset();
+    int length;
+    length = 2 + int'($urandom_range(0, 8));
+    rst_n  = 1'b0;
+    drive_reset_values();
+    repeat (length) @(posedge clk);
+    #1;
+    environment_reset();
+  endtask
+
+  task automatic run_from_reset(int cycles);
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      rst_n = 1'b1;
+      drive_cycle(cycle);
+      @(negedge clk);
+      check_cycle(cycle);
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  initial begin
+    int limit;
+    rst_n       = 1'b0;
+    cycle_total = 0;
+    errors      = 0;
+    env_errors  = 0;
+    checked_results = 0;
+    checked_grants  = 0;
+    latency_min   = 1 << 30;
+    latency_max   = -1;
+    latency_count = 0;
+    begin
+      if (!$value$plusargs("seed=%d", tb_seed)) tb_seed = 1;
+      void'($urandom(tb_seed));
+      if (!$value$plusargs("vecdir=%s", vector_dir))
+        $fatal(1, "TEST FAILED: no +vecdir given");
+      meta_mem[0] = 'x;
+      $readmemh({vector_dir, "/meta.hex"}, meta_mem);
+      if ($isunknown(meta_mem[0]) || meta_mem[0] != NUM_PORTS)
+        $fatal(1, "TEST FAILED: vectors %s are not for %0d ports", vector_dir, NUM_PORTS);
+      slots = int'(meta_mem[1]);
+      if (slots > MAX_SLOTS || slots < 8)
+        $fatal(1, "TEST FAILED: %0d slots outside the testbench range", slots);
+      if ($value$plusargs("slots=%d", limit) && limit < slots) slots = limit;
+      if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+      valid_noise = $test$plusargs("valid_noise");
+      if (!$value$plusargs("reset_phase=%d", reset_phase)) reset_phase = 0;
+      reset_phase = reset_phase % SLOT_CYCLES;
+      compute_row_mem[slots * NUM_PORTS - 1] = '1;
+      grant_mem[slots * NUM_PORTS - 1]       = '1;
+      $readmemh({vector_dir, "/config.hex"}, config_mem);
+      $readmemh({vector_dir, "/arrivals.hex"}, arrival_mem);
+      $readmemh({vector_dir, "/qevt.hex"}, qevt_mem);
+      $readmemh({vector_dir, "/egress.hex"}, egress_mem);
+      $readmemh({vector_dir, "/grant.hex"}, grant_mem);
+      $readmemh({vector_dir, "/xsel.hex"}, xsel_mem);
+      $readmemh({vector_dir, "/snapshot.hex"}, snapshot_mem);
+      $readmemh({vector_dir, "/compute.hex"}, compute_mem);
+      $readmemh({vector_dir, "/compute_row.hex"}, compute_row_mem);
+      if (compute_row_mem[slots * NUM_PORTS - 1] == '1 || grant_mem[slots * NUM_PORTS - 1] == '1)
+        $fatal(1, "TEST FAILED: vector files of %s are short", vector_dir);
+
+      drive_reset_values();
+      @(posedge clk);
+      #1;
+      apply_reset();
+      if (reset_at > 0 && reset_at < slots) begin
+        run_from_reset(reset_at * SLOT_CYCLES + reset_phase);
+        $display("reset in phase %0d of slot %0d", reset_phase, reset_at);
+        apply_reset();
+      end
+      run_from_reset(slots * SLOT_CYCLES);
+
+      if (result_count < slots - 1)
+        fail($sformatf("%0d results in %0d slots", result_count, slots));
+      if (latency_count == 0) fail("no computation reached a crossbar select");
+      $display("ports %0d slots %0d: %0d results and %0d grant sets checked", NUM_PORTS, slots,
+               checked_results, checked_grants);
+      $display("snapshot to crossbar select: %0d to %0d cycles over %0d computations",
+               latency_min, latency_max, latency_count);
+      if (latency_count > 0 && (latency_min != 24 || latency_max != 24))
+        fail($sformatf("snapshot to select latency %0d to %0d cycles, expected 24",
+                       latency_min, latency_max));
+      if (errors == 0) begin
+        $display("TEST PASSED");
+        $finish;
+      end else begin
+        $fatal(1, "TEST FAILED with %0d errors (%0d in the environment)", errors, env_errors);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,870 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mps_model.py : transaction-level reference model of Mariposite-IQS
+# =============================================================================
+
+import argparse
+import os
+import sys
+from collections import deque
+
+import numpy as np
+
+# =============================================================================
+# Architecture constants
+# =============================================================================
+
+NUM_CLASSES = 4
+SLOT_CYCLES = 8
+TS_MOD = 1 << 16
+WEIGHT_MAX = 255
+RESET_CREDITS = 64
+EGRESS_FIFO_CELLS = 64
+PAYLOAD_BYTES = 240
+BEAT_BYTES = 32
+MAX_ENDS = 4
+GOLDEN = 0x9E3779B9
+MASK32 = 0xFFFFFFFF
+
+# 100 Gb/s in bytes per 425 MHz cycle
+PORT_BYTES_PER_CYCLE = 100e9 / 8 / 425e6
+
+STAGE_LENGTHS = {
+    4:  (3, 5, 7),
+    8:  (5, 7, 11, 13, 17),
+    16: (11, 13, 17, 19, 23, 29, 31),
+    32: (17, 19, 23, 29, 31, 37, 41, 43, 47),
+    64: (37, 41, 43, 47, 53, 59, 61, 67, 71, 73, 79),
+}
+
+LFSR_TAPS = {
+    3:  (3, 2),          5:  (5, 3),          7:  (7, 6),
+    11: (11, 9),         13: (13, 4, 3, 1),   17: (17, 14),
+    19: (19, 6, 2, 1),   23: (23, 18),        29: (29, 27),
+    31: (31, 28),        37: (37, 5, 4, 3, 2, 1),
+    41: (41, 38),        43: (43, 42, 38, 37), 47: (47, 42),
+    53: (53, 52, 38, 37), 59: (59, 58, 38, 37), 61: (61, 60, 46, 45),
+    67: (67, 66, 58, 57), 71: (71, 65),        73: (73, 48),
+    79: (79, 70),
+}
+
+CELLS_PER_INPUT = {4: 512, 8: 512, 16: 512, 32: 1024, 64: 1024}
+
+RESET_CONFIG = {
+    'in_en':         None,   # all ones over the build's ports
+    'out_en':        None,
+    'class_weight':  0x1111,
+    'weight_mode':   0,
+    'age_threshold': 0x0400,
+    'age_boost':     0x40,
+    'rnd_seed':      0x2545F491,
+    'search_seed':   0x9E3779B9,
+}
+
+CONFIG_KEYS = tuple(RESET_CONFIG) + ('seed_load',)
+
+# =============================================================================
+# LFSRs and Benes network
+# =============================================================================
+
+
+class Lfsr:
+    def __init__(self, length, state):
+        self.length = length
+        self.full = (1 << length) - 1
+        self.mask = 0
+        for tap in LFSR_TAPS[length]:
+            self.mask |= 1 << (tap - 1)
+        self.state = state & self.full
+
+    def step(self, count=1):
+        state = self.state
+        for _ in range(count):
+            feedback = (state & self.mask).bit_count() & 1
+            state = ((state << 1) | feedback) & self.full
+        self.state = state
+
+
+def seed_state(length, seed, index):
+    u = (seed ^ ((GOLDEN * (index + 1)) & MASK32)) & MASK32
+    wide = (u << 64) | (u << 32) | u
+    state = wide & ((1 << length) - 1)
+    if state == 0:
+        state = 1
+    return state
+
+
+def benes_matching(controls, log_ports):
+    """Output of every input for the given stage control words."""
+    ports = 1 << log_ports
+    position = list(range(ports))
+    for stage, control in enumerate(controls):
+        bit = stage if stage < log_ports else 2 * log_ports - 2 - stage
+        low_mask = (1 << bit) - 1
+        for switch in range(ports // 2):
+            if (control >> switch) & 1:
+                p0 = ((switch >> bit) << (bit + 1)) | (switch & low_mask)
+                p1 = p0 | (1 << bit)
+                position[p0], position[p1] = position[p1], position[p0]
+    matching = [0] * ports
+    for out, value in enumerate(position):
+        matching[value] = out
+    return matching
+
+
+class RandomCandidate:
+    def __init__(self, ports, seed):
+        self.ports = ports
+        self.log_ports = ports.bit_length() - 1
+        self.lengths = STAGE_LENGTHS[ports]
+        self.load(seed)
+
+    def load(self, seed):
+        self.lfsrs = [Lfsr(length, seed_state(length, seed, stage))
+                      for stage, length in enumerate(self.lengths)]
+
+    def controls(self):
+        mask = (1 << (self.ports // 2)) - 1
+        return [lfsr.state & mask for lfsr in self.lfsrs]
+
+    def matching(self):
+        return benes_matching(self.controls(), self.log_ports)
+
+    def advance(self):
+        for lfsr in self.lfsrs:
+            lfsr.step(self.ports // 2)
+
+# =============================================================================
+# Weight function
+# =============================================================================
+
+
+def compress(value):
+    if value < 64:
+        return value
+    if value < 192:
+        return 64 + ((value - 64) >> 1)
+    if value < 448:
+        return 128 + ((value - 192) >> 2)
+    if value < 960:
+        return 192 + ((value - 448) >> 3)
+    return 255
+
+
+def compress_array(value):
+    value = np.asarray(value, dtype=np.int64)
+    return np.select(
+        [value < 64, value < 192, value < 448, value < 960],
+        [value, 64 + ((value - 64) >> 1), 128 + ((value - 192) >> 2),
+         192 + ((value - 448) >> 3)],
+        255)
+
+
+def edge_weights(avail, ts, credit, config, slot_count):
+    ports = avail.shape[0]
+    in_en = np.array([(config['in_en'] >> i) & 1 for i in range(ports)], bool)
+    out_en = np.array([(config['out_en'] >> j) & 1 for j in range(ports)], bool)
+    age = (slot_count - ts) % TS_MOD
+    if config['weight_mode'] == 0:
+        boost = np.where(age >= config['age_threshold'], config['age_boost'], 0)
+        weight = np.minimum(compress_array(avail) + boost, WEIGHT_MAX)
+    else:
+        weight = np.minimum(1 + compress_array(age), WEIGHT_MAX)
+    live = (avail > 0) & in_en[:, None] & out_en[None, :] & (credit > 0)[None, :]
+    return np.where(live, weight, 0).astype(np.int64)
+
+# =============================================================================
+# Scheduler environment: configuration timeline, buffer managers, egresses
+# =============================================================================
+
+
+def parse_int(text):
+    return int(text, 0) if text.lower().startswith('0x') else int(text, 16)
+
+
+def parse_events(items, slots):
+    """--event SLOT:PHASE:KEY=VALUE, value in hex."""
+    events = {}
+    for item in items or []:
+        slot_text, phase_text, assignment = item.split(':', 2)
+        key, value = assignment.split('=', 1)
+        if key not in CONFIG_KEYS:
+            raise SystemExit(f'unknown configuration key {key}')
+        slot, phase = int(slot_text), int(phase_text)
+        if not 0 <= phase < SLOT_CYCLES:
+            raise SystemExit(f'phase out of range in {item}')
+        if slot < slots:
+            events.setdefault(slot, []).append((phase, key, parse_int(value)))
+    return events
+
+
+class ConfigTimeline:
+    """Per-slot configuration words as the testbench drives them.
+
+    Every slot carries one set of register values and the phase in which they
+    are driven, plus an optional SEED_LOAD pulse and its phase. Changes of one
+    slot share one phase so that the ledger sample in phase 6 is unambiguous.
+    """
+
+    def __init__(self, ports, slots, events):
+        base = dict(RESET_CONFIG)
+        base['in_en'] = (1 << ports) - 1
+        base['out_en'] = (1 << ports) - 1
+        self.lines = []
+        value = dict(base)
+        for slot in range(slots):
+            phase = 0
+            seed_load = 0
+            seed_phase = 0
+            for event_phase, key, event_value in events.get(slot, []):
+                if key == 'seed_load':
+                    seed_load = event_value & 1
+                    seed_phase = event_phase
+                else:
+                    value = dict(value)
+                    if key in ('in_en', 'out_en'):
+                        event_value &= (1 << ports) - 1
+                    value[key] = event_value
+                    phase = event_phase
+            self.lines.append({'value': value, 'phase': phase,
+                               'seed_load': seed_load, 'seed_phase': seed_phase})
+        self.reset_value = base
+
+    def line(self, slot):
+        if slot < len(self.lines):
+            return self.lines[slot]
+        return {'value': self.lines[-1]['value'], 'phase': 0,
+                'seed_load': 0, 'seed_phase': 0}
+
+
+class BufferManagers:
+    """Per-(edge, class) FIFOs of enqueue stamps and the class round robin."""
+
+    def __init__(self, ports):
+        self.ports = ports
+        self.fifo = [[[deque() for _ in range(NUM_CLASSES)]
+                      for _ in range(ports)] for _ in range(ports)]
+        self.pointer = np.zeros((ports, ports), np.int64)
+        self.count = np.zeros((ports, ports), np.int64)
+        self.stored = np.zeros(ports, np.int64)
+        self.pending = [None] * ports
+
+    def head_ts(self, i, j):
+        heads = [queue[0] for queue in self.fifo[i][j] if queue]
+        return min(heads) % TS_MOD if heads else 0
+
+    def pick(self, i, j, class_weight):
+        queues = self.fifo[i][j]
+        current = int(self.pointer[i, j])
+        weight = (class_weight >> (4 * current)) & 0xF or 1
+        if queues[current] and self.count[i, j] < weight:
+            self.count[i, j] += 1
+            return current
+        for step in (1, 2, 3, 4):
+            candidate = (current + step) % NUM_CLASSES
+            if queues[candidate]:
+                self.pointer[i, j] = candidate
+                self.count[i, j] = 1
+                return candidate
+        return None
+
+
+class SchedulerModel:
+    """Ledger, snapshots, candidates, argmax and fill of mps_sched."""
+
+    def __init__(self, ports, reset_config):
+        self.ports = ports
+        self.occ = np.zeros((ports, ports), np.int64)
+        self.gif = np.zeros((ports, ports), np.int64)
+        self.ts = np.zeros((ports, ports), np.int64)
+        self.credit = np.full(ports, RESET_CREDITS, np.int64)
+        self.random = RandomCandidate(ports, reset_config['rnd_seed'])
+        self.identity = list(range(ports))
+        self.held = list(self.identity)
+        self.snapshot = np.zeros((ports, ports), np.int64)
+        self.previous_grants = [None] * ports
+        self.random_matching = list(self.identity)
+
+    def ledger_update(self, slot, enq, deq, grants, returns, config):
+        for i, event in enumerate(enq):
+            if event is not None:
+                j, head = event
+                self.occ[i, j] += 1
+                self.ts[i, j] = head
+        for i, event in enumerate(deq):
+            if event is not None:
+                j, null, head = event
+                self.gif[i, j] -= 1
+                if not null:
+                    self.occ[i, j] -= 1
+                self.ts[i, j] = head
+        for i, j in enumerate(grants):
+            if j is not None:
+                self.gif[i, j] += 1
+                self.credit[j] -= 1
+        self.credit += returns
+        self.config = config
+        avail = self.occ - self.gif
+        assert (avail >= 0).all(), f'negative avail in slot {slot}'
+        assert (self.credit >= 0).all() and (self.credit <= RESET_CREDITS).all()
+        return edge_weights(avail, self.ts, self.credit, config, slot % TS_MOD)
+
+    def compute(self, slot, next_snapshot):
+        ports = self.ports
+        corrected = self.snapshot.copy()
+        corrected_valid = [0] * ports
+        corrected_output = [0] * ports
+        corrected_weight = [0] * ports
+        for i, j in enumerate(self.previous_grants):
+            if j is not None:
+                corrected[i, j] = next_snapshot[i, j]
+                corrected_valid[i] = 1
+                corrected_output[i] = j
+                corrected_weight[i] = int(next_snapshot[i, j])
+        rows = np.arange(ports)
+        candidates = [list(self.held), list(self.random_matching)]
+        sums = [int(corrected[rows, candidate].sum()) for candidate in candidates]
+        raw_sums = [int(self.snapshot[rows, candidate].sum()) for candidate in candidates]
+        chosen_index = 0
+        for index, total in enumerate(sums):
+            if total > sums[chosen_index]:
+                chosen_index = index
+        chosen = candidates[chosen_index]
+
+        # Fill against ledger k
+        config = self.config
+        avail = self.occ - self.gif
+        grants = [None] * ports
+        for i in range(ports):
+            j = chosen[i]
+            if ((config['in_en'] >> i) & 1 and (config['out_en'] >> j) & 1
+                    and avail[i, j] > 0 and self.credit[j] > 0):
+                grants[i] = j
+
+        result = {
+            'candidates': candidates, 'sums': sums, 'raw_sums': raw_sums,
+            'chosen_index': chosen_index, 'chosen': list(chosen),
+            'corrected_valid': corrected_valid, 'corrected_output': corrected_output,
+            'corrected_weight': corrected_weight, 'grants': grants,
+            'held_zero_credit': any(self.credit[j] == 0 for j in self.held),
+        }
+        self.held = list(chosen)
+        self.previous_grants = grants
+        self.snapshot = next_snapshot
+        return result
+
+    def end_of_slot(self, seed_load, rnd_seed):
+        # Candidate k + 1 comes from the states held in slot k
+        self.random_matching = self.random.matching()
+        if seed_load:
+            self.random.load(rnd_seed)
+        else:
+            self.random.advance()
+
+
+def make_arrivals(args, rng, ports, slots):
+    """Per-slot offered cells (output, class) or None per input."""
+    offered = []
+    hot = args.hot % ports
+    for slot in range(slots):
+        row = []
+        draw = rng.random(ports)
+        pick = rng.random(ports)
+        classes = rng.integers(0, NUM_CLASSES, ports)
+        dests = rng.integers(0, ports, ports)
+        for i in range(ports):
+            if draw[i] >= args.load:
+                row.append(None)
+                continue
+            if args.traffic == 'uniform':
+                j = int(dests[i])
+            elif args.traffic == 'diagonal':
+                j = i if pick[i] < 2.0 / 3.0 else (i + 1) % ports
+            elif args.traffic == 'incast':
+                j = hot
+            elif args.traffic == 'single':
+                j = (i + slot) % ports
+            else:
+                raise SystemExit(f'traffic {args.traffic} has no scheduler form')
+            cls = int(classes[i]) if args.classes == 'all' else int(args.classes)
+            row.append((j, cls))
+        offered.append(row)
+    return offered
+
+
+def make_egress(args, rng, ports, slots):
+    """Per-slot drain enable and credit return phase of every output."""
+    drain = rng.random((slots, ports)) >= args.stall_prob
+    phase = rng.integers(0, SLOT_CYCLES, (slots, ports))
+    for item in args.stall or []:
+        out, start, end = (int(x) for x in item.split(':'))
+        drain[start:end, out] = False
+    return drain, phase
+
+
+def run_scheduler(args, ports, slots, rng):
+    events = parse_events(args.event, slots)
+    timeline = ConfigTimeline(ports, slots, events)
+    offered = make_arrivals(args, rng, ports, slots)
+    drain, return_phase = make_egress(args, rng, ports, slots)
+    cells_cap = args.cells or CELLS_PER_INPUT[ports]
+
+    bm = BufferManagers(ports)
+    sched = SchedulerModel(ports, timeline.reset_value)
+    wire = dict(timeline.reset_value)
+    egress_count = np.zeros(ports, np.int64)
+    late_returns = np.zeros(ports, np.int64)
+    presented = [None] * ports
+    grant_history = []
+    records = []
+    stats = {'offered': 0, 'accepted': 0, 'refused': 0, 'served': 0, 'null': 0,
+             'r1_flips': 0, 'chosen_random': 0, 'ties': 0, 'tie_nonzero': 0,
+             'creditless_held_lost': 0, 'grants': 0}
+
+    for slot in range(slots + 3):
+        line = timeline.line(slot)
+        in_range = slot < slots
+
+        # Configuration wire at the ledger sample
+        if line['phase'] <= 6:
+            wire = line['value']
+        ledger_config = wire
+        if line['phase'] == 7:
+            wire = line['value']
+
+        # Egress drains and credit returns
+        returns = late_returns.copy()
+        late_returns[:] = 0
+        credit_events = [0] * ports
+        for j in range(ports):
+            if in_range and drain[slot, j] and egress_count[j] > 0:
+                egress_count[j] -= 1
+                credit_events[j] = 1
+                if return_phase[slot, j] == 7:
+                    late_returns[j] += 1
+                else:
+                    returns[j] += 1
+
+        # Buffer manager: enqueue, dequeue of the previous grant, events
+        arrivals = [None] * ports
+        enq_edges = [None] * ports
+        for i in range(ports):
+            cell = offered[slot][i] if in_range else None
+            if cell is None:
+                continue
+            stats['offered'] += 1
+            if bm.stored[i] >= cells_cap:
+                stats['refused'] += 1
+                continue
+            j, cls = cell
+            stats['accepted'] += 1
+            arrivals[i] = cell
+            bm.fifo[i][j][cls].append(slot)
+            bm.stored[i] += 1
+            enq_edges[i] = j
+        deq_edges = [None] * ports
+        for i in range(ports):
+            pending = bm.pending[i]
+            bm.pending[i] = None
+            if pending is None:
+                continue
+            j, cls = pending
+            if cls is None:
+                deq_edges[i] = (j, 1)
+                stats['null'] += 1
+            else:
+                bm.fifo[i][j][cls].popleft()
+                bm.stored[i] -= 1
+                deq_edges[i] = (j, 0)
+                stats['served'] += 1
+        enq = [None if j is None else (j, bm.head_ts(i, j)) for i, j in enumerate(enq_edges)]
+        deq = [None if d is None else (d[0], d[1], bm.head_ts(i, d[0]))
+               for i, d in enumerate(deq_edges)]
+
+        # Class pick for the grants of this slot
+        for i, j in enumerate(presented):
+            if j is not None:
+                bm.pending[i] = (j, bm.pick(i, j, ledger_config['class_weight']))
+                stats['grants'] += 1
+
+        # Ledger, snapshot k + 1 and computation k
+        next_snapshot = sched.ledger_update(slot, enq, deq, presented, returns, ledger_config)
+        snapshot = sched.snapshot
+        result = sched.compute(slot, next_snapshot)
+
+        if result['chosen_index'] != 0:
+            stats['chosen_random'] += 1
+            if result['raw_sums'][0] >= result['raw_sums'][1]:
+                stats['r1_flips'] += 1
+            if result['held_zero_credit']:
+                stats['creditless_held_lost'] += 1
+        if result['sums'][0] == result['sums'][1]:
+            stats['ties'] += 1
+            if result['sums'][0] > 0 and result['candidates'][0] != result['candidates'][1]:
+                stats['tie_nonzero'] += 1
+
+        # Crossbar selects of this slot and egress arrivals
+        xsel = [None] * ports
+        if slot >= 2:
+            for i, j in enumerate(grant_history[slot - 2]):
+                if j is not None:
+                    xsel[j] = i
+        for j in range(ports):
+            if xsel[j] is not None:
+                egress_count[j] += 1
+        assert (egress_count <= EGRESS_FIFO_CELLS).all(), f'egress overflow in slot {slot}'
+
+        grant_history.append(list(presented))
+        records.append({
+            'arrivals': arrivals, 'enq': enq, 'deq': deq, 'grants': list(presented),
+            'xsel': xsel, 'snapshot': snapshot, 'result': result, 'line': line,
+            'credit_events': credit_events,
+        })
+        presented = result['grants']
+        sched.end_of_slot(line['seed_load'], line['value']['rnd_seed'])
+
+    stats['slots'] = slots
+    return {'records': records[:slots], 'drain': drain, 'phase': return_phase,
+            'stats': stats, 'ports': ports, 'slots': slots}
+
+# =============================================================================
+# Scheduler vector files
+# =============================================================================
+
+
+def hex_lines(path, values, digits):
+    with open(path, 'w') as handle:
+        handle.writelines(f'{value:0{digits}x}\n' for value in values)
+
+
+def config_word(line):
+    value = line['value']
+    word = value['in_en'] & ((1 << 64) - 1)
+    word |= (value['out_en'] & ((1 << 64) - 1)) << 64
+    word |= value['class_weight'] << 128
+    word |= value['age_threshold'] << 144
+    word |= value['age_boost'] << 160
+    word |= value['weight_mode'] << 168
+    word |= line['phase'] << 169
+    word |= line['seed_load'] << 172
+    word |= line['seed_phase'] << 173
+    word |= value['rnd_seed'] << 176
+    word |= value['search_seed'] << 208
+    return word
+
+
+def write_sched_vectors(run, out):
+    ports, slots = run['ports'], run['slots']
+    records = run['records']
+    os.makedirs(out, exist_ok=True)
+
+    hex_lines(os.path.join(out, 'meta.hex'), [ports, slots, 2], 8)
+    hex_lines(os.path.join(out, 'config.hex'), (config_word(r['line']) for r in records), 64)
+
+    arrivals = []
+    qevt = []
+    egress = []
+    grants = []
+    xsel = []
+    snapshot = []
+    compute = []
+    compute_row = []
+    for slot, record in enumerate(records):
+        for i in range(ports):
+            cell = record['arrivals'][i]
+            arrivals.append(0 if cell is None else 1 | (cell[1] << 1) | (cell[0] << 8))
+            word = 0
+            if record['enq'][i] is not None:
+                j, head = record['enq'][i]
+                word |= 1 | (j << 8) | (head << 16)
+            if record['deq'][i] is not None:
+                j, null, head = record['deq'][i]
+                word |= (1 << 32) | (null << 33) | (j << 40) | (head << 48)
+            qevt.append(word)
+            grant = record['grants'][i]
+            grants.append(0 if grant is None else 0x100 | grant)
+        for j in range(ports):
+            word = int(run['phase'][slot, j]) | (int(run['drain'][slot, j]) << 3)
+            word |= record['credit_events'][j] << 4
+            egress.append(word)
+            source = record['xsel'][j]
+            xsel.append(0 if source is None else 0x100 | source)
+        for i in range(ports):
+            row = record['snapshot'][i]
+            snapshot.append(int.from_bytes(bytes(int(w) for w in row), 'little'))
+        result = record['result']
+        compute.append(result['sums'][0] | (result['sums'][1] << 16)
+                       | (result['chosen_index'] << 32))
+        for i in range(ports):
+            compute_row.append(result['candidates'][0][i] | (result['candidates'][1][i] << 8)
+                               | (result['chosen'][i] << 16)
+                               | (result['corrected_valid'][i] << 24)
+                               | (result['corrected_output'][i] << 32)
+                               | (result['corrected_weight'][i] << 40))
+
+    hex_lines(os.path.join(out, 'arrivals.hex'), arrivals, 4)
+    hex_lines(os.path.join(out, 'qevt.hex'), qevt, 16)
+    hex_lines(os.path.join(out, 'egress.hex'), egress, 2)
+    hex_lines(os.path.join(out, 'grant.hex'), grants, 4)
+    hex_lines(os.path.join(out, 'xsel.hex'), xsel, 4)
+    hex_lines(os.path.join(out, 'snapshot.hex'), snapshot, 2 * ports)
+    hex_lines(os.path.join(out, 'compute.hex'), compute, 16)
+    hex_lines(os.path.join(out, 'compute_row.hex'), compute_row, 12)
+
+    stats = run['stats']
+    with open(os.path.join(out, 'summary.txt'), 'w') as handle:
+        for key in sorted(stats):
+            handle.write(f'{key:24s} {stats[key]}\n')
+    return stats
+
+# =============================================================================
+# Packet-level model of the whole block
+# =============================================================================
+
+
+def length_sampler(spec, rng):
+    parts = spec.split(':')
+    if parts[0] == 'fixed':
+        size = int(parts[1])
+        return lambda: size
+    if parts[0] == 'uniform':
+        low, high = int(parts[1]), int(parts[2])
+        return lambda: int(rng.integers(low, high + 1))
+    if parts[0] == 'imix':
+        sizes = np.array([64] * 7 + [594] * 4 + [1518])
+        return lambda: int(sizes[rng.integers(0, len(sizes))])
+    raise SystemExit(f'unknown length distribution {spec}')
+
+
+def make_packets(args, rng, ports):
+    length = length_sampler(args.lengths, rng)
+    disabled = set(int(x) for x in args.disable_output.split(',')) if args.disable_output else set()
+    bytes_per_cycle = args.load * PORT_BYTES_PER_CYCLE
+    budget = args.slots * SLOT_CYCLES
+    packets = []
+    for p in range(ports):
+        cycles = 0
+        debt = 0.0
+        n = 0
+        while cycles < budget:
+            size = length()
+            beats = -(-size // BEAT_BYTES)
+            if args.traffic == 'uniform':
+                dest = int(rng.integers(0, ports))
+            elif args.traffic == 'diagonal':
+                dest = p if rng.random() < 2.0 / 3.0 else (p + 1) % ports
+            elif args.traffic == 'incast':
+                dest = args.hot % ports
+            else:
+                raise SystemExit(f'traffic {args.traffic} has no top-level form')
+            cls = int(rng.integers(0, NUM_CLASSES)) if args.classes == 'all' else int(args.classes)
+            mcast = 0
+            error_beat = 0xFF
+            kind = rng.random()
+            if kind < args.mcast_rate:
+                mcast = 1
+                dest = int(rng.integers(0, 64))
+            elif kind < args.mcast_rate + args.dest_error_rate:
+                dest = int(rng.integers(ports, 64)) if ports < 64 else dest
+            elif kind < args.mcast_rate + args.dest_error_rate + args.format_error_rate:
+                error_beat = int(rng.integers(0, beats))
+            debt += size / bytes_per_cycle - beats
+            idle = min(max(int(debt), 0), 255)
+            debt -= idle
+            packets.append({'port': p, 'n': n, 'length': size, 'dest': dest, 'cls': cls,
+                            'mcast': mcast, 'error_beat': error_beat, 'idle': idle,
+                            'disabled': dest in disabled and not mcast and dest < ports})
+            cycles += idle + beats
+            n += 1
+    return packets, disabled
+
+
+def ingress_outcome(packet, ports):
+    """Fate at the ingress: ('drop', None) or ('pass', bytes, error)."""
+    if packet['mcast'] or packet['dest'] >= ports or packet['disabled']:
+        return ('drop', 0, 0)
+    if packet['error_beat'] == 0:
+        return ('drop', 0, 0)
+    if packet['error_beat'] != 0xFF:
+        return ('pass', BEAT_BYTES * packet['error_beat'], 1)
+    return ('pass', packet['length'], 0)
+
+
+def segment_and_reassemble(packets, ports):
+    """Cells by the packing rules, then egress contexts, as a cross-check."""
+    queues = {}
+    for p in range(ports):
+        open_cell = None
+        for packet in (x for x in packets if x['port'] == p):
+            fate, size, error = ingress_outcome(packet, ports)
+            if fate == 'drop':
+                continue
+            key = (packet['dest'], packet['cls'])
+            if open_cell is not None and open_cell['key'] != key:
+                queues.setdefault(open_cell['key'] + (p,), []).append(open_cell)
+                open_cell = None
+            placed = 0
+            cont = 0
+            while placed < size:
+                if open_cell is None:
+                    open_cell = {'key': key, 'bytes': 0, 'ends': [], 'cont': cont}
+                take = min(PAYLOAD_BYTES - open_cell['bytes'], size - placed)
+                open_cell['bytes'] += take
+                placed += take
+                if placed == size:
+                    open_cell['ends'].append((open_cell['bytes'] - 1, error, packet['n']))
+                full = open_cell['bytes'] == PAYLOAD_BYTES or len(open_cell['ends']) == MAX_ENDS
+                if full:
+                    queues.setdefault(key + (p,), []).append(open_cell)
+                    open_cell = None
+                    cont = 1 if placed < size else 0
+        if open_cell is not None:
+            queues.setdefault(open_cell['key'] + (p,), []).append(open_cell)
+
+    delivered = []
+    terminations = 0
+    orphans = 0
+    for (dest, cls, source), cells in queues.items():
+        in_packet = False
+        count = 0
+        for cell in cells:
+            ends = cell['ends']
+            position = 0
+            if not cell['cont'] and in_packet:
+                terminations += 1
+                in_packet = False
+                count = 0
+            if cell['cont'] and not in_packet:
+                orphans += 1
+                if not ends:
+                    continue
+                position = ends[0][0] + 1
+                ends = ends[1:]
+            for offset, error, n in ends:
+                count += offset + 1 - position
+                delivered.append((dest, cls, source, n, count, error))
+                position = offset + 1
+                count = 0
+            count += cell['bytes'] - position
+            in_packet = cell['bytes'] > position
+    return delivered, terminations, orphans
+
+
+def run_top(args, ports, rng):
+    packets, disabled = make_packets(args, rng, ports)
+    counters = [[0, 0, 0, 0] for _ in range(ports)]
+    expected = []
+    for packet in packets:
+        p = packet['port']
+        fate, size, error = ingress_outcome(packet, ports)
+        if fate == 'drop' or error:
+            counters[p][1] += 1
+        else:
+            counters[p][0] += 1
+        if fate == 'pass':
+            out = packet['dest']
+            counters[out][3 if error else 2] += 1
+            expected.append((out, packet['cls'], p, packet['n'], size, error))
+
+    delivered, terminations, orphans = segment_and_reassemble(packets, ports)
+    direct = sorted((o, c, p, n, size, e) for o, c, p, n, size, e in expected)
+    rebuilt = sorted(delivered)
+    if direct != rebuilt or terminations or orphans:
+        raise SystemExit('packet model: cell reassembly disagrees with the ingress outcome')
+    return packets, expected, counters, disabled
+
+
+def write_top_vectors(args, ports, packets, expected, counters, disabled, out):
+    os.makedirs(out, exist_ok=True)
+
+    def write(name, words):
+        with open(os.path.join(out, name), 'w') as handle:
+            handle.write(f'{len(words):x}\n')
+            handle.writelines(f'{word:016x}\n' for word in words)
+
+    stim = []
+    for packet in packets:
+        tuser = (packet['dest'] & 0x3F) | (packet['cls'] << 6) | (packet['mcast'] << 8)
+        stim.append(packet['length'] | (tuser << 16) | (packet['port'] << 32)
+                    | (packet['idle'] << 40) | (packet['error_beat'] << 48))
+    write('stim.hex', stim)
+
+    expect = []
+    for out_port, cls, source, n, size, error in sorted(
+            expected, key=lambda e: (e[0], (e[1] << 6) | e[2], e[3])):
+        tid = source | (cls << 6)
+        expect.append(size | (error << 16) | (out_port << 24) | (tid << 32) | (n << 48))
+    write('expect.hex', expect)
+
+    words = []
+    for p in range(ports):
+        words.extend(counters[p])
+    write('counters.hex', words)
+
+    # Register writes the top-level test applies before traffic
+    regs = []
+    mask = ((1 << ports) - 1) & ~sum(1 << j for j in disabled)
+    if disabled:
+        regs.append(0x0048 | ((mask & MASK32) << 32))
+        if ports > 32:
+            regs.append(0x004C | ((mask >> 32) << 32))
+    write('regs.hex', regs)
+
+    offered = sum(p['length'] for p in packets)
+    with open(os.path.join(out, 'top_summary.txt'), 'w') as handle:
+        handle.write(f'packets                  {len(packets)}\n')
+        handle.write(f'delivered                {len(expected)}\n')
+        handle.write(f'offered_bytes            {offered}\n')
+        handle.write(f'rx_drops                 {sum(c[1] for c in counters)}\n')
+        handle.write(f'tx_errors                {sum(c[3] for c in counters)}\n')
+
+# =============================================================================
+# Command line
+# =============================================================================
+
+
+def build_parser():
+    parser = argparse.ArgumentParser(description='Mariposite-IQS reference model')
+    parser.add_argument('--ports', type=int, default=16, choices=sorted(STAGE_LENGTHS))
+    parser.add_argument('--traffic', default='uniform',
+                        choices=['uniform', 'diagonal', 'incast', 'single'])
+    parser.add_argument('--load', type=float, default=0.9)
+    parser.add_argument('--slots', type=int, default=4000)
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--out', default='vec')
+    parser.add_argument('--mode', default='both', choices=['sched', 'top', 'both'])
+    parser.add_argument('--lengths', default='uniform:64:9216')
+    parser.add_argument('--classes', default='all')
+    parser.add_argument('--hot', type=int, default=0)
+    parser.add_argument('--cells', type=int, default=0)
+    parser.add_argument('--stall-prob', type=float, default=0.0)
+    parser.add_argument('--stall', action='append', metavar='OUT:START:END')
+    parser.add_argument('--event', action='append', metavar='SLOT:PHASE:KEY=HEX')
+    parser.add_argument('--format-error-rate', type=float, default=0.0)
+    parser.add_argument('--dest-error-rate', type=float, default=0.0)
+    parser.add_argument('--mcast-rate', type=float, default=0.0)
+    parser.add_argument('--disable-output', default='')
+    return parser
+
+
+def main(argv=None):
+    args = build_parser().parse_args(argv)
+    ports = args.ports
+    if args.mode in ('sched', 'both'):
+        run = run_scheduler(args, ports, args.slots, np.random.default_rng(args.seed))
+        folder = os.path.join(args.out, 'sched') if args.mode == 'both' else args.out
+        stats = write_sched_vectors(run, folder)
+        print('sched: ' + ' '.join(f'{k}={stats[k]}' for k in sorted(stats)))
+    if args.mode in ('top', 'both'):
+        if args.traffic == 'single':
+            raise SystemExit('single traffic has no top-level form')
+        folder = os.path.join(args.out, 'top') if args.mode == 'both' else args.out
+        packets, expected, counters, disabled = run_top(
+            args, ports, np.random.default_rng(args.seed + 0x5EED))
+        write_top_vectors(args, ports, packets, expected, counters, disabled, folder)
+        print(f'top: packets={len(packets)} delivered={len(expected)}')
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())

@@ -1,0 +1,373 @@
+#!/usr/bin/env python3
+# =============================================================================
+# test_model.py : self-test of the reference model
+# =============================================================================
+
+import itertools
+import math
+import os
+import random
+import sys
+import tempfile
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mps_model as model  # noqa: E402
+
+# =============================================================================
+# LFSRs
+# =============================================================================
+
+
+def test_lfsr_period_small_lengths():
+    for length in (3, 5, 7, 11, 13, 17, 19):
+        lfsr = model.Lfsr(length, 1)
+        start = lfsr.state
+        period = 0
+        while True:
+            lfsr.step()
+            period += 1
+            if lfsr.state == start:
+                break
+            assert period < (1 << length)
+        assert period == (1 << length) - 1, (length, period)
+
+
+def _is_probable_prime(n):
+    if n < 2:
+        return False
+    for p in (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37):
+        if n % p == 0:
+            return n == p
+    d, r = n - 1, 0
+    while d % 2 == 0:
+        d //= 2
+        r += 1
+    for a in (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37):
+        x = pow(a, d, n)
+        if x in (1, n - 1):
+            continue
+        for _ in range(r - 1):
+            x = x * x % n
+            if x == n - 1:
+                break
+        else:
+            return False
+    return True
+
+
+def _pollard_rho(n):
+    if n % 2 == 0:
+        return 2
+    rng = random.Random(n)
+    while True:
+        c = rng.randrange(1, n)
+        x = y = rng.randrange(2, n)
+        d = 1
+        while d == 1:
+            x = (x * x + c) % n
+            y = (y * y + c) % n
+            y = (y * y + c) % n
+            d = math.gcd(abs(x - y), n)
+        if d != n:
+            return d
+
+
+def _prime_factors(n):
+    if n == 1:
+        return set()
+    if _is_probable_prime(n):
+        return {n}
+    d = _pollard_rho(n)
+    return _prime_factors(d) | _prime_factors(n // d)
+
+
+def _polymulmod(a, b, poly, degree):
+    result = 0
+    while b:
+        if b & 1:
+            result ^= a
+        b >>= 1
+        a <<= 1
+        if (a >> degree) & 1:
+            a ^= poly
+    return result
+
+
+def _polypowmod(exponent, poly, degree):
+    result, base = 1, 2
+    while exponent:
+        if exponent & 1:
+            result = _polymulmod(result, base, poly, degree)
+        base = _polymulmod(base, base, poly, degree)
+        exponent >>= 1
+    return result
+
+
+def test_every_tap_set_is_primitive():
+    # s[t-1] feedback gives the recurrence a(n) = sum a(n - t), so the
+    # characteristic polynomial is 1 + sum x^t (primitive iff its reciprocal is)
+    for length, taps in model.LFSR_TAPS.items():
+        poly = 1
+        for tap in taps:
+            poly |= 1 << tap
+        order = (1 << length) - 1
+        assert _polypowmod(order, poly, length) == 1, length
+        for factor in _prime_factors(order):
+            assert _polypowmod(order // factor, poly, length) != 1, (length, factor)
+
+
+def test_stage_lengths_are_first_primes_above_half():
+    for ports, lengths in model.STAGE_LENGTHS.items():
+        n = ports.bit_length() - 1
+        primes = [p for p in range(ports // 2 + 1, 200) if _is_probable_prime(p)]
+        assert list(lengths) == primes[:2 * n - 1]
+        assert all(length in model.LFSR_TAPS for length in lengths)
+
+
+def test_seed_state_rule():
+    # u = 0 makes the low bits zero, so bit 0 is forced
+    seed = (model.GOLDEN * 1) & model.MASK32
+    assert model.seed_state(11, seed, 0) == 1
+    assert model.seed_state(37, 0x12345678, 0) == \
+        ((0x12345678 ^ model.GOLDEN) | ((0x12345678 ^ model.GOLDEN) << 32)) & ((1 << 37) - 1)
+    u = 0x2545F491 ^ ((model.GOLDEN * 3) & model.MASK32)
+    assert model.seed_state(79, 0x2545F491, 2) == ((u << 64) | (u << 32) | u) & ((1 << 79) - 1)
+
+
+def test_lfsr_step_rule():
+    lfsr = model.Lfsr(5, 0b10110)
+    # f = s[4] ^ s[2] = 1 ^ 1 = 0
+    lfsr.step()
+    assert lfsr.state == 0b01100
+    lfsr.step()
+    # f = s[4] ^ s[2] = 0 ^ 1 = 1
+    assert lfsr.state == 0b11001
+
+# =============================================================================
+# Benes network
+# =============================================================================
+
+
+def test_benes_is_permutation_and_identity():
+    for log_ports in (2, 3, 4, 6):
+        ports = 1 << log_ports
+        assert model.benes_matching([0] * (2 * log_ports - 1), log_ports) == list(range(ports))
+        rng = random.Random(log_ports)
+        for _ in range(50):
+            controls = [rng.getrandbits(ports // 2) for _ in range(2 * log_ports - 1)]
+            assert sorted(model.benes_matching(controls, log_ports)) == list(range(ports))
+
+
+def test_benes_single_switch():
+    # Stage 0 works on bit 0: switch 1 pairs positions 2 and 3
+    assert model.benes_matching([0b10, 0, 0], 2) == [0, 1, 3, 2]
+    # Stage 1 works on bit 1: switch 0 pairs positions 0 and 2
+    assert model.benes_matching([0, 0b01, 0], 2) == [2, 1, 0, 3]
+
+
+def test_benes_reaches_all_permutations_at_four_ports():
+    seen = set()
+    for seed in (0x2545F491, 0x00000001):
+        candidate = model.RandomCandidate(4, seed)
+        for _ in range(7 * 31 * 127 + 1):
+            seen.add(tuple(candidate.matching()))
+            candidate.advance()
+    assert len(seen) == 24
+    assert set(itertools.permutations(range(4))) == seen
+
+# =============================================================================
+# Weight function
+# =============================================================================
+
+
+def test_compress_table_points():
+    points = {0: 0, 1: 1, 63: 63, 64: 64, 65: 64, 66: 65, 191: 127, 192: 128,
+              195: 128, 196: 129, 447: 191, 448: 192, 455: 192, 456: 193,
+              959: 255, 960: 255, 65535: 255}
+    for value, expected in points.items():
+        assert model.compress(value) == expected, value
+    values = np.arange(0, 4096)
+    array = model.compress_array(values)
+    assert all(int(array[v]) == model.compress(int(v)) for v in values)
+    assert (np.diff(array) >= 0).all()
+
+
+def _config(ports, **changes):
+    config = dict(model.RESET_CONFIG)
+    config['in_en'] = (1 << ports) - 1
+    config['out_en'] = (1 << ports) - 1
+    config.update(changes)
+    return config
+
+
+def test_weight_modes_and_zero_rules():
+    ports = 4
+    avail = np.array([[0, 1, 63, 64], [200, 960, 5, 5], [1, 1, 1, 1], [2, 2, 2, 2]])
+    ts = np.zeros((4, 4), np.int64)
+    credit = np.array([64, 64, 1, 0])
+    config = _config(ports, age_threshold=10, age_boost=0x40)
+    w = model.edge_weights(avail, ts, credit, config, 5)
+    assert list(w[0]) == [0, 1, 63, 0]
+    assert list(w[1]) == [130, 255, 5, 0]
+    w = model.edge_weights(avail, ts, credit, config, 10)
+    assert list(w[0]) == [0, 65, 127, 0]
+    assert list(w[1]) == [194, 255, 69, 0]
+    config = _config(ports, in_en=0b1101, out_en=0b1011)
+    w = model.edge_weights(avail, ts, credit, config, 0)
+    assert (w[1] == 0).all() and (w[:, 2] == 0).all()
+    # Age mode: 1 + C(age), with the age taken modulo 2^16
+    config = _config(ports, weight_mode=1)
+    ts = np.full((4, 4), 65530, np.int64)
+    w = model.edge_weights(avail, ts, credit, config, 3)
+    assert w[2, 0] == 10 and w[0, 0] == 0 and w[3, 3] == 0
+    ts = np.zeros((4, 4), np.int64)
+    w = model.edge_weights(avail, ts, credit, config, 2000)
+    assert w[2, 1] == 255
+
+# =============================================================================
+# Argmax, corrections and fill
+# =============================================================================
+
+
+def test_argmax_tie_keeps_held_and_fill_rules():
+    ports = 4
+    sched = model.SchedulerModel(ports, _config(ports))
+    sched.occ[:] = 1
+    sched.occ[2, 2] = 0
+    sched.credit[3] = 0
+    config = _config(ports, in_en=0b1110)
+    weights = sched.ledger_update(0, [None] * 4, [None] * 4, [None] * 4,
+                                  np.zeros(4, np.int64), config)
+    sched.snapshot = np.ones((4, 4), np.int64)
+    sched.random_matching = [1, 0, 3, 2]
+    result = sched.compute(0, weights)
+    assert result['sums'] == [4, 4] and result['chosen_index'] == 0
+    # Identity: input 0 disabled, edge (2, 2) empty, output 3 without credit
+    assert result['grants'] == [None, 1, None, None]
+
+
+def test_corrected_weights_replace_granted_edges():
+    ports = 4
+    sched = model.SchedulerModel(ports, _config(ports))
+    sched.config = _config(ports)
+    sched.snapshot = np.ones((4, 4), np.int64)
+    sched.previous_grants = [0, 1, 2, 3]
+    sched.held = [0, 1, 2, 3]
+    sched.random_matching = [1, 2, 3, 0]
+    sched.occ[:] = 1
+    next_snapshot = np.ones((4, 4), np.int64)
+    np.fill_diagonal(next_snapshot, 0)
+    result = sched.compute(5, next_snapshot)
+    assert result['raw_sums'] == [4, 4]
+    assert result['sums'] == [0, 4] and result['chosen_index'] == 1
+    assert result['corrected_valid'] == [1, 1, 1, 1]
+    assert result['corrected_weight'] == [0, 0, 0, 0]
+
+# =============================================================================
+# Buffer manager class round robin
+# =============================================================================
+
+
+def test_class_round_robin():
+    bm = model.BufferManagers(2)
+    for cls in (0, 0, 0, 2, 2, 3):
+        bm.fifo[0][1][cls].append(7)
+    weights = 0x1112
+    picks = []
+    for _ in range(6):
+        cls = bm.pick(0, 1, weights)
+        picks.append(cls)
+        bm.fifo[0][1][cls].popleft()
+    assert picks == [0, 0, 2, 3, 0, 2]
+    assert bm.pick(0, 1, weights) is None
+    # A weight of 0 acts as 1
+    bm = model.BufferManagers(2)
+    for cls in (1, 1, 2):
+        bm.fifo[1][0][cls].append(3)
+    assert [bm.pick(1, 0, 0x0000) for _ in range(1)] == [1]
+    bm.fifo[1][0][1].popleft()
+    assert bm.pick(1, 0, 0x0000) == 2
+
+# =============================================================================
+# Whole runs
+# =============================================================================
+
+
+def _run(argv):
+    folder = tempfile.mkdtemp()
+    assert model.main(argv + ['--out', folder]) == 0
+    return folder
+
+
+def _summary(folder):
+    values = {}
+    with open(os.path.join(folder, 'summary.txt')) as handle:
+        for line in handle:
+            key, value = line.split()
+            values[key] = int(value)
+    return values
+
+
+def test_single_cell_queues_need_corrections():
+    folder = _run(['--mode', 'sched', '--ports', '16', '--traffic', 'single',
+                   '--load', '0.95', '--slots', '400', '--seed', '2'])
+    stats = _summary(folder)
+    assert stats['r1_flips'] > 0
+    assert stats['null'] == 0
+
+
+def test_scheduler_run_conserves_cells():
+    folder = _run(['--mode', 'sched', '--ports', '8', '--traffic', 'uniform',
+                   '--load', '0.9', '--slots', '600', '--seed', '9', '--stall-prob', '0.3'])
+    stats = _summary(folder)
+    assert stats['accepted'] + stats['refused'] == stats['offered']
+    assert stats['served'] <= stats['accepted'] and stats['served'] > 0
+    lines = open(os.path.join(folder, 'snapshot.hex')).read().split()
+    assert len(lines) == 600 * 8 and all(int(x, 16) == 0 for x in lines[:8])
+
+
+def test_stalled_output_loses_credit():
+    folder = _run(['--mode', 'sched', '--ports', '16', '--traffic', 'uniform',
+                   '--load', '0.9', '--slots', '600', '--seed', '4',
+                   '--stall', '3:100:500'])
+    stats = _summary(folder)
+    assert stats['creditless_held_lost'] > 0
+
+
+def test_top_truncation_and_drops():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.5',
+                   '--slots', '300', '--seed', '1', '--lengths', 'fixed:100',
+                   '--format-error-rate', '0.5', '--disable-output', '5'])
+    stim = [int(x, 16) for x in open(os.path.join(folder, 'stim.hex')).read().split()]
+    expect = [int(x, 16) for x in open(os.path.join(folder, 'expect.hex')).read().split()]
+    assert stim[0] == len(stim) - 1 and expect[0] == len(expect) - 1
+    errors = {}
+    for word in stim[1:]:
+        port, error_beat = (word >> 32) & 0xFF, (word >> 48) & 0xFF
+        dest = (word >> 16) & 0x3F
+        assert word & 0xFFFF == 100
+        errors.setdefault(port, []).append((error_beat, dest))
+    for word in expect[1:]:
+        size, flag, out = word & 0xFFFF, (word >> 16) & 1, (word >> 24) & 0xFF
+        source, n = (word >> 32) & 0x3F, word >> 48
+        error_beat, dest = errors[source][n]
+        assert out == dest and out != 5
+        if error_beat == 0xFF:
+            assert (size, flag) == (100, 0)
+        else:
+            assert error_beat in (1, 2, 3) and (size, flag) == (32 * error_beat, 1)
+
+
+if __name__ == '__main__':
+    failures = 0
+    for name, function in sorted(globals().items()):
+        if name.startswith('test_') and callable(function):
+            try:
+                function()
+                print(f'PASS {name}')
+            except Exception as error:  # noqa: BLE001
+                failures += 1
+                print(f'FAIL {name}: {error!r}')
+    sys.exit(1 if failures else 0)
