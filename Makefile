@@ -25,7 +25,7 @@ SIM_FLAGS     = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -j 4 -O2
 SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-list rtl/mps_sva.f
 
-TESTS ?= top sched vbm egr ing rnd csr xbar ram
+TESTS ?= top sched vbm egr ing rnd wgt csr xbar ram
 
 .PHONY: lint elab test test-alt formal quality mutants synth clean
 
@@ -78,6 +78,20 @@ test-alt:
 
 clean:
 	rm -rf build
+
+# ----------------------------------------------------------------------------
+# Scheduler quality at slot level
+# ----------------------------------------------------------------------------
+QUALITY_DIR = build/quality_$(BUILD)
+
+quality: | build
+	python3 -c 'import scipy' 2> /dev/null || python3 -m pip install --quiet scipy
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 4 --top-module tb_quality \
+	  $(PARAMS_$(BUILD)) -Mdir $(QUALITY_DIR)/obj -o sim \
+	  -f rtl/mps_rtl.f -f rtl/mps_macros.f -f dv/quality/tb.f > $(QUALITY_DIR).build.log 2>&1
+	$(QUALITY_DIR)/obj/sim +traffic=$(TRAFFIC) +load=$(LOAD) +slots=$(SLOTS) +seed=$(SEED) \
+	  +out=$(QUALITY_DIR)/run
+	python3 dv/quality/quality.py $(QUALITY_DIR)/run
 
 # ----------------------------------------------------------------------------
 # Proofs, each .sby run in its own folder under build/formal
