@@ -65,9 +65,11 @@ def run(command, log_path, timeout):
     return code, time.time() - start
 
 
-def make_vectors(test, build_dir, timeout):
+def make_vectors(test, build_dir, timeout, needed):
     for line in read_lines(os.path.join(ROOT, "dv", test, "vectors.txt")):
         words = shlex.split(line)
+        if words[0] not in needed:
+            continue
         out_dir = os.path.join(build_dir, "vec", test, words[0])
         command = [sys.executable, "model/mps_model.py"] + words[1:] + ["--out", out_dir]
         code, _ = run(command, os.path.join(build_dir, "logs", test, "vec_" + words[0] + ".log"),
@@ -155,10 +157,15 @@ def main():
 
     def one_test(test):
         outcome = []
-        missing = make_vectors(test, build_dir, args.run_timeout)
         runs = [split_run(line) for line in read_lines(os.path.join(ROOT, "dv", test, "runs.txt"))]
         if args.only:
             runs = [run_line for run_line in runs if test + "/" + run_line[0] in args.only]
+        needed = set()
+        for _, _, plusargs in runs:
+            for word in plusargs:
+                if "@vec/" in word:
+                    needed.add(word.split("@vec/", 1)[1].split("/", 1)[0])
+        missing = make_vectors(test, build_dir, args.run_timeout, needed)
         if not runs:
             outcome.append((test + "/runs", False, "no runs listed"))
             return outcome

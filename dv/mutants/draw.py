@@ -14,6 +14,8 @@ import re
 import subprocess
 
 TABLE = "dv/mutants/mutants.tsv"
+NOTE = ("# Deliberate test bugs. Each row is applied to its own copy of rtl/, never to the "
+        "design, and run against the named test.\n")
 HEADER = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n"
 
 # Fixed operator list: name, pattern, replacement
@@ -43,18 +45,21 @@ SKIP = re.compile(r"^\s*(//|logic\b|input\b|output\b|localparam\b|parameter\b|mo
 
 # Units and the test run that each unit's rows name
 UNITS = {
-    "ing":    "ing",
-    "vbm":    "vbm",
-    "sched":  "sched",
-    "xbar":   "xbar",
-    "egr":    "egr",
-    "csr":    "csr",
-    "common": "ram",
+    "ing":    "ing/random_s1",
+    "vbm":    "vbm/random_s1",
+    "sched":  "sched/uniform16_s1",
+    "xbar":   "xbar/random_s1",
+    "egr":    "egr/mixed_s1",
+    "csr":    "csr/random_s1",
+    "common": "ram/random_s1",
+}
+FILE_TESTS = {
+    "rtl/sched/mps_rnd.sv": "rnd/seeds_s1",
 }
 
 
 def candidate_lines(units):
-    control, data = [], []
+    control, other = [], []
     for unit in units:
         for path in sorted(glob.glob("rtl/%s/*.sv" % unit)):
             if path.endswith("_chk.sv"):
@@ -67,8 +72,8 @@ def candidate_lines(units):
                     if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                         continue
                     entry = "%s:%d" % (path, number)
-                    (control if CONTROL_WORDS.search(code) else data).append(entry)
-    return control, data
+                    (control if CONTROL_WORDS.search(code) else other).append(entry)
+    return control, other
 
 
 def shuf(entries, count, seed):
@@ -104,14 +109,15 @@ def main():
     rows = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
-            rows = [line.rstrip("\n").split("\t") for line in handle][1:]
+            rows = [line.rstrip("\n").split("\t") for line in handle
+                    if not line.startswith("#")][1:]
     taken = {(row[2], row[3]) for row in rows}
 
-    control, data = candidate_lines(args.units)
+    control, other = candidate_lines(args.units)
     control = [entry for entry in control if tuple(entry.rsplit(":", 1)) not in taken]
-    data = [entry for entry in data if tuple(entry.rsplit(":", 1)) not in taken]
+    other = [entry for entry in other if tuple(entry.rsplit(":", 1)) not in taken]
     picks = [(entry, "control") for entry in shuf(control, args.count // 2, args.seed)]
-    picks += [(entry, "data") for entry in shuf(data, args.count - args.count // 2, args.seed + 1)]
+    picks += [(entry, "other") for entry in shuf(other, args.count - args.count // 2, args.seed + 1)]
 
     next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
     for entry, kind in picks:
@@ -122,10 +128,11 @@ def main():
         operator, new_code = mutate(code, next_id)
         unit = path.split("/")[1]
         rows.append(["M%02d" % next_id, unit, path, number, kind, operator, code.strip(),
-                     new_code.strip(), tests.get(unit, UNITS[unit])])
+                     new_code.strip(), FILE_TESTS.get(path, tests.get(unit, UNITS[unit]))])
         next_id += 1
 
     with open(TABLE, "w") as handle:
+        handle.write(NOTE)
         handle.write(HEADER)
         for row in rows:
             handle.write("\t".join(row) + "\n")

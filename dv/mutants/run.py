@@ -95,7 +95,8 @@ def main():
     args = parser.parse_args()
 
     with open(TABLE) as handle:
-        rows = [line.rstrip("\n").split("\t") for line in handle][1:]
+        rows = [line.rstrip("\n").split("\t") for line in handle
+                    if not line.startswith("#")][1:]
     active = read_words(ACTIVE)
     waived = read_words(WAIVED)
     selected = [row for row in rows if args.all or row[1] in active]
