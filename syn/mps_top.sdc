@@ -12,7 +12,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Data ports
-set data_inputs [get_ports {s_axis_* m_axis_tready* psel penable pwrite paddr* pwdata* pstrb* pprot*}]
+set data_inputs [get_ports {s_axis_tvalid* s_axis_tdata* s_axis_tkeep* s_axis_tlast* s_axis_tuser*
+                             m_axis_tready* psel penable pwrite paddr* pwdata* pstrb* pprot*}]
 set_input_delay  -max $input_max  -clock clk $data_inputs
 set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]

@@ -260,11 +260,22 @@ module mps_csr #(
     assign increment[STAT_TX_ERRORS]  = INCREMENT_W'(stat[p].tx_error);
 
     for (genvar k = 0; k < NUM_STATS; k++) begin : g_counter
+      logic clear_hit_q;
       logic clear;
 
-      // A write with any value and any strobes clears the counter.
-      assign clear = write_access && stat_hit
-                     && (stat_port == PORT_W'(p)) && (stat_kind == 2'(k));
+      // A write with any value and any strobes clears the counter. The address
+      // is decoded in the setup phase, because APB holds it into the access
+      // phase, so the port decode stays off the counter's own cycle.
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          clear_hit_q <= 1'b0;
+        end else if (psel && !penable) begin
+          clear_hit_q <= pwrite && stat_hit
+                         && (stat_port == PORT_W'(p)) && (stat_kind == 2'(k));
+        end
+      end
+
+      assign clear = write_access && clear_hit_q;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
