@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mps_sched_obs_if.sv"
 
 // The last macro kind of each RAM wrapper's table is taken by the default arm of its case
 lint_off -rule UNUSEDPARAM -file "*rtl/common/mps_ram_*.sv" -match "*KIND_*"
+
+// The cell size is named for the testbenches, the design counts in beats
+lint_off -rule UNUSEDPARAM -file "*rtl/mps_pkg.sv" -match "*'CELL_BYTES'*"

@@ -19,6 +19,7 @@ package mps_pkg;
   localparam int KEEP_W          = 32;
   localparam int BEATS_PER_CELL  = 8;
   localparam int BEAT_IDX_W      = 3;
+  localparam int CELL_BYTES      = 256;
   localparam int HEADER_BYTES    = 16;
   localparam int HEADER_W        = 128;
   localparam int PAYLOAD_BYTES   = 240;
