@@ -630,14 +630,16 @@ empty the beat has tkeep all zero. The egress increments TX_ERRORS for it.
 ----------
 
 The block has one clock and one reset. ``rst_n`` is synchronized by a wrapper
-(asynchronous assertion, release after two clock edges) and distributed as a
-synchronous reset. Every control state resets. While reset is asserted, and in
-the cycle after its release, ``s_axis_tready`` is low on every input and
-``pready`` is low. The synchronized reset ends at the second rising edge of
-``clk`` after ``rst_n`` rises, and an APB access or input beat presented from
-the first cycle after ``rst_n`` rises waits until then. The first input beat
-accepted after reset starts a packet, because the logic attached to the ports
-shares the reset. The free list needs no sweep after reset.
+(asynchronous assertion, release through two flops) and distributed as a
+synchronous reset. Every control state resets. ``s_axis_tready`` and
+``pready`` are low from the first rising edge of ``clk`` at which ``rst_n`` is
+sampled low. Counting the rising edges at which ``rst_n`` is sampled high
+again from 1, the synchronized reset ends after edge 2, the units leave reset
+at edge 3, and ``s_axis_tready`` and ``pready`` rise after edge 3. An APB
+access or input beat presented earlier waits, and the first transfer completes
+at edge 4 at the earliest. The first input beat accepted after reset starts a
+packet, because the logic attached to the ports shares the reset. The free
+list needs no sweep after reset.
 
 11. Resource Conflicts
 ======================

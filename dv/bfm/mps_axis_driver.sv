@@ -1,0 +1,186 @@
+// ============================================================================
+// mps_axis_driver.sv : AXI4-Stream packet source with idle gaps
+// ============================================================================
+
+module mps_axis_driver
+  import mps_bfm_pkg::*;
+#(
+  parameter int PORT   = 0,
+  parameter int USER_W = 9
+) (
+  input  logic              clk,
+  input  logic              hold,
+  input  logic              flush,
+  output logic              tvalid,
+  input  logic              tready,
+  output logic [255:0]      tdata,
+  output logic [31:0]       tkeep,
+  output logic              tlast,
+  output logic [USER_W-1:0] tuser
+);
+
+  // --------------------------------------------------------------------------
+  // Settings and statistics
+  // --------------------------------------------------------------------------
+  int unsigned  gap_percent;
+  int unsigned  random_state;
+  bit           junk_enable;
+
+  longint       cycle;
+  longint       first_beat_cycle;
+  longint       last_beat_cycle;
+  longint       planned_cycles;
+  longint       accepted_beats;
+  longint       accepted_bytes;
+  longint       stall_cycles;
+  int unsigned  packets_done;
+  bit           in_packet;
+
+  axis_packet_t queue[$];
+  axis_packet_t packet;
+  bit           active;
+  bit           loaded;
+  logic         valid_q;
+  int unsigned  beat;
+  int unsigned  beats;
+  int unsigned  wait_cycles;
+
+  function automatic int unsigned next_random();
+    random_state = random_step(random_state);
+    return random_state;
+  endfunction
+
+  initial begin
+    gap_percent  = 0;
+    random_state = random_seed(1, PORT);
+    junk_enable  = 1'b1;
+    cycle        = 0;
+    clear_statistics();
+    active       = 1'b0;
+    loaded       = 1'b0;
+    beat         = 0;
+    beats        = 0;
+    wait_cycles  = 0;
+    valid_q      = 1'b0;
+    tdata        = '0;
+    tkeep        = '0;
+    tlast        = 1'b0;
+    tuser        = '0;
+  end
+
+  task automatic configure(input int unsigned gaps, input int unsigned seed, input bit junk);
+    gap_percent  = gaps;
+    random_state = random_seed(seed, 1000 + PORT);
+    junk_enable  = junk;
+  endtask
+
+  task automatic clear_statistics();
+    first_beat_cycle = -1;
+    last_beat_cycle  = -1;
+    planned_cycles   = 0;
+    accepted_beats   = 0;
+    accepted_bytes   = 0;
+    stall_cycles     = 0;
+    packets_done     = 0;
+    in_packet        = 1'b0;
+  endtask
+
+  task automatic put(input axis_packet_t item);
+    queue.push_back(item);
+    planned_cycles += longint'(item.idle) + longint'(beat_count(item.length));
+  endtask
+
+  function automatic bit busy();
+    return active || queue.size() != 0;
+  endfunction
+
+  function automatic int unsigned pending();
+    return queue.size() + (active ? 1 : 0);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Beat contents
+  // --------------------------------------------------------------------------
+  task automatic present_beat();
+    logic [255:0] data;
+    logic [31:0]  keep;
+    int unsigned  k;
+    for (int lane = 0; lane < 32; lane++) begin
+      k = 32 * beat + lane;
+      if (k < packet.length) data[8*lane+:8] = pattern_byte(PORT, packet.index, k);
+      else if (junk_enable) data[8*lane+:8] = 8'(next_random());
+      else data[8*lane+:8] = 8'h00;
+    end
+    keep = (beat == beats - 1) ? last_keep(packet.length) : 32'hFFFF_FFFF;
+
+    // Error injection: a hole in a full beat, or a non-contiguous last tkeep
+    if (packet.error_beat == int'(beat)) begin
+      if (beat != beats - 1) keep[31] = 1'b0;
+      else if (keep[2]) keep[1] = 1'b0;
+      else keep = 32'h0000_0005;
+    end
+    tdata <= data;
+    tkeep <= keep;
+    tlast <= (beat == beats - 1);
+
+    // tuser is read on the first beat only, so later beats carry noise
+    if (beat == 0 || !junk_enable) tuser <= packet.user;
+    else tuser <= USER_W'(next_random());
+    loaded = 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Beat sequencing
+  // --------------------------------------------------------------------------
+  // Outputs change through nonblocking updates only, so the design samples
+  // the beat of the previous cycle at every edge.
+  assign tvalid = valid_q && !hold;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (flush) begin
+      queue.delete();
+      active      = 1'b0;
+      loaded      = 1'b0;
+      in_packet   = 1'b0;
+      wait_cycles = 0;
+    end else begin
+      if (loaded && !hold) begin
+        if (tready) begin
+          if (first_beat_cycle < 0) first_beat_cycle = cycle;
+          last_beat_cycle = cycle;
+          accepted_beats++;
+          loaded = 1'b0;
+          if (beat == beats - 1) begin
+            accepted_bytes += longint'(packet.length);
+            packets_done++;
+            active    = 1'b0;
+            in_packet = 1'b0;
+          end else begin
+            in_packet = 1'b1;
+            beat++;
+            if (gap_percent != 0 && (next_random() % 100) < gap_percent)
+              wait_cycles = 1 + next_random() % 3;
+          end
+        end else begin
+          stall_cycles++;
+        end
+      end
+
+      if (!loaded && !active && queue.size() != 0) begin
+        packet      = queue.pop_front();
+        active      = 1'b1;
+        beat        = 0;
+        beats       = beat_count(packet.length);
+        wait_cycles = packet.idle;
+      end
+
+      if (!loaded && active) begin
+        if (wait_cycles != 0) wait_cycles--;
+        else present_beat();
+      end
+    end
+    valid_q <= loaded;
+  end
+
+endmodule

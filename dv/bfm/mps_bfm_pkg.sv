@@ -1,0 +1,61 @@
+// ============================================================================
+// mps_bfm_pkg.sv : packet descriptor, byte pattern, random source
+// ============================================================================
+
+package mps_bfm_pkg;
+
+  localparam int NO_ERROR = -1;
+
+  typedef struct {
+    int unsigned length;
+    logic [8:0]  user;
+    int unsigned idle;
+    int          error_beat;
+    int unsigned index;
+  } axis_packet_t;
+
+  // Byte k of the packet with index n at input p
+  function automatic logic [7:0] pattern_byte(input int unsigned port,
+                                              input int unsigned index,
+                                              input int unsigned k);
+    int unsigned value;
+    value = 73 * port + 151 * index + k + 59 * (k >> 8);
+    return value[7:0];
+  endfunction
+
+  function automatic int unsigned beat_count(input int unsigned length);
+    return (length + 31) / 32;
+  endfunction
+
+  // tkeep of the last beat of a packet of this length
+  function automatic logic [31:0] last_keep(input int unsigned length);
+    int unsigned bytes;
+    bytes = length - 32 * (beat_count(length) - 1);
+    return (bytes >= 32) ? 32'hFFFF_FFFF : ((32'd1 << bytes) - 32'd1);
+  endfunction
+
+  function automatic bit keep_is_contiguous(input logic [31:0] keep);
+    return keep != 32'd0 && ((keep & (keep + 32'd1)) == 32'd0);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Random source
+  // --------------------------------------------------------------------------
+  // A private xorshift keeps every stream identical in both simulators
+  function automatic int unsigned random_step(input int unsigned state);
+    int unsigned next;
+    next = state ^ (state << 13);
+    next = next ^ (next >> 17);
+    next = next ^ (next << 5);
+    return next;
+  endfunction
+
+  function automatic int unsigned random_seed(input int unsigned seed,
+                                              input int unsigned stream);
+    int unsigned state;
+    state = (seed * 32'h9E37_79B9) ^ (stream * 32'h85EB_CA6B) ^ 32'h2545_F491;
+    if (state == 0) state = 1;
+    return random_step(random_step(state));
+  endfunction
+
+endpackage

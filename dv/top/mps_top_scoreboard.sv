@@ -1,0 +1,246 @@
+// ============================================================================
+// mps_top_scoreboard.sv : per-output, per-tid packet checker
+// ============================================================================
+
+module mps_top_scoreboard
+  import mps_bfm_pkg::*;
+#(
+  parameter int NUM_PORTS = 16
+) (
+  input logic                        clk,
+  input logic                        rst_n,
+  input logic [NUM_PORTS-1:0]        tvalid,
+  input logic [NUM_PORTS-1:0]        tready,
+  input logic [NUM_PORTS-1:0][255:0] tdata,
+  input logic [NUM_PORTS-1:0][31:0]  tkeep,
+  input logic [NUM_PORTS-1:0]        tlast,
+  input logic [NUM_PORTS-1:0][8:0]   tid,
+  input logic [NUM_PORTS-1:0][0:0]   tuser
+);
+
+  localparam int NUM_TIDS     = 512;
+  localparam int PRINT_LIMIT  = 40;
+  localparam int FATAL_LIMIT  = 200;
+
+  typedef struct {
+    int unsigned bytes;
+    bit          error;
+    int unsigned index;
+  } expected_t;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  expected_t   expected[NUM_PORTS][NUM_TIDS][$];
+  expected_t   current[NUM_PORTS][NUM_TIDS];
+  bit          in_packet[NUM_PORTS][NUM_TIDS];
+  bit          discard[NUM_PORTS][NUM_TIDS];
+  bit          data_reported[NUM_PORTS][NUM_TIDS];
+  int unsigned beat_index[NUM_PORTS][NUM_TIDS];
+
+  int unsigned errors;
+  int unsigned index_offset;
+  longint      cycle;
+  longint      outstanding;
+  longint      packets_expected;
+  longint      packets_delivered;
+  longint      bytes_delivered;
+  longint      error_packets_delivered;
+  longint      window_end;
+  longint      window_bytes;
+  longint      window_packets;
+  longint      last_packet_cycle;
+  longint      port_packets[NUM_PORTS];
+  longint      port_bytes[NUM_PORTS];
+  longint      window_port_bytes[NUM_PORTS];
+
+  initial begin
+    errors       = 0;
+    index_offset = 0;
+    cycle        = 0;
+    window_end   = 64'h7FFF_FFFF_FFFF_FFFF;
+    clear();
+  end
+
+  task automatic clear();
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int t = 0; t < NUM_TIDS; t++) begin
+        expected[o][t].delete();
+        in_packet[o][t]     = 1'b0;
+        discard[o][t]       = 1'b0;
+        data_reported[o][t] = 1'b0;
+        beat_index[o][t]    = 0;
+      end
+      port_packets[o]      = 0;
+      port_bytes[o]        = 0;
+      window_port_bytes[o] = 0;
+    end
+    outstanding             = 0;
+    packets_expected        = 0;
+    packets_delivered       = 0;
+    bytes_delivered         = 0;
+    error_packets_delivered = 0;
+    window_bytes            = 0;
+    window_packets          = 0;
+    last_packet_cycle       = -1;
+  endtask
+
+  task automatic add(input int unsigned port, input int unsigned stream_id,
+                     input int unsigned bytes, input bit error, input int unsigned index);
+    expected_t item;
+    item.bytes = bytes;
+    item.error = error;
+    item.index = index;
+    expected[port][stream_id].push_back(item);
+    outstanding++;
+    packets_expected++;
+  endtask
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= PRINT_LIMIT) $error("%s", message);
+    if (errors == PRINT_LIMIT) $display("scoreboard: further mismatches are counted, not printed");
+    if (errors >= FATAL_LIMIT) $fatal(1, "TEST FAILED scoreboard: %0d mismatches", errors);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Beat check
+  // --------------------------------------------------------------------------
+  task automatic check_beat(input int unsigned o, input logic [255:0] data,
+                            input logic [31:0] keep, input logic last,
+                            input logic [8:0] stream_id, input logic user);
+    int unsigned source;
+    int unsigned beats;
+    int unsigned b;
+    int unsigned k;
+    logic [31:0] keep_expected;
+    logic [7:0]  byte_expected;
+    expected_t   item;
+    int unsigned t;
+
+    t      = stream_id;
+    source = stream_id[5:0];
+    if ($isunknown(stream_id)) begin
+      fail($sformatf("out %0d: unknown tid", o));
+      return;
+    end
+
+    if (discard[o][t]) begin
+      if (last) discard[o][t] = 1'b0;
+      return;
+    end
+
+    // Packet start
+    if (!in_packet[o][t]) begin
+      if (expected[o][t].size() == 0) begin
+        fail($sformatf("out %0d tid %03h: unexpected packet (keep %h last %0b user %0b)", o, t,
+                       keep, last, user));
+        discard[o][t] = !last;
+        return;
+      end
+      current[o][t]       = expected[o][t].pop_front();
+      in_packet[o][t]     = 1'b1;
+      beat_index[o][t]    = 0;
+      data_reported[o][t] = 1'b0;
+    end
+
+    item  = current[o][t];
+    b     = beat_index[o][t];
+    beats = (item.bytes == 0) ? 1 : beat_count(item.bytes);
+    if (source >= NUM_PORTS) begin
+      fail($sformatf("out %0d tid %03h: source port out of range", o, t));
+    end
+
+    // Form of the beat
+    if (b < beats - 1) keep_expected = 32'hFFFF_FFFF;
+    else if (item.bytes == 0) keep_expected = 32'h0;
+    else keep_expected = last_keep(item.bytes);
+
+    if (keep !== keep_expected) begin
+      fail($sformatf("out %0d tid %03h n %0d beat %0d: tkeep %h, expected %h (%0d bytes)", o, t,
+                     item.index, b, keep, keep_expected, item.bytes));
+    end
+    if (user !== ((b == beats - 1) ? item.error : 1'b0)) begin
+      fail($sformatf("out %0d tid %03h n %0d beat %0d: tuser %0b, expected %0b", o, t,
+                     item.index, b, user, (b == beats - 1) ? item.error : 1'b0));
+    end
+
+    // Bytes under tkeep
+    for (int lane = 0; lane < 32; lane++) begin
+      k = 32 * b + lane;
+      if (keep_expected[lane] && k < item.bytes && !data_reported[o][t]) begin
+        byte_expected = pattern_byte(source, item.index + index_offset, k);
+        if (data[8*lane+:8] !== byte_expected) begin
+          data_reported[o][t] = 1'b1;
+          fail($sformatf("out %0d tid %03h n %0d byte %0d: %h, expected %h", o, t, item.index,
+                         k, data[8*lane+:8], byte_expected));
+        end
+      end
+    end
+
+    // Packet end
+    if (last) begin
+      if (b != beats - 1) begin
+        fail($sformatf("out %0d tid %03h n %0d: tlast on beat %0d of %0d", o, t, item.index, b,
+                       beats));
+      end
+      in_packet[o][t] = 1'b0;
+      outstanding--;
+      packets_delivered++;
+      bytes_delivered += item.bytes;
+      port_packets[o]++;
+      port_bytes[o] += item.bytes;
+      if (item.error) error_packets_delivered++;
+      last_packet_cycle = cycle;
+      if (cycle <= window_end) window_packets++;
+    end else if (b == beats - 1) begin
+      fail($sformatf("out %0d tid %03h n %0d: no tlast on beat %0d", o, t, item.index, b));
+      in_packet[o][t] = 1'b0;
+      discard[o][t]   = 1'b1;
+      outstanding--;
+    end else begin
+      beat_index[o][t] = b + 1;
+    end
+  endtask
+
+  function automatic int unsigned keep_bytes(input logic [31:0] keep);
+    int unsigned count;
+    count = 0;
+    for (int lane = 0; lane < 32; lane++) count += keep[lane];
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (tvalid[o] && tready[o]) begin
+          if (cycle <= window_end) begin
+            window_bytes += keep_bytes(tkeep[o]);
+            window_port_bytes[o] += keep_bytes(tkeep[o]);
+          end
+          check_beat(o, tdata[o], tkeep[o], tlast[o], tid[o], tuser[o]);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // End of run
+  // --------------------------------------------------------------------------
+  task automatic report_missing();
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int t = 0; t < NUM_TIDS; t++) begin
+        if (in_packet[o][t]) begin
+          fail($sformatf("out %0d tid %03h n %0d: packet not finished (beat %0d)", o, t,
+                         current[o][t].index, beat_index[o][t]));
+        end
+        if (expected[o][t].size() != 0) begin
+          fail($sformatf("out %0d tid %03h: %0d packets missing, first n %0d", o, t,
+                         expected[o][t].size(), expected[o][t][0].index));
+        end
+      end
+    end
+  endtask
+
+endmodule

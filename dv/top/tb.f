@@ -1,0 +1,7 @@
+dv/bfm/mps_bfm_pkg.sv
+dv/bfm/mps_axis_driver.sv
+dv/bfm/mps_axis_monitor.sv
+dv/bfm/mps_axis_ready_gen.sv
+dv/bfm/mps_apb_master.sv
+dv/top/mps_top_scoreboard.sv
+dv/top/tb_top.sv
