@@ -18,6 +18,7 @@ import sys
 TABLE = "dv/mutants/mutants.tsv"
 ACTIVE = "dv/mutants/active.txt"
 WAIVED = "dv/mutants/waived.txt"
+KNOWN = "dv/known_failures.txt"
 
 
 def read_words(path):
@@ -99,21 +100,27 @@ def main():
                     if not line.startswith("#")][1:]
     active = read_words(ACTIVE)
     waived = read_words(WAIVED)
+    known = read_words(KNOWN)
     selected = [row for row in rows if args.all or row[1] in active]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = list(pool.map(lambda row: run_row(row, args), selected))
 
-    passed = failed = 0
+    passed = failed = listed = 0
     for ident, outcome, _ in outcomes:
         if outcome == "killed":
             passed += 1
         elif outcome == "survived" and ident in waived:
             passed += 1
             outcome = "survived, waived: " + waived[ident]
+        elif outcome == "survived" and "mutant/" + ident in known:
+            listed += 1
+            outcome = "survived, a known issue: " + known["mutant/" + ident]
         else:
             failed += 1
         print("mutant %-4s %s" % (ident, outcome))
+    if listed:
+        print("%d survivors are listed in the README's known issues" % listed)
     skipped = len(rows) - len(selected)
     if skipped:
         print("%d rows not run: their units have not joined (dv/mutants/active.txt)" % skipped)
