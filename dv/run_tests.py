@@ -153,10 +153,10 @@ def main():
     build_dir = os.path.join(ROOT, args.build_dir)
     known = known_failures()
 
-    results = []
+    # Vectors and builds first, one task per test, then every run in parallel
+    plan = {}
 
-    def one_test(test):
-        outcome = []
+    def prepare(test):
         runs = [split_run(line) for line in read_lines(os.path.join(ROOT, "dv", test, "runs.txt"))]
         if args.only:
             runs = [run_line for run_line in runs if test + "/" + run_line[0] in args.only]
@@ -166,35 +166,38 @@ def main():
                 if "@vec/" in word:
                     needed.add(word.split("@vec/", 1)[1].split("/", 1)[0])
         missing = make_vectors(test, build_dir, args.run_timeout, needed)
-        if not runs:
-            outcome.append((test + "/runs", False, "no runs listed"))
-            return outcome
         binaries = {}
-        for name, compile_args, plusargs in runs:
-            full = test + "/" + name
-            if missing:
-                outcome.append((full, False, "could not make " + missing))
-                continue
-            if args.sim_run:
-                passed, seconds, log_path = simulate_once(args, test, name, compile_args, plusargs,
-                                                          build_dir)
-                outcome.append((full, passed, "%.1f s, %s" % (seconds,
-                                                             os.path.relpath(log_path, ROOT))))
-                continue
-            if compile_args not in binaries:
+        if not missing and not args.sim_run:
+            for compile_args in sorted({run_line[1] for run_line in runs}):
                 binaries[compile_args] = build(args, test, compile_args, build_dir)
+        plan[test] = (runs, missing, binaries)
+
+    def one_run(job):
+        test, (name, compile_args, plusargs) = job
+        runs, missing, binaries = plan[test]
+        full = test + "/" + name
+        if missing:
+            return (full, False, "could not make " + missing)
+        if args.sim_run:
+            passed, seconds, log_path = simulate_once(args, test, name, compile_args, plusargs,
+                                                      build_dir)
+        else:
             binary, tag = binaries[compile_args]
             if binary is None:
-                outcome.append((full, False, "build failed, see logs/%s/build_%s.log" % (test, tag)))
-                continue
+                return (full, False, "build failed, see logs/%s/build_%s.log" % (test, tag))
             passed, seconds, log_path = simulate(args, test, name, binary, plusargs, args.seed,
                                                  build_dir)
-            outcome.append((full, passed, "%.1f s, %s" % (seconds, os.path.relpath(log_path, ROOT))))
-        return outcome
+        return (full, passed, "%.1f s, %s" % (seconds, os.path.relpath(log_path, ROOT)))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for outcome in pool.map(one_test, args.tests):
-            results.extend(outcome)
+        list(pool.map(prepare, args.tests))
+    results = []
+    for test in args.tests:
+        if not plan[test][0]:
+            results.append((test + "/runs", False, "no runs listed"))
+    jobs = [(test, run_line) for test in args.tests for run_line in plan[test][0]]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results.extend(pool.map(one_run, jobs))
 
     passed = failed = expected = 0
     for name, ok, detail in results:
