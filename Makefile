@@ -27,7 +27,7 @@ SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-li
 
 TESTS ?= top sched vbm egr ing rnd wgt csr xbar ram
 
-.PHONY: lint elab test test-alt formal quality mutants synth clean
+.PHONY: lint elab model-test test test-alt formal quality mutants synth clean
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -66,7 +66,13 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test:
+model-test: | build
+	@python3 model/test_model.py > build/model_test.log 2>&1; rc=$$?; cat build/model_test.log; \
+	passed=$$(grep -c '^PASS' build/model_test.log); failed=$$(grep -c '^FAIL' build/model_test.log); \
+	if [ $$rc -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+
+test: model-test
 	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
 	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) --top-params "$(PARAMS_$(BUILD))" \
 	  --build-dir build/test_$(BUILD)
