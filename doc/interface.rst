@@ -30,7 +30,7 @@ Egress contexts per output   128            512
 ============================ ============== ===========
 
 The first release carries unicast traffic from input to output through every
-unit except the searchers and the request-grant-accept round of the fill.
+unit except the request-grant-accept round of the fill.
 Section 13 lists what is specified here but not yet built.
 
 2. Top-Level Ports
@@ -407,7 +407,7 @@ three pairings from the state q held in slot k - 1: pairing i is the low
 log2 N bits of the state after (i + 1) log2 N steps from q, and a value of 0
 stands for N - 1. The seed state of searcher s is the low 31 bits of
 SEARCH_SEED XOR (0x9E3779B9 (s + 1) mod 2^32), with bit 0 set if those bits are
-all zero. The searchers are not built in this release.
+all zero.
 
 7.3 Random candidate
 --------------------
@@ -488,9 +488,8 @@ permutations and gives different permutations different numbers of settings.
 8.1 Candidate indices
 ---------------------
 
-Candidate 0 is the held matching, candidates 1 to S' are the searchers and
-candidate S' + 1 is the random candidate, where S' is the number of searchers
-built (0 in this release, so the random candidate is candidate 1).
+Candidate 0 is the held matching, candidates 1 to S are the searchers and
+candidate S + 1 is the random candidate.
 
 8.2 Corrected weights
 ---------------------
@@ -693,7 +692,6 @@ rules are fixed here so that the model and the tests can grow with them.
 =================================== =====================================================================================
 Feature                             Rule
 =================================== =====================================================================================
-Searchers                           Section 7.2.
 Request-grant-accept round          Freed inputs request every freed output with avail > 0 and credit. Each output grants by a round-robin pointer, each input accepts by one. Pointers advance on an accepted grant only.
 Multicast                           Group table at 0x0800 + 8g (ports 0 to 31) and 0x0804 + 8g. The fanout is read when a packet's first cell (cont clear) becomes the head. Each input presents its current and next head. Fill owns the residual, clears granted and disabled outputs, and splits fanout. An emptied residual without a grant is closed by a release grant, and the input is taken out of the unicast matching and the round in that slot, so the release is its only dequeue. Aged heads come first and keep their credited residual outputs out of the round.
 Input disable                       Ingress holds tready high and discards up to tlast, the open cell is discarded, every queue of the input is flushed, grants in flight return null cells, and every output terminates started packets of the input. A status bit shows when the flush, the grants in flight and the terminations are all complete, and an enable is accepted only after it and then at a packet boundary.

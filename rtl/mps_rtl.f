@@ -22,6 +22,7 @@ rtl/sched/mps_rnd.sv
 rtl/sched/mps_sel.sv
 rtl/sched/mps_wgt.sv
 rtl/sched/mps_fill.sv
+rtl/sched/mps_srch.sv
 rtl/sched/mps_sched.sv
 rtl/xbar/mps_xbar.sv
 rtl/egr/mps_egr_seq.sv

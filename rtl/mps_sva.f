@@ -8,3 +8,4 @@ rtl/ing/mps_ing_chk.sv
 rtl/sched/mps_wgt_chk.sv
 rtl/sched/mps_fill_chk.sv
 rtl/vbm/mps_vbm_chk.sv
+rtl/sched/mps_srch_chk.sv

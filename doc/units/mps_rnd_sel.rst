@@ -1,6 +1,6 @@
-================================================
-Random Candidate and Selector (mps_rnd, mps_sel)
-================================================
+=====================================================================
+Random Candidate, Searchers and Selector (mps_rnd, mps_srch, mps_sel)
+=====================================================================
 
 1. Random Candidate
 ===================
@@ -50,19 +50,96 @@ end of 7 Candidate k registered, LFSRs step or load their seeds
 phase 0. Candidate 0 is the identity, which is the reset value of the
 candidate register.
 
-2. Selector
-===========
+2. Searchers
+============
 
 2.1 Design
 ----------
 
-``mps_sel`` scores the held matching (candidate 0) and the random candidate
-(candidate 1) on the corrected weights of the Interface Specification (section
-8.2) and registers the argmax. Every input has one row multiplexer that picks
+``mps_srch`` holds ``NUM_SEARCHERS`` searchers, which run the pairwise swap
+search of the Interface Specification (section 7.2). Searcher s starts
+computation k from ``start.perm`` (C_k-2) in phase 0 of slot k and runs three
+iterations on snapshot k, two cycles each. Every searcher keeps its current
+permutation and the weight of every input's current edge under snapshot k.
+The start weights are read once, by one row multiplexer per input shared by
+all searchers.
+
+The first cycle of an iteration is the lookup. Input a takes the output of
+input a XOR d from the current permutation and reads the weight of that
+swapped edge from its own snapshot row. Both are registered. The second cycle
+is the decision. Input a adds its swapped weight to that of its partner and
+its current weight to that of its partner, and swaps when the first sum is
+strictly greater. Both members of a pair compute the same sums, so they agree
+without a shared signal. A swap loads the partner's output and the swapped
+weight. Every pair decides on the registers of the lookup, so all pairs of an
+iteration see the matching as it was at its start.
+
+Each searcher has a 31-bit LFSR with taps 31 and 28 and three pairing
+registers. At the end of every slot the pairing registers load the three
+pairings of the next computation, drawn from the state of the ending slot,
+and the state advances by 3 log2 N steps, or loads its seed state when a seed
+load was requested in the slot. The steps are unrolled. The pairing registers
+shift by one after every decision cycle, so the pairing in use is always the
+first register. The seed state is formed from the low 31 bits of
+``cfg.search_seed`` as it is in the last cycle of the slot. Reset loads the
+seed states of the reset value of SEARCH_SEED (0x9E3779B9), and the pairing
+registers take the pairings of those states, as if they had been held in the
+slot before reset. Snapshot 0 is zero, so computation 0 never swaps and
+returns the identity whatever its pairings.
+
+The lookup, decision and first-cycle flags are registers decoded one phase
+ahead, which keeps the phase decode out of the paths that fan out to every
+searcher register.
+
+2.2 Cycle plan
+--------------
+
+The following table gives the steps of computation k, with cycles counted from
+the first cycle of slot k.
+
+====== ====== ================================================================
+Cycle  Phase  Step
+====== ====== ================================================================
+-1     7      Pairings of computation k registered from the LFSR state
+0      0      Start weights read, iteration 1 lookup from ``start.perm``
+1      1      Iteration 1 decision
+2, 3   2, 3   Iteration 2 lookup and decision
+4, 5   4, 5   Iteration 3 lookup and decision
+6      6      ``result_perm`` and ``result_weight`` taken by the selector
+====== ====== ================================================================
+
+The results hold from cycle 6 until the end of cycle 8, where the next
+computation's first decision may change them.
+
+2.3 Timing
+----------
+
+The loop is built directly, without the lookahead of precomputed lookups. The
+lookup cycle holds the partner multiplexer (log2 N levels, selected by the
+pairing register) and the 64-to-1 row multiplexer. The decision cycle holds
+the partner multiplexer again, two 9-bit adds in parallel, a 9-bit compare and
+the swap multiplexer. Synthesis of the 64-port unit with 8 searchers, on its
+own with registered inputs and outputs, estimates that it meets 425 MHz at the
+slow corner with almost no margin, the latest path being the lookup cycle of
+the first iteration. That estimate includes neither the placed wires of the
+snapshot, which fans out to every searcher, nor the selector and weight unit
+beside it.
+
+3. Selector
+===========
+
+3.1 Design
+----------
+
+``mps_sel`` scores ``NUM_SEARCHERS`` + 2 candidates on the corrected weights of
+the Interface Specification (section 8.2) and registers the argmax. Candidate
+0 is the held matching, candidates 1 to S are the searchers and candidate
+S + 1 is the random candidate. Every input has one row multiplexer that picks
 an 8-bit weight out of its snapshot row. It is shared by three reads per slot,
 selected by the phase: the edges granted by the previous computation, the held
 candidate and the random candidate. The snapshot holds for the whole slot, so
-each read takes one cycle.
+each read takes one cycle. The searchers hand over their permutations together
+with their weights under the same snapshot, so they need no read.
 
 A candidate's weight at input i is replaced by the corrected weight when the
 previous computation granted input i the same output. The corrected weight is
@@ -74,7 +151,7 @@ ports). The argmax compares every pair of candidates in parallel. A candidate
 wins when its sum is above that of every lower index and not below that of
 any higher index, so exactly one wins and ties keep the lower index.
 
-2.2 Cycle plan
+3.2 Cycle plan
 --------------
 
 The following table gives the steps of computation k, with cycles counted from
@@ -85,7 +162,8 @@ Cycle  Phase  Step
 ====== ====== ================================================================
 4      4      Held candidate C_k-1 registered, its weights read from snapshot k
 5      5      Random candidate k registered, its weights read from snapshot k
-6      6      Grants of computation k - 1 registered (none in slot 0)
+6      6      Searcher results and weights registered, grants of computation
+              k - 1 registered (none in slot 0)
 8      0      Corrected weights read from snapshot k + 1 at the granted edges
 9      1      Weights replaced, lower adder levels
 10     2      Upper adder levels, sums registered
@@ -98,7 +176,7 @@ pulse. ``start.perm`` is the same register, so in phase 0 of slot k it holds
 C_k-2. Before the first choice both hold the identity. The first result is that
 of computation 0, in phase 4 of slot 1.
 
-2.3 Observation
+3.3 Observation
 ---------------
 
 The observation fields hold the values of computation k in cycle 12 (phase 4
@@ -108,7 +186,8 @@ of slot k + 1), as listed in the following table.
 Field                 Content
 ===================== ==========================================================
 ``snapshot``          ``snap.weight`` (snapshot of the current slot)
-``candidate``         C_k-1 at index 0, random candidate k at index 1
+``candidate``         C_k-1 at index 0, searchers 0 to S - 1 at indices 1 to S,
+                      random candidate k at index S + 1
 ``candidate_sum``     Sums over the corrected weights
 ``corrected_valid``   Input granted by computation k - 1
 ``corrected_output``  Output of that grant, zero for an input without a grant
@@ -117,7 +196,7 @@ Field                 Content
 ``chosen``            C_k
 ===================== ==========================================================
 
-3. Verification
+4. Verification
 ===============
 
 The unit testbench of the random candidate compares the 4-, 16- and 64-port
@@ -128,22 +207,35 @@ and a reset during the run. It checks that every draw is a permutation. From
 the reset seed the 4-port build draws all 24 permutations within the first 97
 slots after reset, and the test fails when any is missing after 500 slots.
 
-The formal proof of the selector runs at four ports with a free snapshot,
-random candidate and grants. It proves without a bound (PDR) that the chosen
+The unit testbench of the searchers runs the 4-port build with 2 searchers,
+the 16-port build with 4 and the 64-port build with 8. A model of section 7.2
+written in the testbench, with its own LFSR, seed states and pairing draws,
+predicts every searcher's permutation and weights, which are compared in phase
+6 of every slot. The start permutation changes in every cycle, so a read
+outside phase 0 shows. The snapshot changes every slot and alternates between
+wide random weights, small weights with many zero gains and sparse heavy
+edges. The search seed changes at random times and seed loads are requested in
+random cycles, including the last of a slot. One run resets the design in the
+middle of a slot. The test fails when a build checks fewer results than slots,
+never swaps or never reloads its seed.
+
+The formal proof of the selector runs at four ports with two searchers and a
+free snapshot, searcher results, random candidate and grants. It proves without a bound (PDR) that the chosen
 sum is never below the held candidate's sum, that the choice is the candidate
 with the largest sum and the lowest index among ties, and that the chosen
 matching is that candidate. A second harness option adds a reference of the
 candidates, the corrected weights and the sums, with the snapshot and the
-random candidate held through each slot, and is proved by k-induction at depth
+random candidate held through each slot and every candidate a permutation, and is proved by k-induction at depth
 24, which is also unbounded. The same properties are
 asserted in simulation by the bound checker, together with the permutation
-checks of the chosen matching, the candidates and the random candidate.
+checks of the chosen matching, the candidates and the random candidate. The
+searcher checker asserts that every result is a permutation, that its weights
+are those of snapshot k on its edges, that its sum is not below that of the
+start matching and that the decoded flags follow the phase.
 
-4. Not Built
+5. Not Built
 ============
 
-The searchers are not built. The candidate count is a constant of two, and
-the candidate arrays, the sums and the argmax are written for any count. The
-shared row multiplexer has free phases 6 and 7 for two more candidates, and
-more would need their own multiplexers. Carry-save adders are not used,
-because the adds of the tree are at most 14 bits wide.
+The lookahead form of the searcher loop, which carries only swap decisions
+and selects among precomputed lookups, is not built. Carry-save adders are not
+used in the selector, because the adds of the tree are at most 14 bits wide.

@@ -9,28 +9,31 @@ Scheduler Weights and Fill (mps_wgt, mps_fill)
 ------------
 
 ``mps_sched`` wraps the scheduler so that it can run alone in the slot-level
-harness. It connects four units through internal interfaces. ``mps_wgt`` keeps
-the per-edge ledger and loads one weight snapshot per slot. ``mps_rnd`` and
-``mps_sel`` form the candidates and choose a matching. ``mps_fill`` turns the
+harness. It connects five units through internal interfaces. ``mps_wgt`` keeps
+the per-edge ledger and loads one weight snapshot per slot. ``mps_srch``,
+``mps_rnd`` and ``mps_sel`` form the candidates and choose a matching. ``mps_fill`` turns the
 chosen matching into grants, keeps the output credits and drives the crossbar
-selects. The random candidate and the selector have a document of their own.
+selects. The searchers, the random candidate and the selector have a document
+of their own.
 
 The following table lists the internal interfaces of the wrapper.
 
 ================= ============== ======================= ==================================
 Interface         Type           Driver                  Readers
 ================= ============== ======================= ==================================
-``snap``          mps_snap_if    mps_wgt                 mps_sel (weight), mps_fill
-                                                         (avail_nonzero)
+``snap``          mps_snap_if    mps_wgt                 mps_srch, mps_sel (weight),
+                                                         mps_fill (avail_nonzero)
 ``issue``         mps_issue_if   mps_fill                mps_wgt, mps_sel
 ``random_perm``   mps_match_if   mps_rnd                 mps_sel
 ``chosen``        mps_match_if   mps_sel                 mps_fill
-``search_start``  mps_match_if   mps_sel                 none (searchers not built)
+``search_start``  mps_match_if   mps_sel                 mps_srch
+``search_perm``,  logic arrays   mps_srch                mps_sel
+``search_weight``
 ================= ============== ======================= ==================================
 
 The wrapper ports are those of the Interface Specification (section 12). The
-observation port carries two candidates, the held matching and the random
-candidate. ``NUM_SEARCHERS`` is accepted and not used in this release.
+observation port carries ``NUM_SEARCHERS`` + 2 candidates in index order: the
+held matching, the searchers and the random candidate.
 
 1.2 Computation timing
 ----------------------
@@ -197,5 +200,4 @@ needs at least 64 slots to drain. The unit test reaches it.
 
 The request-grant-accept round, multicast grants and residuals, the release
 grant and the disable sequences of the Interface Specification (section 13)
-are not built. The selector passes the start matching of the searchers on
-``search_start``, which nothing reads until the searchers are built.
+are not built.

@@ -2,15 +2,12 @@
 // mps_sched.sv : scheduler of weights, candidates, selection and fill
 // ============================================================================
 
-// NUM_SEARCHERS is accepted for the searchers of a later release and is not
-// used yet. The observation port carries two candidates, the held matching
-// and the random candidate.
+// The observation port carries NUM_SEARCHERS + 2 candidates: the held
+// matching, the searchers and the random candidate.
 module mps_sched
 #(
   parameter int NUM_PORTS     = 16,
-  // verilator lint_off UNUSEDPARAM
   parameter int NUM_SEARCHERS = 4
-  // verilator lint_on UNUSEDPARAM
 ) (
   input  logic           clk,
   input  logic           rst_n,
@@ -31,6 +28,11 @@ module mps_sched
   mps_match_if #(.NUM_PORTS(NUM_PORTS)) random_perm ();
   mps_match_if #(.NUM_PORTS(NUM_PORTS)) chosen ();
   mps_match_if #(.NUM_PORTS(NUM_PORTS)) search_start ();
+
+  localparam int PORT_W = $clog2(NUM_PORTS);
+
+  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][PORT_W-1:0]           search_perm;
+  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] search_weight;
 
   // --------------------------------------------------------------------------
   // Weights
@@ -60,18 +62,35 @@ module mps_sched
     .perm  (random_perm)
   );
 
+  mps_srch #(
+    .NUM_PORTS     (NUM_PORTS),
+    .NUM_SEARCHERS (NUM_SEARCHERS)
+  ) u_srch (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot          (slot),
+    .cfg           (cfg),
+    .snap          (snap),
+    .start         (search_start),
+    .result_perm   (search_perm),
+    .result_weight (search_weight)
+  );
+
   mps_sel #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS     (NUM_PORTS),
+    .NUM_SEARCHERS (NUM_SEARCHERS)
   ) u_sel (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .slot   (slot),
-    .snap   (snap),
-    .rnd    (random_perm),
-    .issue  (issue),
-    .chosen (chosen),
-    .start  (search_start),
-    .obs    (obs)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot          (slot),
+    .snap          (snap),
+    .search_perm   (search_perm),
+    .search_weight (search_weight),
+    .rnd           (random_perm),
+    .issue         (issue),
+    .chosen        (chosen),
+    .start         (search_start),
+    .obs           (obs)
   );
 
   // --------------------------------------------------------------------------

@@ -3,30 +3,34 @@
 // ============================================================================
 
 module mps_sel #(
-  parameter int NUM_PORTS = 16
+  parameter int NUM_PORTS     = 16,
+  parameter int NUM_SEARCHERS = 4
 ) (
-  input  logic            clk,
-  input  logic            rst_n,
-  mps_slot_if.unit        slot,
-  mps_snap_if.sel         snap,
-  mps_match_if.dst        rnd,
-  mps_issue_if.sel        issue,
-  mps_match_if.src        chosen,
-  mps_match_if.src        start,
-  mps_sched_obs_if.sched  obs
+  input  logic                                                            clk,
+  input  logic                                                            rst_n,
+  mps_slot_if.unit                                                        slot,
+  mps_snap_if.sel                                                         snap,
+  input  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0]  search_perm,
+  input  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0]  search_weight,
+  mps_match_if.dst                                                        rnd,
+  mps_issue_if.sel                                                        issue,
+  mps_match_if.src                                                        chosen,
+  mps_match_if.src                                                        start,
+  mps_sched_obs_if.sched                                                  obs
 );
   import mps_pkg::*;
 
   localparam int PORT_W         = $clog2(NUM_PORTS);
   localparam int SUM_W          = WEIGHT_W + PORT_W;
-  localparam int NUM_CANDIDATES = 2;
+  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
   localparam int CAND_W         = (NUM_CANDIDATES > 1) ? $clog2(NUM_CANDIDATES) : 1;
   localparam int HELD           = 0;
+  localparam int FIRST_SEARCHER = 1;
   localparam int RANDOM         = NUM_CANDIDATES - 1;
   localparam int LOW_LEVELS     = (PORT_W + 1) / 2;
   localparam int NUM_PARTIALS   = NUM_PORTS >> LOW_LEVELS;
 
-  // In slot k, phases 0 to 3 finish computation k - 1 and phases 4 and 5
+  // In slot k, phases 0 to 3 finish computation k - 1 and phases 4 to 6
   // gather computation k
   localparam logic [PHASE_W-1:0] PHASE_CORRECT = 3'd0;
   localparam logic [PHASE_W-1:0] PHASE_SUM_LOW = 3'd1;
@@ -34,6 +38,7 @@ module mps_sel #(
   localparam logic [PHASE_W-1:0] PHASE_ARGMAX  = 3'd3;
   localparam logic [PHASE_W-1:0] PHASE_HELD    = 3'd4;
   localparam logic [PHASE_W-1:0] PHASE_RANDOM  = 3'd5;
+  localparam logic [PHASE_W-1:0] PHASE_SEARCH  = 3'd6;
   localparam logic [PHASE_W-1:0] PHASE_LAST    = PHASE_W'(SLOT_CYCLES - 1);
 
   typedef logic [NUM_PORTS-1:0][PORT_W-1:0]   perm_t;
@@ -124,6 +129,14 @@ module mps_sel #(
     if (slot.phase == PHASE_RANDOM) begin
       candidate_q[RANDOM]        <= rnd.perm;
       candidate_weight_q[RANDOM] <= gather_weight;
+    end
+
+    // The searchers hand over their own weights under the same snapshot
+    if (slot.phase == PHASE_SEARCH) begin
+      for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
+        candidate_q[FIRST_SEARCHER+searcher]        <= search_perm[searcher];
+        candidate_weight_q[FIRST_SEARCHER+searcher] <= search_weight[searcher];
+      end
     end
   end
 

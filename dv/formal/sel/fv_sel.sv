@@ -7,6 +7,8 @@ module fv_sel (
   input  logic                  rst_n,
   input  logic [3:0][3:0][7:0]  weight,
   input  logic [3:0][1:0]       rnd_perm,
+  input  logic [1:0][3:0][1:0]  search_perm,
+  input  logic [1:0][3:0][7:0]  search_weight,
   input  logic [3:0]            grant_valid,
   input  logic [3:0][1:0]       grant_output
 );
@@ -14,7 +16,8 @@ module fv_sel (
 
   localparam int NUM_PORTS      = 4;
   localparam int PORT_W         = 2;
-  localparam int NUM_CANDIDATES = 2;
+  localparam int NUM_SEARCHERS  = 2;
+  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
   localparam int SUM_W          = WEIGHT_W + PORT_W;
 
   typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
@@ -78,17 +81,20 @@ module fv_sel (
   assign issue.credit_nonzero = '0;
 
   mps_sel #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS     (NUM_PORTS),
+    .NUM_SEARCHERS (NUM_SEARCHERS)
   ) u_sel (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .slot   (slot),
-    .snap   (snap),
-    .rnd    (rnd),
-    .issue  (issue),
-    .chosen (chosen),
-    .start  (start),
-    .obs    (obs)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot          (slot),
+    .snap          (snap),
+    .search_perm   (search_perm),
+    .search_weight (search_weight),
+    .rnd           (rnd),
+    .issue         (issue),
+    .chosen        (chosen),
+    .start         (start),
+    .obs           (obs)
   );
 
   // --------------------------------------------------------------------------
@@ -117,7 +123,7 @@ module fv_sel (
 
 `ifdef FV_SUMS
   // --------------------------------------------------------------------------
-  // Inputs held through the slot, random candidate a permutation
+  // Inputs held through the slot, every candidate a permutation
   // --------------------------------------------------------------------------
 
   logic [3:0][3:0][7:0] weight_last_q;
@@ -130,6 +136,9 @@ module fv_sel (
 
   always_comb begin
     assume (is_permutation(rnd_perm));
+    for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
+      assume (is_permutation(search_perm[searcher]));
+    end
     if (!initial_cycle && slot.phase != 3'd0) begin
       assume (weight == weight_last_q);
       assume (rnd_perm == rnd_last_q);
@@ -146,6 +155,8 @@ module fv_sel (
   logic                 running_q;
   logic [3:0]           granted_q;
   perm_t                granted_output_q;
+  perm_t                searched_q [NUM_SEARCHERS];
+  logic [3:0][7:0]      searched_weight_q [NUM_SEARCHERS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -161,6 +172,10 @@ module fv_sel (
       if (slot.phase == 3'd6) begin
         granted_q        <= grant_valid & {4{running_q}};
         granted_output_q <= grant_output;
+        for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
+          searched_q[searcher]        <= search_perm[searcher];
+          searched_weight_q[searcher] <= search_weight[searcher];
+        end
       end
       if (obs.result_valid) begin
         held_q <= obs.chosen;
@@ -173,12 +188,19 @@ module fv_sel (
 
   always_comb begin
     expected_candidate[0] = held_q;
-    expected_candidate[1] = random_q;
+    for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
+      expected_candidate[1+searcher] = searched_q[searcher];
+    end
+    expected_candidate[NUM_CANDIDATES-1] = random_q;
+
+    // Searchers bring their own weights, the others are looked up
     for (int cand = 0; cand < NUM_CANDIDATES; cand++) begin
       expected_sum[cand] = '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (granted_q[port] && granted_output_q[port] == expected_candidate[cand][port]) begin
           expected_sum[cand] = expected_sum[cand] + SUM_W'(weight[port][granted_output_q[port]]);
+        end else if (cand >= 1 && cand <= NUM_SEARCHERS) begin
+          expected_sum[cand] = expected_sum[cand] + SUM_W'(searched_weight_q[cand-1][port]);
         end else begin
           expected_sum[cand] = expected_sum[cand]
                              + SUM_W'(snapshot_q[port][expected_candidate[cand][port]]);
@@ -193,8 +215,9 @@ module fv_sel (
       assert (obs.result_valid == (slot.phase == 3'd4 && running_q));
     end
     if (rst_n && obs.result_valid) begin
-      assert (obs.candidate[0] == held_q);
-      assert (obs.candidate[1] == random_q);
+      for (int cand = 0; cand < NUM_CANDIDATES; cand++) begin
+        assert (obs.candidate[cand] == expected_candidate[cand]);
+      end
       assert (obs.corrected_valid == granted_q);
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (granted_q[port]) begin
