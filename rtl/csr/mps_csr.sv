@@ -281,7 +281,9 @@ module mps_csr #(
         if (!rst_n) begin
           counter_q[p][k] <= '0;
         end else begin
-          counter_q[p][k] <= (clear ? '0 : counter_q[p][k]) + DATA_W'(increment[k]);
+          // The clear selects after the adder to keep the port off the carry chain
+          counter_q[p][k] <= clear ? DATA_W'(increment[k])
+                                   : counter_q[p][k] + DATA_W'(increment[k]);
         end
       end
     end
