@@ -10,37 +10,92 @@ requirements and the plan. Each finding below was worked as a concrete failing
 case, and the plan was changed before the RTL was written. A second reading of
 the plan found the cases of section 3. Every row names the test or run that
 covers it, or states that the covering test waits for a feature that is not
-built yet.
+built yet. Test names are the runs of ``make test`` (testbench/run).
 
 2. First Review
 ===============
 
 The following table lists the findings of the first review.
 
-==== ============================================================= ======== =================================================================== ==========================================
-ID   Failing case                                                  Severity Fix                                                                 Covered by
-==== ============================================================= ======== =================================================================== ==========================================
-R1   Snapshot k+1 is taken before computation k grants, so the     high     Every candidate is scored on corrected weights, which take the      ``sched/single_cell`` and every
-     held matching ties derangements on edges that k has just                granted edges from the next snapshot (specification 8.2).          ``sched`` run, bit for bit against the
-     emptied and fill drops them.                                                                                                                model; ``make quality``
-R2   An aged multicast head loses its reserved output to the       high     Aged input and its credited residual outputs stay out of the        Not built (multicast). Rule in
-     request-grant-accept round, a residual emptied by a disable            round, aged heads first, release grant, a head with no credited    specification 13
-     is never freed, a stalled output idles the input.                       output reserves nothing.
-R3   Credits restored on enable overfill the egress FIFO.          high     Credits are set only by reset, every cell leaving the FIFO and      FIFO-overflow and credit assertions in
-                                                                            every null cell returns one (specification 8.5).                  ``mps_egr_chk`` and ``mps_fill_chk``, on
-                                                                                                                                                 in every test; disable sequence not built
-R4   The tail of a packet is taken as a new packet after a         high     Ingress follows tlast while disabled, enable at a packet           ``top/reset_mid_packet``; input disable
-     re-enable or reset.                                                     boundary, reset shared with the port logic.                        not built
-R5   A group table write mid-packet splits a multicast packet.     medium   Fanout read once when the packet's first cell becomes the head.     Not built (multicast)
-R6   One open cell per input misses the port rate for short        high     Acceptance mix fixed as lengths uniform over 64 to 9,216 bytes,    ``top/whole_chip``; ``top/envelope``
-     packets.                                                               envelope stated (specification 4.3), listed as a limit.           (reported, no pass criterion)
-R7   The link RAM needs ten accesses per slot.                     high     Link word carries successor pointer and timestamp, head stamps     ``vbm`` runs with the RAM-port
-                                                                            in flops, access plan of at most eight per RAM.                    assertion of ``mps_vbm_chk``
-R8   The searcher iteration does not fit two cycles.               high     Lookahead lookups for both outcomes of the current swap.           Not built (searchers)
-R9   The next multicast head is presented too late.                medium   Group in the link word, current and next head presented.           Not built (multicast)
-R10  A 64-bit LFSR cannot reach every permutation.                 medium   One LFSR per Benes stage, distinct prime lengths above N/2          ``rnd`` runs (all 24 permutations at 4
-                                                                            (specification 7.3 to 7.5).                                       ports within a bound)
-==== ============================================================= ======== =================================================================== ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Snapshot k+1 is taken before computation k grants, so the held matching
+       ties derangements on edges that k has just emptied and fill drops them.
+     - high
+     - Every candidate is scored on corrected weights, which take the granted
+       edges from the next snapshot (specification 8.2).
+     - ``sched/single16_s4`` and every ``sched`` run, bit for bit against the
+       model; ``make quality``
+   * - R2
+     - An aged multicast head loses its reserved output to the
+       request-grant-accept round, a residual emptied by a disable is never
+       freed, and a stalled output idles the input.
+     - high
+     - The aged input and its credited residual outputs stay out of the round,
+       aged heads come first, a release grant closes an emptied residual, and a
+       head with no credited output reserves nothing.
+     - Not built (multicast). Rule in specification 13.
+   * - R3
+     - Credits restored on enable overfill the egress FIFO.
+     - high
+     - Credits are set only by reset, and every cell leaving the FIFO, null
+       cells included, returns one (specification 8.5).
+     - FIFO-overflow assertion of ``mps_egr_chk`` and credit range assertion of
+       ``mps_fill_chk``, on in every test; the fill proof (``make formal``)
+       shows credits stay within 0 to 64. The disable sequence is not built.
+   * - R4
+     - The tail of a packet is taken as a new packet after a re-enable or a
+       reset.
+     - high
+     - The ingress follows tlast while disabled, enables act at a packet
+       boundary, and the reset is shared with the port logic.
+     - ``top/reset_mid``. Input disable is not built.
+   * - R5
+     - A group table write mid-packet splits a multicast packet.
+     - medium
+     - The fanout is read once, when the packet's first cell becomes the head.
+     - Not built (multicast).
+   * - R6
+     - One open cell per input misses the port rate for short packets.
+     - high
+     - The acceptance mix is lengths uniform over 64 to 9,216 bytes, and the
+       envelope is stated (specification 4.3) and listed as a limit.
+     - ``top/chip_rate``; ``top/envelope_64``, ``top/envelope_256``,
+       ``top/envelope_1500`` (reported, no pass criterion)
+   * - R7
+     - The link RAM needs ten accesses per slot.
+     - high
+     - The link word carries the successor pointer and timestamp, head stamps
+       sit in flops, and the access plan has at most eight per RAM.
+     - ``vbm/sustained_s2`` and the other ``vbm`` runs, with the RAM-port
+       assertion of ``mps_vbm_chk``
+   * - R8
+     - The searcher iteration does not fit two cycles.
+     - high
+     - Lookahead lookups for both outcomes of the current swap.
+     - ``srch`` runs. The searchers are built without the lookahead, and
+       synthesis of ``mps_srch`` alone estimates 4 ps of slack, with no layout.
+   * - R9
+     - The next multicast head is presented too late.
+     - medium
+     - The group travels in the link word, and the current and next heads are
+       presented.
+     - Not built (multicast).
+   * - R10
+     - A 64-bit LFSR cannot reach every permutation.
+     - medium
+     - One LFSR per Benes stage, with distinct prime lengths above N/2
+       (specification 7.3 to 7.5).
+     - ``rnd`` runs: all 24 permutations at 4 ports within 500 slots, and the
+       draws against an independent reading of the specification
 
 3. Second Review
 ================
@@ -48,18 +103,47 @@ R10  A 64-bit LFSR cannot reach every permutation.                 medium   One 
 The following table lists the cases of the second reading. Each held for the
 plan.
 
-==== ============================================================= ======== =================================================================== ==========================================
-ID   Failing case                                                  Severity Fix                                                                 Covered by
-==== ============================================================= ======== =================================================================== ==========================================
-C1   An input re-enabled during its flush loses packets that it    high     Input disable gets a completion status covering flushes, grants    Not built (input disable). Rule in
-     accepted after the enable.                                             in flight and terminations, and enable waits for it.               specification 13
-C2   A malformed beat late in a packet merges the packet with the  high     Packet ends carry an error mark, the packet ends at its last good  ``ing`` runs with format errors,
-     next one of its key, or leaves it without tlast.                       beat and the egress sends tlast with the error flag (10.1).         ``egr`` error-mark cases,
-                                                                                                                                                 ``top/errors``
-C3   A multicast release grant meets a unicast dequeue at the      high     The input is taken out of the unicast matching and the round in    Not built (multicast). Rule in
-     same input, or waits forever.                                          the slot of its release.                                           specification 13
-C4   A stalled output captures an input and starves its traffic    high     Edges to an output without credit weigh 0 in the snapshot and in   ``sched/no_credit``
-     to working outputs.                                                    the corrected weights (6.3).
-C5   Packed multicast packets may have no cell at which their      medium   A multicast cell with cont set closes at its first packet end.      Not built (multicast). Rule in
-     fanout is read.                                                                                                                             specification 4.2
-==== ============================================================= ======== =================================================================== ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - An input re-enabled during its flush loses packets that it accepted
+       after the enable.
+     - high
+     - Input disable gets a completion status that covers the flushes, the
+       grants in flight and the terminations, and an enable waits for it.
+     - Not built (input disable). Rule in specification 13.
+   * - C2
+     - A malformed beat late in a packet merges the packet with the next one of
+       its key, or leaves it without tlast.
+     - high
+     - Packet ends carry an error mark, the packet ends at its last good beat,
+       and the egress sends tlast with the error flag (specification 10.1).
+     - ``ing/errors_s8``, the ``egr`` runs with error marks, ``top/errors``.
+       An error after a timeout has closed the cell mid-packet is still open
+       (README, known issues).
+   * - C3
+     - A multicast release grant meets a unicast dequeue at the same input, or
+       waits forever.
+     - high
+     - The input is taken out of the unicast matching and the round in the slot
+       of its release.
+     - Not built (multicast). Rule in specification 13.
+   * - C4
+     - A stalled output captures an input and starves its traffic to working
+       outputs.
+     - high
+     - Edges to an output without credit weigh 0 in the snapshot and in the
+       corrected weights (specification 6.3).
+     - ``sched/creditless16_s6``
+   * - C5
+     - Packed multicast packets may have no cell at which their fanout is read.
+     - medium
+     - A multicast cell whose cont bit is set closes at its first packet end.
+     - Not built (multicast). Rule in specification 4.2.

@@ -1,6 +1,6 @@
-=====================================
+======================================
 Mariposite-IQS Interface Specification
-=====================================
+======================================
 
 1. Overview
 ===========
@@ -388,13 +388,13 @@ all zero.
 -----------------
 
 A matching is a full permutation, written as the output m(i) of every input
-i. Chosen matching k is written C_k, and C_-1 = C_-2 is the identity. The held
-candidate of computation k is C_k-1.
+i. Chosen matching k is written C(k), and C(-1) = C(-2) is the identity. The held
+candidate of computation k is C(k-1).
 
 7.2 Searchers
 -------------
 
-Searcher s (s = 0 to S - 1) starts computation k from C_k-2 and runs three
+Searcher s (s = 0 to S - 1) starts computation k from C(k-2) and runs three
 iterations on snapshot k. An iteration draws a pairing d from 1 to N - 1 and
 pairs every input a with a XOR d. For the pair (a, b) the gain is
 w(a, m(b)) + w(b, m(a)) - w(a, m(a)) - w(b, m(b)) on snapshot k, and both
@@ -504,15 +504,15 @@ snapshot k. Computation 0 has no corrections.
 ----------
 
 The sum of a candidate is the sum over every input i of the corrected weight of
-(i, m(i)), a 14-bit value for N = 64. The chosen matching C_k is the candidate
+(i, m(i)), a 14-bit value for N = 64. The chosen matching C(k) is the candidate
 with the largest sum, and among equal sums the one with the lowest index, so a
 tie keeps the held matching.
 
 8.4 Fill
 --------
 
-Fill turns C_k into the grants of computation k with ledger k. Input i is
-granted output j = C_k(i) when every one of the following holds:
+Fill turns C(k) into the grants of computation k with ledger k. Input i is
+granted output j = C(k)(i) when every one of the following holds:
 
 * input i and output j are enabled,
 * avail(i, j) > 0,
