@@ -6,7 +6,8 @@
 dv/mutants/active.txt to its own copy of rtl/, runs the row's test against
 that copy and reports killed, survived or not run. A build error or a
 wall-clock time-out is not a kill; a test failure, an assertion or the
-testbench's cycle watchdog is."""
+testbench's cycle watchdog is. A row with a folder under dv/mutants/equiv runs
+its equivalence proof instead, and passes only when the proof does."""
 
 import argparse
 import concurrent.futures
@@ -77,6 +78,14 @@ def run_row(row, args):
     return ident, "not run", text
 
 
+def prove_row(ident):
+    """Runs the row's equivalence proof of dv/mutants/equiv/<ID>."""
+    result = subprocess.run([sys.executable, "dv/mutants/equiv/prove.py", ident],
+                            capture_output=True, text=True)
+    proved = result.returncode == 0 and "PROVED" in result.stdout
+    return ident, "proved equivalent" if proved else "equivalence proof failed", result.stdout
+
+
 def open_logs(work):
     text = ""
     for folder, _, files in os.walk(os.path.join(work, "build", "logs")):
@@ -103,12 +112,17 @@ def main():
     known = read_words(KNOWN)
     selected = [row for row in rows if args.all or row[1] in active]
 
+    def one_row(row):
+        if os.path.isdir(os.path.join("dv", "mutants", "equiv", row[0])):
+            return prove_row(row[0])
+        return run_row(row, args)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args), selected))
+        outcomes = list(pool.map(one_row, selected))
 
     passed = failed = listed = 0
     for ident, outcome, _ in outcomes:
-        if outcome == "killed":
+        if outcome in ("killed", "proved equivalent"):
             passed += 1
         elif outcome == "survived" and ident in waived:
             passed += 1

@@ -241,6 +241,15 @@ module tb_vbm_env
   int          slot_index;
   int          cycles;
 
+  // Event fields as last loaded, zero from reset
+  localparam int EVENT_FIELDS_W = 2 * PORT_W + 2 * TS_W + 1;
+
+  logic [EVENT_FIELDS_W-1:0] event_fields_q;
+
+  function automatic logic [EVENT_FIELDS_W-1:0] event_fields();
+    return {qevt.enq_output, qevt.enq_head_ts, qevt.deq_null, qevt.deq_output, qevt.deq_head_ts};
+  endfunction
+
   task automatic check(bit condition, string what);
     if (!condition) begin
       errors++;
@@ -277,6 +286,16 @@ module tb_vbm_env
       end
     end else begin
       check(!cell_bus.ready, "ready outside phase 0");
+    end
+
+    // Reset clears the event fields, and they change only at the start of
+    // phase 6, whether or not an event is valid.
+    if (phase == int'(PHASE_EVENT)) begin
+      event_fields_q = event_fields();
+    end else begin
+      check(event_fields() == event_fields_q,
+            $sformatf("queue event fields %0h, expected %0h held since phase 6 or reset",
+                      event_fields(), event_fields_q));
     end
 
     // Queue events in phase 6, then the grant of this slot
@@ -461,6 +480,8 @@ module tb_vbm_env
     enq_expected = 1'b0;
 
     repeat (5) @(negedge clk);
+
+    event_fields_q = '0;
 
     // Inputs change at the falling edge and outputs are read one time unit
     // later, both ahead of the rising edge that ends the cycle. Slot 0 starts

@@ -3,7 +3,9 @@
 // ============================================================================
 
 // Both events are valid in phase 6 only. The head timestamps are the edge's
-// oldest head cell over the four classes after the event.
+// oldest head cell over the four classes after the event. Reset clears every
+// field, and the fields change only at the start of phase 6, whether or not an
+// event is valid.
 interface mps_qevt_if #(
   parameter int NUM_PORTS = 16
 );

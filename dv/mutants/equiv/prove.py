@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+# ============================================================================
+# prove.py : build a mutant copy and run its equivalence proof
+# ============================================================================
+"""Writes the design files named in dv/mutants/equiv/<ID>/files.txt to a work
+folder, applies row <ID> of the mutant table to its file, renames every module
+defined in the mutated copies with the suffix _mutant (instances too), copies
+the folder's harness and .sby there and runs the proof. Prints PROVED or
+FAILED with the sby status; anything but a passing proof is FAILED."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+
+
+def table_row(ident):
+    with open(TABLE) as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == ident:
+                return fields
+    sys.exit("no row %s in %s" % (ident, TABLE))
+
+
+def apply_row(text, row):
+    lines = text.split("\n")
+    index = int(row[3]) - 1
+    old, new = row[6], row[7]
+    if index >= len(lines) or old not in lines[index]:
+        found = [i for i, line in enumerate(lines) if old in line]
+        if len(found) != 1:
+            sys.exit("row %s: line gone" % row[0])
+        index = found[0]
+    lines[index] = lines[index].replace(old, new, 1)
+    return "\n".join(lines)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ident")
+    parser.add_argument("--out", default="build/equiv")
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    row = table_row(args.ident)
+    folder = os.path.join("dv", "mutants", "equiv", args.ident)
+    work = os.path.abspath(os.path.join(args.out, args.ident))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+
+    # Gate copies: the files listed after "gate", with the row applied
+    gold, gate = [], []
+    target = gold
+    with open(os.path.join(folder, "files.txt")) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line == "gate:":
+                target = gate
+            elif line:
+                target.append(line)
+    texts = {}
+    for path in gate:
+        with open(path) as handle:
+            texts[path] = handle.read()
+    if row[2] not in texts:
+        sys.exit("row %s: %s is not among the gate files" % (row[0], row[2]))
+    texts[row[2]] = apply_row(texts[row[2]], row)
+    names = set()
+    for text in texts.values():
+        names.update(re.findall(r"^\s*module\s+(\w+)", text, re.M))
+    pattern = re.compile(r"\b(%s)\b" % "|".join(sorted(names)))
+    for path, text in texts.items():
+        with open(os.path.join(work, "gate_" + os.path.basename(path)), "w") as handle:
+            handle.write(pattern.sub(r"\1_mutant", text))
+    for path in gold:
+        shutil.copy(path, os.path.join(work, os.path.basename(path)))
+    for name in os.listdir(folder):
+        if name.endswith((".sv", ".sby")):
+            shutil.copy(os.path.join(folder, name), work)
+
+    jobs = sorted(name for name in os.listdir(folder) if name.endswith(".sby"))
+    failed = 0
+    for job in jobs:
+        try:
+            result = subprocess.run(["sby", "-f", job], cwd=work, capture_output=True, text=True,
+                                    timeout=args.timeout)
+            text = result.stdout
+        except subprocess.TimeoutExpired:
+            text = "time-out"
+        status = [line for line in text.splitlines() if "DONE (" in line]
+        ok = bool(status) and "DONE (PASS" in status[-1]
+        failed += 0 if ok else 1
+        print("%s %s %s: %s" % (args.ident, job, "PROVED" if ok else "FAILED",
+                               status[-1].strip() if status else text.strip()[-300:]))
+    return 1 if failed or not jobs else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
