@@ -16,6 +16,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from mutation import apply_row  # noqa: E402
+
 TABLE = "dv/mutants/mutants.tsv"
 ACTIVE = "dv/mutants/active.txt"
 WAIVED = "dv/mutants/waived.txt"
@@ -48,13 +51,9 @@ def run_row(row, args):
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.read().split("\n")
-    index = int(number) - 1
-    if index >= len(lines) or old not in lines[index]:
-        found = [i for i, line in enumerate(lines) if old in line]
-        if len(found) != 1:
-            return ident, "line gone", ""
-        index = found[0]
-    lines[index] = lines[index].replace(old, new, 1)
+    lines = apply_row(lines, int(number), old, new)
+    if lines is None:
+        return ident, "line gone", ""
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 

@@ -15,6 +15,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+import mutation  # noqa: E402
+
 TABLE = "dv/mutants/mutants.tsv"
 
 
@@ -28,15 +31,9 @@ def table_row(ident):
 
 
 def apply_row(text, row):
-    lines = text.split("\n")
-    index = int(row[3]) - 1
-    old, new = row[6], row[7]
-    if index >= len(lines) or old not in lines[index]:
-        found = [i for i, line in enumerate(lines) if old in line]
-        if len(found) != 1:
-            sys.exit("row %s: line gone" % row[0])
-        index = found[0]
-    lines[index] = lines[index].replace(old, new, 1)
+    lines = mutation.apply_row(text.split("\n"), int(row[3]), row[6], row[7])
+    if lines is None:
+        sys.exit("row %s: line gone" % row[0])
     return "\n".join(lines)
 
 
