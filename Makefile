@@ -27,7 +27,7 @@ SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-li
 
 TESTS ?= top sched vbm egr ing srch rnd wgt csr xbar ram
 
-.PHONY: lint elab model-test test test-alt formal quality mutants synth clean
+.PHONY: lint elab model-test test test-alt formal quality mutants synth format clean
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -84,6 +84,10 @@ test-alt:
 
 clean:
 	rm -rf build
+
+# Formatting of the RTL with the project's settings
+format:
+	verible-verilog-format --flagfile=rtl/verible.flags --inplace $(wildcard rtl/*.sv rtl/*/*.sv)
 
 # ----------------------------------------------------------------------------
 # Scheduler quality at slot level

@@ -7,48 +7,48 @@ package mps_pkg;
   // --------------------------------------------------------------------------
   // Fixed architecture constants
   // --------------------------------------------------------------------------
-  localparam int NUM_CLASSES     = 4;
-  localparam int CLASS_W         = 2;
-  localparam int SLOT_CYCLES     = 8;
-  localparam int PHASE_W         = 3;
-  localparam int MAX_PORTS       = 64;
-  localparam int PORT_FIELD_W    = 8;
-  localparam int GROUP_W         = 6;
-  localparam int BEAT_W          = 256;
-  localparam int BEAT_BYTES      = 32;
-  localparam int KEEP_W          = 32;
-  localparam int BEATS_PER_CELL  = 8;
-  localparam int BEAT_IDX_W      = 3;
-  localparam int CELL_BYTES      = 256;
-  localparam int HEADER_BYTES    = 16;
-  localparam int HEADER_W        = 128;
-  localparam int PAYLOAD_BYTES   = 240;
-  localparam int BYTE_COUNT_W    = 8;
-  localparam int MAX_ENDS        = 4;
-  localparam int END_COUNT_W     = 3;
-  localparam int WEIGHT_W        = 8;
-  localparam int TS_W            = 16;
-  localparam int EGR_FIFO_CELLS  = 64;
-  localparam int CREDIT_W        = 7;
-  localparam int CLASS_WEIGHT_W  = 4;
-  localparam int TIMEOUT_W       = 16;
-  localparam int SEED_W          = 32;
+  localparam int NUM_CLASSES = 4;
+  localparam int CLASS_W = 2;
+  localparam int SLOT_CYCLES = 8;
+  localparam int PHASE_W = 3;
+  localparam int MAX_PORTS = 64;
+  localparam int PORT_FIELD_W = 8;
+  localparam int GROUP_W = 6;
+  localparam int BEAT_W = 256;
+  localparam int BEAT_BYTES = 32;
+  localparam int KEEP_W = 32;
+  localparam int BEATS_PER_CELL = 8;
+  localparam int BEAT_IDX_W = 3;
+  localparam int CELL_BYTES = 256;
+  localparam int HEADER_BYTES = 16;
+  localparam int HEADER_W = 128;
+  localparam int PAYLOAD_BYTES = 240;
+  localparam int BYTE_COUNT_W = 8;
+  localparam int MAX_ENDS = 4;
+  localparam int END_COUNT_W = 3;
+  localparam int WEIGHT_W = 8;
+  localparam int TS_W = 16;
+  localparam int EGR_FIFO_CELLS = 64;
+  localparam int CREDIT_W = 7;
+  localparam int CLASS_WEIGHT_W = 4;
+  localparam int TIMEOUT_W = 16;
+  localparam int SEED_W = 32;
 
   // s_axis_tuser, sampled on the first beat of a packet
-  localparam int TUSER_IN_W      = 9;
-  localparam int TUSER_DEST_LSB  = 0;
+  localparam int TUSER_IN_W = 9;
+  localparam int TUSER_DEST_LSB = 0;
   localparam int TUSER_CLASS_LSB = 6;
   localparam int TUSER_MCAST_BIT = 8;
 
   // m_axis_tid = {cell type is multicast, class, source port}
-  localparam int TID_W           = 9;
-  localparam int TUSER_OUT_W     = 1;
+  localparam int TID_W = 9;
+  localparam int TUSER_OUT_W = 1;
 
   // Slot phases of the per-slot transfers
   localparam logic [PHASE_W-1:0] PHASE_CELL_START = 3'd0;  // ingress to buffer manager handshake
-  localparam logic [PHASE_W-1:0] PHASE_EVENT      = 3'd6;  // queue events, grants, credit fold
+  localparam logic [PHASE_W-1:0] PHASE_EVENT = 3'd6;  // queue events, grants, credit fold
   localparam logic [PHASE_W-1:0] PHASE_SNAPSHOT   = 3'd7;  // weights computed, snapshot loads at its end
-  localparam logic [PHASE_W-1:0] PHASE_SELECT     = 3'd0;  // crossbar select with the first beat
+  localparam logic [PHASE_W-1:0] PHASE_SELECT = 3'd0;  // crossbar select with the first beat
 
   // Pipeline latency of mps_xbar from lane beat in to lane beat out
   localparam int XBAR_LATENCY = 2;
@@ -64,18 +64,18 @@ package mps_pkg;
   } cell_type_e;
 
   typedef struct packed {
-    logic [55:0]                     reserved_high;  // [127:72]
-    logic [MAX_ENDS-1:0][7:0]        end_offset;     // [71:40], end e at [47+8e:40+8e]
-    logic [MAX_ENDS-1:0]             end_error;      // [39:36]
-    logic                            reserved_end;   // [35]
-    logic [END_COUNT_W-1:0]          end_count;      // [34:32]
-    logic [BYTE_COUNT_W-1:0]         byte_count;     // [31:24]
-    logic [PORT_FIELD_W-1:0]         dest;           // [23:16] output port or group
-    logic [PORT_FIELD_W-1:0]         source;         // [15:8]
-    logic [2:0]                      reserved_low;   // [7:5]
-    logic                            cont;           // [4]
-    logic [CLASS_W-1:0]              cls;            // [3:2]
-    cell_type_e                      cell_type;      // [1:0]
+    logic [55:0]              reserved_high;  // [127:72]
+    logic [MAX_ENDS-1:0][7:0] end_offset;     // [71:40], end e at [47+8e:40+8e]
+    logic [MAX_ENDS-1:0]      end_error;      // [39:36]
+    logic                     reserved_end;   // [35]
+    logic [END_COUNT_W-1:0]   end_count;      // [34:32]
+    logic [BYTE_COUNT_W-1:0]  byte_count;     // [31:24]
+    logic [PORT_FIELD_W-1:0]  dest;           // [23:16] output port or group
+    logic [PORT_FIELD_W-1:0]  source;         // [15:8]
+    logic [2:0]               reserved_low;   // [7:5]
+    logic                     cont;           // [4]
+    logic [CLASS_W-1:0]       cls;            // [3:2]
+    cell_type_e               cell_type;      // [1:0]
   } cell_header_t;
 
   // --------------------------------------------------------------------------

@@ -9,10 +9,10 @@ module mps_ram_1r1w #(
   input  logic                     clk,
   input  logic                     wen,
   input  logic [$clog2(DEPTH)-1:0] waddr,
-  input  logic [WIDTH-1:0]         wdata,
+  input  logic [        WIDTH-1:0] wdata,
   input  logic                     ren,
   input  logic [$clog2(DEPTH)-1:0] raddr,
-  output logic [WIDTH-1:0]         rdata
+  output logic [        WIDTH-1:0] rdata
 );
 
   // --------------------------------------------------------------------------
@@ -21,11 +21,11 @@ module mps_ram_1r1w #(
   // Footprints are in units of 0.1 um and include the 2 um placement halo on
   // every side, so the pick favours fewer and larger macros.
   localparam int FLOP_LIMIT_BITS = 4096;
-  localparam int HALO            = 40;
-  localparam int NUM_KINDS       = 3;
-  localparam int KIND_128X64     = 0;
-  localparam int KIND_64X64      = 1;
-  localparam int KIND_32X46      = 2;
+  localparam int HALO = 40;
+  localparam int NUM_KINDS = 3;
+  localparam int KIND_128X64 = 0;
+  localparam int KIND_64X64 = 1;
+  localparam int KIND_32X46 = 2;
 
   function automatic int kind_depth(input int kind);
     case (kind)
@@ -81,7 +81,7 @@ module mps_ram_1r1w #(
     // ------------------------------------------------------------------------
     // Flop array
     // ------------------------------------------------------------------------
-    logic [WIDTH-1:0] memory [DEPTH];
+    logic [WIDTH-1:0] memory[DEPTH];
 
     always_ff @(posedge clk) begin
       if (wen) begin
@@ -100,24 +100,24 @@ module mps_ram_1r1w #(
     // ------------------------------------------------------------------------
     // Tiling
     // ------------------------------------------------------------------------
-    localparam int KIND        = best_kind();
-    localparam int TILE_WIDTH  = kind_width(KIND);
-    localparam int TILE_DEPTH  = kind_depth(KIND);
+    localparam int KIND = best_kind();
+    localparam int TILE_WIDTH = kind_width(KIND);
+    localparam int TILE_DEPTH = kind_depth(KIND);
     localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int COLUMNS     = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam int ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int PADDED_W    = COLUMNS * TILE_WIDTH;
+    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PADDED_W = COLUMNS * TILE_WIDTH;
 
-    logic [PADDED_W-1:0]           wdata_padded;
-    logic [TILE_ADDR_W-1:0]        write_tile_addr;
-    logic [TILE_ADDR_W-1:0]        read_tile_addr;
-    logic [ROW_W-1:0]              write_row;
-    logic [ROW_W-1:0]              read_row;
-    logic [ROW_W-1:0]              read_row_q;
+    logic [   PADDED_W-1:0]               wdata_padded;
+    logic [TILE_ADDR_W-1:0]               write_tile_addr;
+    logic [TILE_ADDR_W-1:0]               read_tile_addr;
+    logic [      ROW_W-1:0]               write_row;
+    logic [      ROW_W-1:0]               read_row;
+    logic [      ROW_W-1:0]               read_row_q;
     // Padding columns are written with zeros and never read back.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
+    logic [       ROWS-1:0][PADDED_W-1:0] row_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign wdata_padded = PADDED_W'(wdata);
@@ -156,39 +156,39 @@ module mps_ram_1r1w #(
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         if (KIND == KIND_128X64) begin : g_128x64
           fakeregfile_128x64 u_macro (
-            .rclk      (clk),
-            .ren_in    (read_enable),
-            .raddr_in  (read_tile_addr),
-            .rdata_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
-            .wclk      (clk),
-            .wen_in    (write_enable),
-            .waddr_in  (write_tile_addr),
-            .wdata_in  (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in  ({TILE_WIDTH{1'b1}})
+            .rclk     (clk),
+            .ren_in   (read_enable),
+            .raddr_in (read_tile_addr),
+            .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (write_enable),
+            .waddr_in (write_tile_addr),
+            .wdata_in (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end else if (KIND == KIND_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
-            .rclk      (clk),
-            .ren_in    (read_enable),
-            .raddr_in  (read_tile_addr),
-            .rdata_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
-            .wclk      (clk),
-            .wen_in    (write_enable),
-            .waddr_in  (write_tile_addr),
-            .wdata_in  (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in  ({TILE_WIDTH{1'b1}})
+            .rclk     (clk),
+            .ren_in   (read_enable),
+            .raddr_in (read_tile_addr),
+            .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (write_enable),
+            .waddr_in (write_tile_addr),
+            .wdata_in (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end else begin : g_32x46
           fakeregfile_32x46 u_macro (
-            .rclk      (clk),
-            .ren_in    (read_enable),
-            .raddr_in  (read_tile_addr),
-            .rdata_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
-            .wclk      (clk),
-            .wen_in    (write_enable),
-            .waddr_in  (write_tile_addr),
-            .wdata_in  (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in  ({TILE_WIDTH{1'b1}})
+            .rclk     (clk),
+            .ren_in   (read_enable),
+            .raddr_in (read_tile_addr),
+            .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
+            .wclk     (clk),
+            .wen_in   (write_enable),
+            .waddr_in (write_tile_addr),
+            .wdata_in (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end
       end

@@ -10,8 +10,8 @@ module mps_ram_sp #(
   input  logic                     en,
   input  logic                     we,
   input  logic [$clog2(DEPTH)-1:0] addr,
-  input  logic [WIDTH-1:0]         wdata,
-  output logic [WIDTH-1:0]         rdata
+  input  logic [        WIDTH-1:0] wdata,
+  output logic [        WIDTH-1:0] rdata
 );
 
   // --------------------------------------------------------------------------
@@ -20,13 +20,13 @@ module mps_ram_sp #(
   // Footprints are in units of 0.1 um and include the 2 um placement halo on
   // every side, so the pick favours fewer and larger macros.
   localparam int FLOP_LIMIT_BITS = 4096;
-  localparam int HALO            = 40;
-  localparam int NUM_KINDS       = 5;
-  localparam int KIND_256X256    = 0;
-  localparam int KIND_64X256     = 1;
-  localparam int KIND_2048X39    = 2;
-  localparam int KIND_128X64     = 3;
-  localparam int KIND_256X32     = 4;
+  localparam int HALO = 40;
+  localparam int NUM_KINDS = 5;
+  localparam int KIND_256X256 = 0;
+  localparam int KIND_64X256 = 1;
+  localparam int KIND_2048X39 = 2;
+  localparam int KIND_128X64 = 3;
+  localparam int KIND_256X32 = 4;
 
   function automatic int kind_depth(input int kind);
     case (kind)
@@ -88,7 +88,7 @@ module mps_ram_sp #(
     // ------------------------------------------------------------------------
     // Flop array
     // ------------------------------------------------------------------------
-    logic [WIDTH-1:0] memory [DEPTH];
+    logic [WIDTH-1:0] memory[DEPTH];
 
     always_ff @(posedge clk) begin
       if (en) begin
@@ -105,22 +105,22 @@ module mps_ram_sp #(
     // ------------------------------------------------------------------------
     // Tiling
     // ------------------------------------------------------------------------
-    localparam int KIND        = best_kind();
-    localparam int TILE_WIDTH  = kind_width(KIND);
-    localparam int TILE_DEPTH  = kind_depth(KIND);
+    localparam int KIND = best_kind();
+    localparam int TILE_WIDTH = kind_width(KIND);
+    localparam int TILE_DEPTH = kind_depth(KIND);
     localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int COLUMNS     = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam int ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int PADDED_W    = COLUMNS * TILE_WIDTH;
+    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PADDED_W = COLUMNS * TILE_WIDTH;
 
-    logic [PADDED_W-1:0]           wdata_padded;
-    logic [TILE_ADDR_W-1:0]        tile_addr;
-    logic [ROW_W-1:0]              row;
-    logic [ROW_W-1:0]              read_row_q;
+    logic [   PADDED_W-1:0]               wdata_padded;
+    logic [TILE_ADDR_W-1:0]               tile_addr;
+    logic [      ROW_W-1:0]               row;
+    logic [      ROW_W-1:0]               read_row_q;
     // Padding columns are written with zeros and never read back.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
+    logic [       ROWS-1:0][PADDED_W-1:0] row_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign wdata_padded = PADDED_W'(wdata);
@@ -153,48 +153,48 @@ module mps_ram_sp #(
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         if (KIND == KIND_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
-            .clk     (clk),
-            .ce_in   (row_enable),
-            .we_in   (we),
-            .addr_in (tile_addr),
-            .wd_in   (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out  (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+            .clk    (clk),
+            .ce_in  (row_enable),
+            .we_in  (we),
+            .addr_in(tile_addr),
+            .wd_in  (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (KIND == KIND_64X256) begin : g_64x256
           fakeram7_64x256 u_macro (
-            .clk     (clk),
-            .ce_in   (row_enable),
-            .we_in   (we),
-            .addr_in (tile_addr),
-            .wd_in   (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out  (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+            .clk    (clk),
+            .ce_in  (row_enable),
+            .we_in  (we),
+            .addr_in(tile_addr),
+            .wd_in  (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (KIND == KIND_2048X39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
-            .clk     (clk),
-            .ce_in   (row_enable),
-            .we_in   (we),
-            .addr_in (tile_addr),
-            .wd_in   (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out  (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+            .clk    (clk),
+            .ce_in  (row_enable),
+            .we_in  (we),
+            .addr_in(tile_addr),
+            .wd_in  (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (KIND == KIND_128X64) begin : g_128x64
           fakeram7_128x64 u_macro (
-            .clk     (clk),
-            .ce_in   (row_enable),
-            .we_in   (we),
-            .addr_in (tile_addr),
-            .wd_in   (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out  (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+            .clk    (clk),
+            .ce_in  (row_enable),
+            .we_in  (we),
+            .addr_in(tile_addr),
+            .wd_in  (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
         end else begin : g_256x32
           fakeram7_256x32 u_macro (
-            .clk     (clk),
-            .ce_in   (row_enable),
-            .we_in   (we),
-            .addr_in (tile_addr),
-            .wd_in   (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out  (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+            .clk    (clk),
+            .ce_in  (row_enable),
+            .we_in  (we),
+            .addr_in(tile_addr),
+            .wd_in  (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
           );
         end
       end

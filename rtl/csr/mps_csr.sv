@@ -7,24 +7,24 @@ module mps_csr #(
   parameter int NUM_SEARCHERS = 4,
   parameter int NUM_CELLS     = 512
 ) (
-  input  logic        clk,
-  input  logic        rst_n,
-  input  logic        psel,
-  input  logic        penable,
-  input  logic        pwrite,
-  input  logic [15:0] paddr,
-  input  logic [31:0] pwdata,
-  input  logic [3:0]  pstrb,
+  input  logic                  clk,
+  input  logic                  rst_n,
+  input  logic                  psel,
+  input  logic                  penable,
+  input  logic                  pwrite,
+  input  logic           [15:0] paddr,
+  input  logic           [31:0] pwdata,
+  input  logic           [ 3:0] pstrb,
   // Protection attributes are accepted and ignored.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [2:0]  pprot,
+  input  logic           [ 2:0] pprot,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic [31:0] prdata,
-  output logic        pready,
-  output logic        pslverr,
-  mps_cfg_if.csr      cfg,
-  mps_stat_if.csr     stat [NUM_PORTS],
-  output logic        irq
+  output logic           [31:0] prdata,
+  output logic                  pready,
+  output logic                  pslverr,
+         mps_cfg_if.csr         cfg,
+         mps_stat_if.csr        stat   [NUM_PORTS],
+  output logic                  irq
 );
 
   import mps_pkg::*;
@@ -32,45 +32,45 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   // Register map
   // --------------------------------------------------------------------------
-  localparam int                   DATA_W                 = 32;
-  localparam int                   PORT_W                 = $clog2(NUM_PORTS);
-  localparam int                   NUM_STATS              = 4;
-  localparam int                   INT_W                  = 3;
-  localparam int                   INCREMENT_W            = 3;
+  localparam int DATA_W = 32;
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int NUM_STATS = 4;
+  localparam int INT_W = 3;
+  localparam int INCREMENT_W = 3;
 
-  localparam logic [15:0]          ADDR_ID                = 16'h0000;
-  localparam logic [15:0]          ADDR_BUILD             = 16'h0004;
-  localparam logic [15:0]          ADDR_CONTROL           = 16'h0008;
-  localparam logic [15:0]          ADDR_WEIGHT_MODE       = 16'h000C;
-  localparam logic [15:0]          ADDR_CLASS_WEIGHT      = 16'h0010;
-  localparam logic [15:0]          ADDR_AGE_THRESHOLD     = 16'h0014;
-  localparam logic [15:0]          ADDR_AGE_BOOST         = 16'h0018;
-  localparam logic [15:0]          ADDR_MC_AGE_THRESHOLD  = 16'h001C;
-  localparam logic [15:0]          ADDR_PACK_TIMEOUT      = 16'h0020;
-  localparam logic [15:0]          ADDR_RND_SEED          = 16'h0024;
-  localparam logic [15:0]          ADDR_SEARCH_SEED       = 16'h0028;
-  localparam logic [15:0]          ADDR_INT_STATUS        = 16'h0030;
-  localparam logic [15:0]          ADDR_INT_ENABLE        = 16'h0034;
-  localparam logic [15:0]          ADDR_INPUT_ENABLE_LO   = 16'h0040;
-  localparam logic [15:0]          ADDR_INPUT_ENABLE_HI   = 16'h0044;
-  localparam logic [15:0]          ADDR_OUTPUT_ENABLE_LO  = 16'h0048;
-  localparam logic [15:0]          ADDR_OUTPUT_ENABLE_HI  = 16'h004C;
-  localparam logic [11:0]          STAT_BASE_WORD         = 12'h010;
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_BUILD = 16'h0004;
+  localparam logic [15:0] ADDR_CONTROL = 16'h0008;
+  localparam logic [15:0] ADDR_WEIGHT_MODE = 16'h000C;
+  localparam logic [15:0] ADDR_CLASS_WEIGHT = 16'h0010;
+  localparam logic [15:0] ADDR_AGE_THRESHOLD = 16'h0014;
+  localparam logic [15:0] ADDR_AGE_BOOST = 16'h0018;
+  localparam logic [15:0] ADDR_MC_AGE_THRESHOLD = 16'h001C;
+  localparam logic [15:0] ADDR_PACK_TIMEOUT = 16'h0020;
+  localparam logic [15:0] ADDR_RND_SEED = 16'h0024;
+  localparam logic [15:0] ADDR_SEARCH_SEED = 16'h0028;
+  localparam logic [15:0] ADDR_INT_STATUS = 16'h0030;
+  localparam logic [15:0] ADDR_INT_ENABLE = 16'h0034;
+  localparam logic [15:0] ADDR_INPUT_ENABLE_LO = 16'h0040;
+  localparam logic [15:0] ADDR_INPUT_ENABLE_HI = 16'h0044;
+  localparam logic [15:0] ADDR_OUTPUT_ENABLE_LO = 16'h0048;
+  localparam logic [15:0] ADDR_OUTPUT_ENABLE_HI = 16'h004C;
+  localparam logic [11:0] STAT_BASE_WORD = 12'h010;
 
-  localparam logic [DATA_W-1:0]    ID_VALUE               = 32'h4D50_5331;
-  localparam logic [DATA_W-1:0]    BUILD_VALUE            = {16'(NUM_CELLS), 8'(NUM_SEARCHERS), 8'(NUM_PORTS)};
-  localparam logic [15:0]          CLASS_WEIGHT_RESET     = 16'h1111;
-  localparam logic [TS_W-1:0]      AGE_THRESHOLD_RESET    = 16'h0400;
-  localparam logic [WEIGHT_W-1:0]  AGE_BOOST_RESET        = 8'h40;
-  localparam logic [TS_W-1:0]      MC_AGE_RESET           = 16'h0400;
-  localparam logic [TIMEOUT_W-1:0] PACK_TIMEOUT_RESET     = 16'h0040;
-  localparam logic [SEED_W-1:0]    RND_SEED_RESET         = 32'h2545_F491;
-  localparam logic [SEED_W-1:0]    SEARCH_SEED_RESET      = 32'h9E37_79B9;
+  localparam logic [DATA_W-1:0] ID_VALUE = 32'h4D50_5331;
+  localparam logic [DATA_W-1:0] BUILD_VALUE = {16'(NUM_CELLS), 8'(NUM_SEARCHERS), 8'(NUM_PORTS)};
+  localparam logic [15:0] CLASS_WEIGHT_RESET = 16'h1111;
+  localparam logic [TS_W-1:0] AGE_THRESHOLD_RESET = 16'h0400;
+  localparam logic [WEIGHT_W-1:0] AGE_BOOST_RESET = 8'h40;
+  localparam logic [TS_W-1:0] MC_AGE_RESET = 16'h0400;
+  localparam logic [TIMEOUT_W-1:0] PACK_TIMEOUT_RESET = 16'h0040;
+  localparam logic [SEED_W-1:0] RND_SEED_RESET = 32'h2545_F491;
+  localparam logic [SEED_W-1:0] SEARCH_SEED_RESET = 32'h9E37_79B9;
 
-  localparam int                   STAT_RX_PACKETS        = 0;
-  localparam int                   STAT_RX_DROPS          = 1;
-  localparam int                   STAT_TX_PACKETS        = 2;
-  localparam int                   STAT_TX_ERRORS         = 3;
+  localparam int STAT_RX_PACKETS = 0;
+  localparam int STAT_RX_DROPS = 1;
+  localparam int STAT_TX_PACKETS = 2;
+  localparam int STAT_TX_ERRORS = 3;
 
   if (NUM_PORTS > MAX_PORTS || NUM_PORTS < 2) begin : g_ports_check
     $error("mps_csr supports 2 to 64 ports");
@@ -95,20 +95,20 @@ module mps_csr #(
   // Address decode
   // --------------------------------------------------------------------------
   logic              aligned;
-  logic [11:0]       address_word;
+  logic [      11:0] address_word;
   logic              stat_hit;
   logic [PORT_W-1:0] stat_port;
-  logic [1:0]        stat_kind;
+  logic [       1:0] stat_kind;
   logic              register_hit;
   logic              write_access;
 
-  assign aligned      = (paddr[1:0] == 2'b00);
+  assign aligned = (paddr[1:0] == 2'b00);
   assign address_word = paddr[15:4];
   assign stat_hit     = aligned
                         && (address_word >= STAT_BASE_WORD)
                         && (address_word < STAT_BASE_WORD + 12'(NUM_PORTS));
-  assign stat_port    = PORT_W'(address_word - STAT_BASE_WORD);
-  assign stat_kind    = paddr[3:2];
+  assign stat_port = PORT_W'(address_word - STAT_BASE_WORD);
+  assign stat_kind = paddr[3:2];
   assign write_access = psel && penable && pready && pwrite;
 
   always_comb begin
@@ -129,8 +129,9 @@ module mps_csr #(
       ADDR_INPUT_ENABLE_LO,
       ADDR_INPUT_ENABLE_HI,
       ADDR_OUTPUT_ENABLE_LO,
-      ADDR_OUTPUT_ENABLE_HI: register_hit = 1'b1;
-      default:               register_hit = 1'b0;
+      ADDR_OUTPUT_ENABLE_HI:
+      register_hit = 1'b1;
+      default: register_hit = 1'b0;
     endcase
   end
 
@@ -149,16 +150,16 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   // Configuration registers
   // --------------------------------------------------------------------------
-  logic                   weight_mode_q;
-  logic [15:0]            class_weight_q;
-  logic [TS_W-1:0]        age_threshold_q;
-  logic [WEIGHT_W-1:0]    age_boost_q;
-  logic [TS_W-1:0]        mc_age_threshold_q;
-  logic [TIMEOUT_W-1:0]   pack_timeout_q;
-  logic [SEED_W-1:0]      rnd_seed_q;
-  logic [SEED_W-1:0]      search_seed_q;
-  logic [INT_W-1:0]       int_enable_q;
-  logic                   seed_load_q;
+  logic                 weight_mode_q;
+  logic [         15:0] class_weight_q;
+  logic [     TS_W-1:0] age_threshold_q;
+  logic [ WEIGHT_W-1:0] age_boost_q;
+  logic [     TS_W-1:0] mc_age_threshold_q;
+  logic [TIMEOUT_W-1:0] pack_timeout_q;
+  logic [   SEED_W-1:0] rnd_seed_q;
+  logic [   SEED_W-1:0] search_seed_q;
+  logic [    INT_W-1:0] int_enable_q;
+  logic                 seed_load_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -209,13 +210,13 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0] input_enable_q;
   logic [NUM_PORTS-1:0] output_enable_q;
-  logic [2*DATA_W-1:0]  input_enable_word;
-  logic [2*DATA_W-1:0]  output_enable_word;
+  logic [ 2*DATA_W-1:0] input_enable_word;
+  logic [ 2*DATA_W-1:0] output_enable_word;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_enable
-    localparam logic [15:0] INPUT_ADDR  = (p < DATA_W) ? ADDR_INPUT_ENABLE_LO : ADDR_INPUT_ENABLE_HI;
+    localparam logic [15:0] INPUT_ADDR = (p < DATA_W) ? ADDR_INPUT_ENABLE_LO : ADDR_INPUT_ENABLE_HI;
     localparam logic [15:0] OUTPUT_ADDR = (p < DATA_W) ? ADDR_OUTPUT_ENABLE_LO : ADDR_OUTPUT_ENABLE_HI;
-    localparam int          BIT         = p % DATA_W;
+    localparam int BIT = p % DATA_W;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -238,7 +239,7 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   // Statistics and interrupt sources
   // --------------------------------------------------------------------------
-  logic [DATA_W-1:0] counter_q [NUM_PORTS][NUM_STATS];
+  logic [DATA_W-1:0] counter_q[NUM_PORTS][NUM_STATS];
   logic [NUM_PORTS-1:0] drop_dest;
   logic [NUM_PORTS-1:0] drop_format;
   logic [NUM_PORTS-1:0] drop_multicast;
@@ -246,8 +247,8 @@ module mps_csr #(
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stat
     logic [NUM_STATS-1:0][INCREMENT_W-1:0] increment;
 
-    assign drop_dest[p]      = stat[p].drop_dest;
-    assign drop_format[p]    = stat[p].drop_format;
+    assign drop_dest[p] = stat[p].drop_dest;
+    assign drop_format[p] = stat[p].drop_format;
     assign drop_multicast[p] = stat[p].drop_multicast;
 
     // Drop kinds are separate pulses, so one cycle can count several.
@@ -257,7 +258,7 @@ module mps_csr #(
                                         + INCREMENT_W'(stat[p].drop_disabled)
                                         + INCREMENT_W'(stat[p].drop_multicast);
     assign increment[STAT_TX_PACKETS] = INCREMENT_W'(stat[p].tx_packet);
-    assign increment[STAT_TX_ERRORS]  = INCREMENT_W'(stat[p].tx_error);
+    assign increment[STAT_TX_ERRORS] = INCREMENT_W'(stat[p].tx_error);
 
     for (genvar k = 0; k < NUM_STATS; k++) begin : g_counter
       logic clear_hit_q;
@@ -270,8 +271,7 @@ module mps_csr #(
         if (!rst_n) begin
           clear_hit_q <= 1'b0;
         end else if (psel && !penable) begin
-          clear_hit_q <= pwrite && stat_hit
-                         && (stat_port == PORT_W'(p)) && (stat_kind == 2'(k));
+          clear_hit_q <= pwrite && stat_hit && (stat_port == PORT_W'(p)) && (stat_kind == 2'(k));
         end
       end
 
@@ -358,8 +358,8 @@ module mps_csr #(
     end
   end
 
-  assign prdata  = read_data_q;
-  assign pslverr = psel && penable && pready && error_q;
+  assign prdata               = read_data_q;
+  assign pslverr              = psel && penable && pready && error_q;
 
   // --------------------------------------------------------------------------
   // Configuration outputs

@@ -8,29 +8,29 @@ module mps_egr
 #(
   parameter int NUM_PORTS = 16
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  mps_slot_if.unit               slot,
-  mps_cfg_if.unit                cfg,
-  mps_lane_if.dst                lane,
-  mps_credit_if.egr              credit,
-  mps_stat_if.egr                stat,
-  output logic                   m_axis_tvalid,
-  input  logic                   m_axis_tready,
-  output logic [BEAT_W-1:0]      m_axis_tdata,
-  output logic [KEEP_W-1:0]      m_axis_tkeep,
-  output logic                   m_axis_tlast,
-  output logic [TID_W-1:0]       m_axis_tid,
-  output logic [TUSER_OUT_W-1:0] m_axis_tuser
+  input  logic                               clk,
+  input  logic                               rst_n,
+         mps_slot_if.unit                    slot,
+         mps_cfg_if.unit                     cfg,
+         mps_lane_if.dst                     lane,
+         mps_credit_if.egr                   credit,
+         mps_stat_if.egr                     stat,
+  output logic                               m_axis_tvalid,
+  input  logic                               m_axis_tready,
+  output logic             [     BEAT_W-1:0] m_axis_tdata,
+  output logic             [     KEEP_W-1:0] m_axis_tkeep,
+  output logic                               m_axis_tlast,
+  output logic             [      TID_W-1:0] m_axis_tid,
+  output logic             [TUSER_OUT_W-1:0] m_axis_tuser
 );
 
-  localparam int FIFO_W     = $clog2(EGR_FIFO_CELLS);
-  localparam int WORDS      = BEATS_PER_CELL / 2;
-  localparam int WORD_W     = $clog2(WORDS);
-  localparam int RAM_DEPTH  = EGR_FIFO_CELLS * WORDS;
+  localparam int FIFO_W = $clog2(EGR_FIFO_CELLS);
+  localparam int WORDS = BEATS_PER_CELL / 2;
+  localparam int WORD_W = $clog2(WORDS);
+  localparam int RAM_DEPTH = EGR_FIFO_CELLS * WORDS;
   localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam int OUT_DEPTH  = 6;
-  localparam int OUT_W      = $clog2(OUT_DEPTH);
+  localparam int OUT_DEPTH = 6;
+  localparam int OUT_W = $clog2(OUT_DEPTH);
 
   // Phase and configuration are not needed by this release of the egress
   logic unused;
@@ -42,12 +42,12 @@ module mps_egr
   // --------------------------------------------------------------------------
   // Lane input
   // --------------------------------------------------------------------------
-  logic                     in_valid_q;
-  logic                     in_sop_q;
-  logic [BEAT_W-1:0]        in_data_q;
-  logic [BEAT_IDX_W-1:0]    in_next_beat_q;
-  logic [BEAT_IDX_W-1:0]    in_beat;
-  logic [BEAT_W-1:0]        even_beat_q;
+  logic                  in_valid_q;
+  logic                  in_sop_q;
+  logic [    BEAT_W-1:0] in_data_q;
+  logic [BEAT_IDX_W-1:0] in_next_beat_q;
+  logic [BEAT_IDX_W-1:0] in_beat;
+  logic [    BEAT_W-1:0] even_beat_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -86,19 +86,19 @@ module mps_egr
   // --------------------------------------------------------------------------
   // Two beats form one word, written with every odd beat. A cell write thus
   // takes every other cycle, and reads use the cycles in between.
-  logic                     wr_now;
-  logic [FIFO_W-1:0]        wr_cell_q;
-  logic [FIFO_W:0]          fill_q;
-  logic [FIFO_W:0]          ready_cells_q;
-  logic                     rd_now;
-  logic [FIFO_W-1:0]        rd_cell_q;
-  logic [WORD_W-1:0]        rd_word;
-  logic                     ram_en;
-  logic [RAM_ADDR_W-1:0]    ram_addr;
-  logic [2*BEAT_W-1:0]      ram_rdata;
-  logic                     cell_written;
-  logic                     cell_left;
-  logic                     cell_arrives;
+  logic                  wr_now;
+  logic [    FIFO_W-1:0] wr_cell_q;
+  logic [      FIFO_W:0] fill_q;
+  logic [      FIFO_W:0] ready_cells_q;
+  logic                  rd_now;
+  logic [    FIFO_W-1:0] rd_cell_q;
+  logic [    WORD_W-1:0] rd_word;
+  logic                  ram_en;
+  logic [RAM_ADDR_W-1:0] ram_addr;
+  logic [  2*BEAT_W-1:0] ram_rdata;
+  logic                  cell_written;
+  logic                  cell_left;
+  logic                  cell_arrives;
 
   assign wr_now       = in_valid_q && in_beat[0];
   assign cell_written = wr_now && (in_beat == BEAT_IDX_W'(BEATS_PER_CELL - 1));
@@ -107,65 +107,65 @@ module mps_egr
   assign ram_addr     = wr_now ? {wr_cell_q, in_beat[BEAT_IDX_W-1:1]} : {rd_cell_q, rd_word};
 
   mps_ram_sp #(
-    .WIDTH (2 * BEAT_W),
-    .DEPTH (RAM_DEPTH)
+    .WIDTH(2 * BEAT_W),
+    .DEPTH(RAM_DEPTH)
   ) u_cell_ram (
-    .clk   (clk),
-    .en    (ram_en),
-    .we    (wr_now),
-    .addr  (ram_addr),
-    .wdata ({in_data_q, even_beat_q}),
-    .rdata (ram_rdata)
+    .clk  (clk),
+    .en   (ram_en),
+    .we   (wr_now),
+    .addr (ram_addr),
+    .wdata({in_data_q, even_beat_q}),
+    .rdata(ram_rdata)
   );
 
   // Sequencer and realigner links
-  egr_op_t                  op;
-  logic                     op_valid;
-  logic                     release_buffer;
-  logic                     release_now;
-  logic                     next_buffer;
-  logic                     next_take;
-  logic [1:0]               fin_pending;
-  logic                     issue_ok;
-  logic                     beat_issue;
-  logic [RESIDUE_W-1:0]     ctx_residue;
-  logic                     ctx_wen;
-  logic [CTX_MAX_W-1:0]     ctx_widx;
-  logic [PREFIX_W+RESIDUE_W-1:0] ctx_wdata;
-  logic                     beat_valid;
-  logic [BEAT_W-1:0]        beat_data;
-  logic [KEEP_W-1:0]        beat_keep;
-  logic                     beat_last;
-  logic                     beat_error;
-  logic [TID_W-1:0]         beat_tid;
+  egr_op_t                                                          op;
+  logic                                                             op_valid;
+  logic                                                             release_buffer;
+  logic                                                             release_now;
+  logic                                                             next_buffer;
+  logic                                                             next_take;
+  logic    [                   1:0]                                 fin_pending;
+  logic                                                             issue_ok;
+  logic                                                             beat_issue;
+  logic    [         RESIDUE_W-1:0]                                 ctx_residue;
+  logic                                                             ctx_wen;
+  logic    [         CTX_MAX_W-1:0]                                 ctx_widx;
+  logic    [PREFIX_W+RESIDUE_W-1:0]                                 ctx_wdata;
+  logic                                                             beat_valid;
+  logic    [            BEAT_W-1:0]                                 beat_data;
+  logic    [            KEEP_W-1:0]                                 beat_keep;
+  logic                                                             beat_last;
+  logic                                                             beat_error;
+  logic    [             TID_W-1:0]                                 beat_tid;
 
   // --------------------------------------------------------------------------
   // Cell loader
   // --------------------------------------------------------------------------
-  logic                     load_busy_q;
-  logic [WORD_W-1:0]        load_word_q;
-  logic                     load_buffer_q;
-  logic                     load_start;
-  logic                     buf_free;
-  logic                     load_want;
-  logic                     cap_valid_q;
-  logic [WORD_W-1:0]        cap_word_q;
-  logic                     cap_buffer_q;
-  logic [1:0]               buf_used_q;
-  logic [1:0]               buf_hdr_q;
-  logic [1:0]               buf_full_q;
-  logic [1:0][BEATS_PER_CELL-1:0][BEAT_W-1:0] cells_q;
-  logic                     credit_q;
+  logic                                                             load_busy_q;
+  logic    [            WORD_W-1:0]                                 load_word_q;
+  logic                                                             load_buffer_q;
+  logic                                                             load_start;
+  logic                                                             buf_free;
+  logic                                                             load_want;
+  logic                                                             cap_valid_q;
+  logic    [            WORD_W-1:0]                                 cap_word_q;
+  logic                                                             cap_buffer_q;
+  logic    [                   1:0]                                 buf_used_q;
+  logic    [                   1:0]                                 buf_hdr_q;
+  logic    [                   1:0]                                 buf_full_q;
+  logic    [                   1:0][BEATS_PER_CELL-1:0][BEAT_W-1:0] cells_q;
+  logic                                                             credit_q;
 
   // A buffer is refilled from the cycle its last operation issues. That
   // operation reads the buffer in the next cycle, before the first word lands.
   assign buf_free   = !buf_used_q[load_buffer_q] ||
                       (release_now && (release_buffer == load_buffer_q));
   assign load_start = !load_busy_q && (ready_cells_q != '0) && buf_free;
-  assign load_want  = load_busy_q || load_start;
-  assign rd_now     = load_want && !wr_now;
-  assign rd_word    = load_busy_q ? load_word_q : '0;
-  assign cell_left  = rd_now && (rd_word == WORD_W'(WORDS - 1));
+  assign load_want = load_busy_q || load_start;
+  assign rd_now = load_want && !wr_now;
+  assign rd_word = load_busy_q ? load_word_q : '0;
+  assign cell_left = rd_now && (rd_word == WORD_W'(WORDS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -187,8 +187,8 @@ module mps_egr
       if (cell_written) begin
         wr_cell_q <= wr_cell_q + FIFO_W'(1);
       end
-      fill_q        <= fill_q + (FIFO_W+1)'(cell_arrives) - (FIFO_W+1)'(cell_left);
-      ready_cells_q <= ready_cells_q + (FIFO_W+1)'(cell_written) - (FIFO_W+1)'(load_start);
+      fill_q        <= fill_q + (FIFO_W + 1)'(cell_arrives) - (FIFO_W + 1)'(cell_left);
+      ready_cells_q <= ready_cells_q + (FIFO_W + 1)'(cell_written) - (FIFO_W + 1)'(load_start);
 
       if (load_start) begin
         load_busy_q               <= 1'b1;
@@ -231,8 +231,8 @@ module mps_egr
 
   always_ff @(posedge clk) begin
     if (cap_valid_q) begin
-      cells_q[cap_buffer_q][2*cap_word_q]     <= ram_rdata[BEAT_W-1:0];
-      cells_q[cap_buffer_q][2*cap_word_q + 1] <= ram_rdata[2*BEAT_W-1:BEAT_W];
+      cells_q[cap_buffer_q][2*cap_word_q]   <= ram_rdata[BEAT_W-1:0];
+      cells_q[cap_buffer_q][2*cap_word_q+1] <= ram_rdata[2*BEAT_W-1:BEAT_W];
     end
   end
 
@@ -243,45 +243,45 @@ module mps_egr
   // --------------------------------------------------------------------------
 
   mps_egr_seq #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS)
   ) u_seq (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .next_hdr_ok (buf_hdr_q[next_buffer]),
-    .next_loaded (buf_full_q[next_buffer]),
-    .next_hdr    (cell_header_t'(cells_q[next_buffer][0][HEADER_W-1:0])),
-    .next_buffer (next_buffer),
-    .next_take   (next_take),
-    .release_now    (release_now),
-    .release_buffer (release_buffer),
-    .fin_pending (fin_pending),
-    .issue_ok    (issue_ok),
-    .beat_issue  (beat_issue),
-    .op_valid    (op_valid),
-    .op          (op),
-    .ctx_residue (ctx_residue),
-    .ctx_wen     (ctx_wen),
-    .ctx_widx    (ctx_widx),
-    .ctx_wdata   (ctx_wdata)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .next_hdr_ok   (buf_hdr_q[next_buffer]),
+    .next_loaded   (buf_full_q[next_buffer]),
+    .next_hdr      (cell_header_t'(cells_q[next_buffer][0][HEADER_W-1:0])),
+    .next_buffer   (next_buffer),
+    .next_take     (next_take),
+    .release_now   (release_now),
+    .release_buffer(release_buffer),
+    .fin_pending   (fin_pending),
+    .issue_ok      (issue_ok),
+    .beat_issue    (beat_issue),
+    .op_valid      (op_valid),
+    .op            (op),
+    .ctx_residue   (ctx_residue),
+    .ctx_wen       (ctx_wen),
+    .ctx_widx      (ctx_widx),
+    .ctx_wdata     (ctx_wdata)
   );
 
   mps_egr_align u_align (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .op_valid    (op_valid),
-    .op          (op),
-    .cells       (cells_q),
-    .ctx_residue (ctx_residue),
-    .fin_pending (fin_pending),
-    .beat_valid  (beat_valid),
-    .beat_data   (beat_data),
-    .beat_keep   (beat_keep),
-    .beat_last   (beat_last),
-    .beat_error  (beat_error),
-    .beat_tid    (beat_tid),
-    .ctx_wen     (ctx_wen),
-    .ctx_widx    (ctx_widx),
-    .ctx_wdata   (ctx_wdata)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .op_valid   (op_valid),
+    .op         (op),
+    .cells      (cells_q),
+    .ctx_residue(ctx_residue),
+    .fin_pending(fin_pending),
+    .beat_valid (beat_valid),
+    .beat_data  (beat_data),
+    .beat_keep  (beat_keep),
+    .beat_last  (beat_last),
+    .beat_error (beat_error),
+    .beat_tid   (beat_tid),
+    .ctx_wen    (ctx_wen),
+    .ctx_widx   (ctx_widx),
+    .ctx_wdata  (ctx_wdata)
   );
 
   // --------------------------------------------------------------------------
@@ -300,10 +300,10 @@ module mps_egr
   } out_entry_t;
 
   out_entry_t [OUT_DEPTH-1:0] out_q;
-  logic [OUT_W-1:0]           out_wr_q;
-  logic [OUT_W-1:0]           out_rd_q;
-  logic [OUT_W:0]             out_count_q;
-  logic [OUT_W:0]             out_free_q;
+  logic       [    OUT_W-1:0] out_wr_q;
+  logic       [    OUT_W-1:0] out_rd_q;
+  logic       [      OUT_W:0] out_count_q;
+  logic       [      OUT_W:0] out_free_q;
   logic                       out_pop;
 
   assign out_pop  = m_axis_tvalid && m_axis_tready;
@@ -322,15 +322,20 @@ module mps_egr
       if (out_pop) begin
         out_rd_q <= (out_rd_q == OUT_W'(OUT_DEPTH - 1)) ? '0 : out_rd_q + OUT_W'(1);
       end
-      out_count_q <= out_count_q + (OUT_W+1)'(beat_valid) - (OUT_W+1)'(out_pop);
-      out_free_q  <= out_free_q + (OUT_W+1)'(out_pop) - (OUT_W+1)'(beat_issue);
+      out_count_q <= out_count_q + (OUT_W + 1)'(beat_valid) - (OUT_W + 1)'(out_pop);
+      out_free_q  <= out_free_q + (OUT_W + 1)'(out_pop) - (OUT_W + 1)'(beat_issue);
     end
   end
 
   always_ff @(posedge clk) begin
     if (beat_valid) begin
-      out_q[out_wr_q] <= '{data: beat_data, keep: beat_keep, last: beat_last,
-                           error: beat_error, tid: beat_tid};
+      out_q[out_wr_q] <= '{
+        data: beat_data,
+        keep: beat_keep,
+        last: beat_last,
+        error: beat_error,
+        tid: beat_tid
+      };
     end
   end
 

@@ -6,35 +6,35 @@ module mps_egr_align
   import mps_pkg::*;
   import mps_egr_pkg::*;
 (
-  input  logic                                       clk,
-  input  logic                                       rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Operation from the sequencer
-  input  logic                                       op_valid,
-  input  egr_op_t                                    op,
-  input  logic [1:0][BEATS_PER_CELL-1:0][BEAT_W-1:0] cells,
-  input  logic [RESIDUE_W-1:0]                       ctx_residue,
-  output logic [1:0]                                 fin_pending,
+  input  logic                                                    op_valid,
+  input  egr_op_t                                                 op,
+  input  logic    [          1:0][BEATS_PER_CELL-1:0][BEAT_W-1:0] cells,
+  input  logic    [RESIDUE_W-1:0]                                 ctx_residue,
+  output logic    [          1:0]                                 fin_pending,
 
   // Beat to the output queue
-  output logic                                       beat_valid,
-  output logic [BEAT_W-1:0]                          beat_data,
-  output logic [KEEP_W-1:0]                          beat_keep,
-  output logic                                       beat_last,
-  output logic                                       beat_error,
-  output logic [TID_W-1:0]                           beat_tid,
+  output logic              beat_valid,
+  output logic [BEAT_W-1:0] beat_data,
+  output logic [KEEP_W-1:0] beat_keep,
+  output logic              beat_last,
+  output logic              beat_error,
+  output logic [ TID_W-1:0] beat_tid,
 
   // Context write
-  output logic                                       ctx_wen,
-  output logic [CTX_MAX_W-1:0]                       ctx_widx,
-  output logic [PREFIX_W+RESIDUE_W-1:0]              ctx_wdata
+  output logic                          ctx_wen,
+  output logic [         CTX_MAX_W-1:0] ctx_widx,
+  output logic [PREFIX_W+RESIDUE_W-1:0] ctx_wdata
 );
 
-  localparam int PAIR_W    = 2 * BEAT_W;
+  localparam int PAIR_W = 2 * BEAT_W;
   localparam int EXT_BEATS = BEATS_PER_CELL + 2;
-  localparam int SEL_W     = $clog2(EXT_BEATS);
+  localparam int SEL_W = $clog2(EXT_BEATS);
   localparam int EXT_SLOTS = 1 << SEL_W;
-  localparam int SHIFT_W   = $clog2(BEAT_BYTES);
+  localparam int SHIFT_W = $clog2(BEAT_BYTES);
 
   // --------------------------------------------------------------------------
   // Stage A: beat pair select
@@ -43,25 +43,25 @@ module mps_egr_align
   // beat 7. Their bytes are never kept, so they read as zero, and so do the
   // unused selects up to a power of two.
   logic [EXT_SLOTS-1:0][BEAT_W-1:0] ext;
-  logic [SEL_W-1:0]                 main_sel;
-  logic [SEL_W-1:0]                 tail_sel;
+  logic [    SEL_W-1:0]             main_sel;
+  logic [    SEL_W-1:0]             tail_sel;
 
   always_comb begin
-    ext                        = '0;
-    ext[BEATS_PER_CELL:1]      = cells[op.buffer];
+    ext                   = '0;
+    ext[BEATS_PER_CELL:1] = cells[op.buffer];
   end
 
   assign main_sel = op.window[WINDOW_W-1:SHIFT_W];
   assign tail_sel = op.tail_window[WINDOW_W-1:SHIFT_W];
 
   // The buffer release acts in stage A only
-  logic                   b_valid_q;
+  logic                    b_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  egr_op_t                b_op_q;
+  egr_op_t                 b_op_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [PAIR_W-1:0]      b_main_q;
-  logic [PAIR_W-1:0]      b_tail_q;
-  logic [RESIDUE_W-1:0]   b_residue_q;
+  logic    [   PAIR_W-1:0] b_main_q;
+  logic    [   PAIR_W-1:0] b_tail_q;
+  logic    [RESIDUE_W-1:0] b_residue_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -86,12 +86,12 @@ module mps_egr_align
   // --------------------------------------------------------------------------
   // Stage B: byte shift and residue merge
   // --------------------------------------------------------------------------
-  logic [RESIDUE_W-1:0]   fin_residue_q;
-  logic [RESIDUE_W-1:0]   residue;
-  logic [BEAT_W-1:0]      main_shifted;
-  logic [RESIDUE_W-1:0]   tail_shifted;
-  logic [BEAT_W-1:0]      merged;
-  logic [KEEP_W-1:0]      keep;
+  logic [RESIDUE_W-1:0] fin_residue_q;
+  logic [RESIDUE_W-1:0] residue;
+  logic [   BEAT_W-1:0] main_shifted;
+  logic [RESIDUE_W-1:0] tail_shifted;
+  logic [   BEAT_W-1:0] merged;
+  logic [   KEEP_W-1:0] keep;
 
   assign residue      = b_op_q.res_bypass ? fin_residue_q : b_residue_q;
   assign main_shifted = BEAT_W'(b_main_q >> {b_op_q.window[SHIFT_W-1:0], 3'b000});
@@ -101,7 +101,7 @@ module mps_egr_align
     merged = main_shifted;
     for (int j = 0; j < RESIDUE_MAX; j++) begin
       if (PREFIX_W'(j) < b_op_q.prefix) begin
-        merged[8*j +: 8] = residue[8*j +: 8];
+        merged[8*j+:8] = residue[8*j+:8];
       end
     end
   end
@@ -113,10 +113,10 @@ module mps_egr_align
     end
   end
 
-  logic                   c_wen_q;
-  logic [CTX_MAX_W-1:0]   c_idx_q;
-  logic [PREFIX_W-1:0]    c_count_q;
-  logic                   c_buffer_q;
+  logic                 c_wen_q;
+  logic [CTX_MAX_W-1:0] c_idx_q;
+  logic [ PREFIX_W-1:0] c_count_q;
+  logic                 c_buffer_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -5,19 +5,19 @@
 module mps_egr_chk
   import mps_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   lane_valid,
-  input  logic                   lane_sop,
-  input  logic                   credit_ret,
-  input  logic                   m_axis_tvalid,
-  input  logic                   m_axis_tready,
-  input  logic [BEAT_W-1:0]      m_axis_tdata,
-  input  logic [KEEP_W-1:0]      m_axis_tkeep,
-  input  logic                   m_axis_tlast,
-  input  logic [TID_W-1:0]       m_axis_tid,
-  input  logic [TUSER_OUT_W-1:0] m_axis_tuser,
-  input  logic [6:0]             fill
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic                   lane_valid,
+  input logic                   lane_sop,
+  input logic                   credit_ret,
+  input logic                   m_axis_tvalid,
+  input logic                   m_axis_tready,
+  input logic [     BEAT_W-1:0] m_axis_tdata,
+  input logic [     KEEP_W-1:0] m_axis_tkeep,
+  input logic                   m_axis_tlast,
+  input logic [      TID_W-1:0] m_axis_tid,
+  input logic [TUSER_OUT_W-1:0] m_axis_tuser,
+  input logic [            6:0] fill
 );
 
   localparam int OUTSTANDING_W = 8;
@@ -25,38 +25,54 @@ module mps_egr_chk
   // --------------------------------------------------------------------------
   // Output stream
   // --------------------------------------------------------------------------
-  a_stall_stable: assert property (@(posedge clk) disable iff (!rst_n)
+  a_stall_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && !m_axis_tready |=>
-      m_axis_tvalid && $stable(m_axis_tdata) && $stable(m_axis_tkeep) &&
-      $stable(m_axis_tlast) && $stable(m_axis_tid) && $stable(m_axis_tuser))
-    else $error("output beat changed while stalled");
+      m_axis_tvalid && $stable(
+    m_axis_tdata
+  ) && $stable(
+    m_axis_tkeep
+  ) && $stable(
+    m_axis_tlast
+  ) && $stable(
+    m_axis_tid
+  ) && $stable(
+    m_axis_tuser
+  ))
+  else $error("output beat changed while stalled");
 
-  a_keep_inner: assert property (@(posedge clk) disable iff (!rst_n)
+  a_keep_inner :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && !m_axis_tlast |-> (m_axis_tkeep == '1) && (m_axis_tuser == '0))
-    else $error("inner beat with partial tkeep or tuser set");
+  else $error("inner beat with partial tkeep or tuser set");
 
-  a_keep_last: assert property (@(posedge clk) disable iff (!rst_n)
+  a_keep_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && m_axis_tlast |->
       ((m_axis_tkeep & (m_axis_tkeep + KEEP_W'(1))) == '0) &&
       ((m_axis_tkeep != '0) || m_axis_tuser[0]))
-    else $error("last beat tkeep not of the form 2^m - 1");
+  else $error("last beat tkeep not of the form 2^m - 1");
 
-  a_valid_known: assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown(m_axis_tvalid) && (!m_axis_tvalid ||
-      !$isunknown({m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tuser})))
-    else $error("unknown output control");
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+    m_axis_tvalid
+  ) && (!m_axis_tvalid || !$isunknown(
+    {m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tuser}
+  )))
+  else $error("unknown output control");
 
   // --------------------------------------------------------------------------
   // Cell FIFO and credits
   // --------------------------------------------------------------------------
-  a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
     lane_valid && lane_sop |-> (fill < 7'(EGR_FIFO_CELLS)))
-    else $error("cell FIFO overflow");
+  else $error("cell FIFO overflow");
 
   logic [OUTSTANDING_W-1:0] received;
   logic [OUTSTANDING_W-1:0] returned;
   logic [OUTSTANDING_W-1:0] outstanding;
-  logic [3:0]               quiet;
+  logic [              3:0] quiet;
 
   assign outstanding = received - returned;
 
@@ -74,35 +90,41 @@ module mps_egr_chk
 
   // One credit line carries at most one credit a cycle, so a return is
   // checked against the cells that arrived before it.
-  a_credit_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-    credit_ret |-> (outstanding != '0) && !$isunknown(credit_ret))
-    else $error("credit returned without a cell");
+  a_credit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    credit_ret |-> (outstanding != '0) && !$isunknown(
+    credit_ret
+  ))
+  else $error("credit returned without a cell");
 
-  a_credit_bound: assert property (@(posedge clk) disable iff (!rst_n)
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
     outstanding <= OUTSTANDING_W'(EGR_FIFO_CELLS))
-    else $error("more than 64 cells without credit");
+  else $error("more than 64 cells without credit");
 
   // Once the lane has been idle for a whole cell and the FIFO has reported
   // empty for two cycles (the credit pulse trails the last read by one),
   // every cell received has returned its credit.
-  a_credit_quiet: assert property (@(posedge clk) disable iff (!rst_n)
-    (quiet >= 4'd9) && (fill == '0) && $past(fill == '0) |-> (outstanding == '0))
-    else $error("credits returned differ from cells received");
+  a_credit_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) (quiet >= 4'd9) && (fill == '0) && $past(
+    fill == '0
+  ) |-> (outstanding == '0))
+  else $error("credits returned differ from cells received");
 
 endmodule
 
 bind mps_egr mps_egr_chk u_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .lane_valid    (in_valid_q),
-  .lane_sop      (in_sop_q),
-  .credit_ret    (credit_q),
-  .m_axis_tvalid (m_axis_tvalid),
-  .m_axis_tready (m_axis_tready),
-  .m_axis_tdata  (m_axis_tdata),
-  .m_axis_tkeep  (m_axis_tkeep),
-  .m_axis_tlast  (m_axis_tlast),
-  .m_axis_tid    (m_axis_tid),
-  .m_axis_tuser  (m_axis_tuser),
-  .fill          (fill_q)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .lane_valid   (in_valid_q),
+  .lane_sop     (in_sop_q),
+  .credit_ret   (credit_q),
+  .m_axis_tvalid(m_axis_tvalid),
+  .m_axis_tready(m_axis_tready),
+  .m_axis_tdata (m_axis_tdata),
+  .m_axis_tkeep (m_axis_tkeep),
+  .m_axis_tlast (m_axis_tlast),
+  .m_axis_tid   (m_axis_tid),
+  .m_axis_tuser (m_axis_tuser),
+  .fill         (fill_q)
 );

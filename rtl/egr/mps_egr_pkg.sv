@@ -5,32 +5,32 @@
 package mps_egr_pkg;
   import mps_pkg::*;
 
-  localparam int CTX_MAX_W   = 9;
-  localparam int WINDOW_W    = 9;
+  localparam int CTX_MAX_W = 9;
+  localparam int WINDOW_W = 9;
   localparam int RESIDUE_MAX = BEAT_BYTES - 1;
-  localparam int RESIDUE_W   = RESIDUE_MAX * 8;
-  localparam int COUNT_W     = 6;
-  localparam int PREFIX_W    = 5;
+  localparam int RESIDUE_W = RESIDUE_MAX * 8;
+  localparam int COUNT_W = 6;
+  localparam int PREFIX_W = 5;
 
   // One operation of the sequencer. Windows are byte indices into the cell
   // extended by one empty beat below beat 0, so a window may start up to 31
   // bytes ahead of the first payload byte when a residue fills its front.
   typedef struct packed {
-    logic                   release_cell;
-    logic                   buffer;
-    logic                   beat;
-    logic [WINDOW_W-1:0]    window;
-    logic [PREFIX_W-1:0]    prefix;
-    logic                   res_bypass;
-    logic [COUNT_W-1:0]     count;
-    logic                   last;
-    logic                   error;
-    logic [TID_W-1:0]       tid;
-    logic                   fin;
-    logic                   fin_tail;
-    logic [WINDOW_W-1:0]    tail_window;
-    logic [PREFIX_W-1:0]    fin_count;
-    logic [CTX_MAX_W-1:0]   ctx;
+    logic                 release_cell;
+    logic                 buffer;
+    logic                 beat;
+    logic [WINDOW_W-1:0]  window;
+    logic [PREFIX_W-1:0]  prefix;
+    logic                 res_bypass;
+    logic [COUNT_W-1:0]   count;
+    logic                 last;
+    logic                 error;
+    logic [TID_W-1:0]     tid;
+    logic                 fin;
+    logic                 fin_tail;
+    logic [WINDOW_W-1:0]  tail_window;
+    logic [PREFIX_W-1:0]  fin_count;
+    logic [CTX_MAX_W-1:0] ctx;
   } egr_op_t;
 
 endpackage

@@ -8,43 +8,43 @@ module mps_egr_seq
 #(
   parameter int NUM_PORTS = 16
 ) (
-  input  logic                           clk,
-  input  logic                           rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Next cell in the buffers
-  input  logic                           next_hdr_ok,
-  input  logic                           next_loaded,
+  input  logic               next_hdr_ok,
+  input  logic               next_loaded,
   // The egress never reads the reserved fields or the destination
   /* verilator lint_off UNUSEDSIGNAL */
-  input  cell_header_t                   next_hdr,
+  input  cell_header_t       next_hdr,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                           next_buffer,
-  output logic                           next_take,
-  output logic                           release_now,
-  output logic                           release_buffer,
-  input  logic [1:0]                     fin_pending,
+  output logic               next_buffer,
+  output logic               next_take,
+  output logic               release_now,
+  output logic               release_buffer,
+  input  logic         [1:0] fin_pending,
 
   // Operations to the realigner
-  input  logic                           issue_ok,
-  output logic                           beat_issue,
-  output logic                           op_valid,
-  output egr_op_t                        op,
-  output logic [RESIDUE_W-1:0]           ctx_residue,
+  input  logic                    issue_ok,
+  output logic                    beat_issue,
+  output logic                    op_valid,
+  output egr_op_t                 op,
+  output logic    [RESIDUE_W-1:0] ctx_residue,
 
   // Context write from the realigner
-  input  logic                           ctx_wen,
+  input logic                          ctx_wen,
   // Indices are carried at the widest build and cut to this one
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [CTX_MAX_W-1:0]           ctx_widx,
+  input logic [         CTX_MAX_W-1:0] ctx_widx,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [PREFIX_W+RESIDUE_W-1:0]  ctx_wdata
+  input logic [PREFIX_W+RESIDUE_W-1:0] ctx_wdata
 );
 
-  localparam int PORT_W   = $clog2(NUM_PORTS);
-  localparam int NUM_CTX  = NUM_PORTS * 2 * NUM_CLASSES;
-  localparam int CTX_W    = $clog2(NUM_CTX);
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int NUM_CTX = NUM_PORTS * 2 * NUM_CLASSES;
+  localparam int CTX_W = $clog2(NUM_CTX);
   localparam int CTX_DATA = PREFIX_W + RESIDUE_W;
-  localparam int LIM_W    = 9;
+  localparam int LIM_W = 9;
 
   typedef enum logic [1:0] {
     MODE_DATA    = 2'd0,
@@ -61,44 +61,44 @@ module mps_egr_seq
   // --------------------------------------------------------------------------
   // Context store
   // --------------------------------------------------------------------------
-  logic [NUM_CTX-1:0]           inpkt_q;
-  logic                         ram_en;
-  logic                         ram_we;
-  logic [CTX_W-1:0]             ram_addr;
-  logic [CTX_DATA-1:0]          ram_rdata;
+  logic  [  NUM_CTX-1:0] inpkt_q;
+  logic                  ram_en;
+  logic                  ram_we;
+  logic  [    CTX_W-1:0] ram_addr;
+  logic  [ CTX_DATA-1:0] ram_rdata;
 
-  logic [CTX_MAX_W-1:0]         next_ctx;
-  logic                         next_null;
-  pref_e                        pref_state_q;
-  logic                         pref_inpkt_q;
-  logic [PREFIX_W-1:0]          pref_count_q;
-  logic                         pref_read;
+  logic  [CTX_MAX_W-1:0] next_ctx;
+  logic                  next_null;
+  pref_e                 pref_state_q;
+  logic                  pref_inpkt_q;
+  logic  [ PREFIX_W-1:0] pref_count_q;
+  logic                  pref_read;
 
-  logic                         active_q;
-  logic                         first_q;
+  logic                  active_q;
+  logic                  first_q;
 
   assign next_null = (next_hdr.cell_type == CELL_NULL);
-  assign next_ctx  = CTX_MAX_W'({next_hdr.cell_type[1], next_hdr.cls, next_hdr.source[PORT_W-1:0]});
+  assign next_ctx = CTX_MAX_W'({next_hdr.cell_type[1], next_hdr.cls, next_hdr.source[PORT_W-1:0]});
 
   // The prefetch waits until the previous user of this buffer has written its
   // context, and until the current cell has taken its residue from rdata.
   assign pref_read = next_hdr_ok && !next_null && (pref_state_q == PREF_IDLE) &&
                      !fin_pending[next_buffer] && !ctx_wen && !(active_q && first_q);
 
-  assign ram_en   = ctx_wen || pref_read;
-  assign ram_we   = ctx_wen;
+  assign ram_en = ctx_wen || pref_read;
+  assign ram_we = ctx_wen;
   assign ram_addr = ctx_wen ? ctx_widx[CTX_W-1:0] : next_ctx[CTX_W-1:0];
 
   mps_ram_sp #(
-    .WIDTH (CTX_DATA),
-    .DEPTH (NUM_CTX)
+    .WIDTH(CTX_DATA),
+    .DEPTH(NUM_CTX)
   ) u_ctx_ram (
-    .clk   (clk),
-    .en    (ram_en),
-    .we    (ram_we),
-    .addr  (ram_addr),
-    .wdata (ctx_wdata),
-    .rdata (ram_rdata)
+    .clk  (clk),
+    .en   (ram_en),
+    .we   (ram_we),
+    .addr (ram_addr),
+    .wdata(ctx_wdata),
+    .rdata(ram_rdata)
   );
 
   assign ctx_residue = ram_rdata[RESIDUE_W-1:0];
@@ -106,78 +106,78 @@ module mps_egr_seq
   // --------------------------------------------------------------------------
   // Current cell
   // --------------------------------------------------------------------------
-  mode_e                        mode_q;
-  logic                         buffer_q;
-  logic                         term_q;
-  logic                         bypass_q;
-  logic                         open_q;
-  logic [BYTE_COUNT_W-1:0]      count_q;
-  logic [LIM_W-1:0]             lim_q;
-  logic [PREFIX_W-1:0]          prefix_q;
-  logic [END_COUNT_W-1:0]       ends_left_q;
-  logic [MAX_ENDS-1:0][7:0]     end_offset_q;
-  logic [MAX_ENDS-1:0]          end_error_q;
-  logic [TID_W-1:0]             tid_q;
-  logic [CTX_MAX_W-1:0]         ctx_q;
+  mode_e                         mode_q;
+  logic                          buffer_q;
+  logic                          term_q;
+  logic                          bypass_q;
+  logic                          open_q;
+  logic  [BYTE_COUNT_W-1:0]      count_q;
+  logic  [       LIM_W-1:0]      lim_q;
+  logic  [    PREFIX_W-1:0]      prefix_q;
+  logic  [ END_COUNT_W-1:0]      ends_left_q;
+  logic  [    MAX_ENDS-1:0][7:0] end_offset_q;
+  logic  [    MAX_ENDS-1:0]      end_error_q;
+  logic  [       TID_W-1:0]      tid_q;
+  logic  [   CTX_MAX_W-1:0]      ctx_q;
 
-  logic                         last_valid_q;
-  logic [CTX_MAX_W-1:0]         last_ctx_q;
-  logic                         last_inpkt_q;
-  logic [PREFIX_W-1:0]          last_count_q;
+  logic                          last_valid_q;
+  logic  [   CTX_MAX_W-1:0]      last_ctx_q;
+  logic                          last_inpkt_q;
+  logic  [    PREFIX_W-1:0]      last_count_q;
 
   // Step decision
-  logic [LIM_W-1:0]             offset;
-  logic [LIM_W-1:0]             bytes;
-  logic [LIM_W-1:0]             lim_end;
-  logic [LIM_W-1:0]             lim_full;
-  logic [LIM_W-1:0]             lim_next;
-  logic                         end_beat;
-  logic                         full_beat;
-  logic                         data_beat;
-  logic                         fin_after;
-  logic                         open_after_end;
+  logic  [       LIM_W-1:0]      offset;
+  logic  [       LIM_W-1:0]      bytes;
+  logic  [       LIM_W-1:0]      lim_end;
+  logic  [       LIM_W-1:0]      lim_full;
+  logic  [       LIM_W-1:0]      lim_next;
+  logic                          end_beat;
+  logic                          full_beat;
+  logic                          data_beat;
+  logic                          fin_after;
+  logic                          open_after_end;
   // Byte counts below are at most 32, so their high bits are never read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [LIM_W-1:0]             end_count_bytes;
-  logic [LIM_W-1:0]             fin_only_count;
-  logic [LIM_W-1:0]             fin_tail_count;
+  logic  [       LIM_W-1:0]      end_count_bytes;
+  logic  [       LIM_W-1:0]      fin_only_count;
+  logic  [       LIM_W-1:0]      fin_tail_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign offset          = LIM_W'(end_offset_q[0]);
-  assign bytes           = LIM_W'(count_q);
-  assign lim_end         = offset + LIM_W'(33);
-  assign lim_full        = lim_q + LIM_W'(32);
-  assign end_beat        = (ends_left_q != '0) && (offset < lim_q);
-  assign full_beat       = !end_beat && (bytes >= lim_q);
-  assign data_beat       = end_beat || full_beat;
-  assign lim_next        = end_beat ? lim_end : lim_full;
+  assign offset = LIM_W'(end_offset_q[0]);
+  assign bytes = LIM_W'(count_q);
+  assign lim_end = offset + LIM_W'(33);
+  assign lim_full = lim_q + LIM_W'(32);
+  assign end_beat = (ends_left_q != '0) && (offset < lim_q);
+  assign full_beat = !end_beat && (bytes >= lim_q);
+  assign data_beat = end_beat || full_beat;
+  assign lim_next = end_beat ? lim_end : lim_full;
   assign fin_after       = end_beat ? ((ends_left_q == END_COUNT_W'(1)) && (bytes < lim_end))
                                     : ((ends_left_q == '0) && (bytes < lim_full));
-  assign open_after_end  = (offset + LIM_W'(1)) < bytes;
+  assign open_after_end = (offset + LIM_W'(1)) < bytes;
   assign end_count_bytes = lim_end - lim_q;
-  assign fin_only_count  = bytes + LIM_W'(32) - lim_q;
-  assign fin_tail_count  = bytes + LIM_W'(32) - lim_next;
+  assign fin_only_count = bytes + LIM_W'(32) - lim_q;
+  assign fin_tail_count = bytes + LIM_W'(32) - lim_next;
 
   // Operation of this cycle
-  egr_op_t                      op_next;
-  logic                         op_fire;
-  logic                         cell_done;
-  logic                         fin_inpkt;
-  logic [PREFIX_W-1:0]          fin_count;
+  egr_op_t                op_next;
+  logic                   op_fire;
+  logic                   cell_done;
+  logic                   fin_inpkt;
+  logic    [PREFIX_W-1:0] fin_count;
 
   assign op_fire = active_q && issue_ok;
 
   always_comb begin
-    op_next              = '0;
-    op_next.buffer       = buffer_q;
-    op_next.window       = lim_q + LIM_W'(16);
-    op_next.prefix       = prefix_q;
-    op_next.res_bypass   = bypass_q;
-    op_next.tid          = tid_q;
-    op_next.ctx          = ctx_q;
-    cell_done            = 1'b0;
-    fin_inpkt            = 1'b0;
-    fin_count            = '0;
+    op_next            = '0;
+    op_next.buffer     = buffer_q;
+    op_next.window     = lim_q + LIM_W'(16);
+    op_next.prefix     = prefix_q;
+    op_next.res_bypass = bypass_q;
+    op_next.tid        = tid_q;
+    op_next.ctx        = ctx_q;
+    cell_done          = 1'b0;
+    fin_inpkt          = 1'b0;
+    fin_count          = '0;
 
     unique case (mode_q)
       MODE_NULL: begin
@@ -227,13 +227,13 @@ module mps_egr_seq
   // --------------------------------------------------------------------------
   // Start of the next cell
   // --------------------------------------------------------------------------
-  logic                         done_now;
-  logic                         writes_now;
-  logic                         next_ready;
-  logic                         start;
-  logic                         bypass;
-  logic                         eff_inpkt;
-  logic [PREFIX_W-1:0]          eff_count;
+  logic                done_now;
+  logic                writes_now;
+  logic                next_ready;
+  logic                start;
+  logic                bypass;
+  logic                eff_inpkt;
+  logic [PREFIX_W-1:0] eff_count;
 
   assign done_now   = op_fire && cell_done;
   assign writes_now = done_now && (mode_q != MODE_NULL);
@@ -243,10 +243,9 @@ module mps_egr_seq
 
   // Back-to-back cells of one context take the state of the cell before, which
   // has not reached the RAM yet. Any older writer has, by the prefetch rule.
-  assign bypass    = writes_now ? (next_ctx == ctx_q)
-                                : (last_valid_q && (next_ctx == last_ctx_q));
-  assign eff_inpkt = bypass ? (writes_now ? fin_inpkt : last_inpkt_q) : pref_inpkt_q;
-  assign eff_count = bypass ? (writes_now ? fin_count : last_count_q) : pref_count_q;
+  assign bypass     = writes_now ? (next_ctx == ctx_q) : (last_valid_q && (next_ctx == last_ctx_q));
+  assign eff_inpkt  = bypass ? (writes_now ? fin_inpkt : last_inpkt_q) : pref_inpkt_q;
+  assign eff_count  = bypass ? (writes_now ? fin_count : last_count_q) : pref_count_q;
 
   // --------------------------------------------------------------------------
   // Sequencer registers
@@ -329,13 +328,12 @@ module mps_egr_seq
           if (next_hdr.end_count == '0) begin
             mode_q <= MODE_DISCARD;
           end else begin
-            mode_q       <= MODE_DATA;
-            lim_q        <= LIM_W'(next_hdr.end_offset[0]) + LIM_W'(33);
-            open_q       <= (LIM_W'(next_hdr.end_offset[0]) + LIM_W'(1)) <
-                            LIM_W'(next_hdr.byte_count);
-            ends_left_q  <= next_hdr.end_count - END_COUNT_W'(1);
+            mode_q <= MODE_DATA;
+            lim_q <= LIM_W'(next_hdr.end_offset[0]) + LIM_W'(33);
+            open_q <= (LIM_W'(next_hdr.end_offset[0]) + LIM_W'(1)) < LIM_W'(next_hdr.byte_count);
+            ends_left_q <= next_hdr.end_count - END_COUNT_W'(1);
             end_offset_q <= {8'd0, next_hdr.end_offset[MAX_ENDS-1:1]};
-            end_error_q  <= {1'b0, next_hdr.end_error[MAX_ENDS-1:1]};
+            end_error_q <= {1'b0, next_hdr.end_error[MAX_ENDS-1:1]};
           end
         end else if (next_hdr.cont) begin
           mode_q   <= MODE_DATA;

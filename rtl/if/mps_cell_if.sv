@@ -11,6 +11,6 @@ interface mps_cell_if;
   logic              ready;
   logic [BEAT_W-1:0] data;
 
-  modport ing (output valid, output data, input ready);
-  modport vbm (input valid, input data, output ready);
+  modport ing(output valid, output data, input ready);
+  modport vbm(input valid, input data, output ready);
 endinterface

@@ -7,26 +7,42 @@ interface mps_cfg_if #(
 );
   import mps_pkg::*;
 
-  logic [NUM_PORTS-1:0]                        input_enable;
-  logic [NUM_PORTS-1:0]                        output_enable;
-  logic [NUM_CLASSES-1:0][CLASS_WEIGHT_W-1:0]  class_weight;
-  weight_mode_e                                weight_mode;
-  logic [TS_W-1:0]                             age_threshold;
-  logic [WEIGHT_W-1:0]                         age_boost;
-  logic [TS_W-1:0]                             mc_age_threshold;
-  logic [TIMEOUT_W-1:0]                        pack_timeout;
-  logic [SEED_W-1:0]                           rnd_seed;
-  logic [SEED_W-1:0]                           search_seed;
-  logic                                        seed_load;
+  logic         [  NUM_PORTS-1:0]                     input_enable;
+  logic         [  NUM_PORTS-1:0]                     output_enable;
+  logic         [NUM_CLASSES-1:0][CLASS_WEIGHT_W-1:0] class_weight;
+  weight_mode_e                                       weight_mode;
+  logic         [       TS_W-1:0]                     age_threshold;
+  logic         [   WEIGHT_W-1:0]                     age_boost;
+  logic         [       TS_W-1:0]                     mc_age_threshold;
+  logic         [  TIMEOUT_W-1:0]                     pack_timeout;
+  logic         [     SEED_W-1:0]                     rnd_seed;
+  logic         [     SEED_W-1:0]                     search_seed;
+  logic                                               seed_load;
 
-  modport csr (
-    output input_enable, output output_enable, output class_weight, output weight_mode,
-    output age_threshold, output age_boost, output mc_age_threshold, output pack_timeout,
-    output rnd_seed, output search_seed, output seed_load
+  modport csr(
+    output input_enable,
+    output output_enable,
+    output class_weight,
+    output weight_mode,
+    output age_threshold,
+    output age_boost,
+    output mc_age_threshold,
+    output pack_timeout,
+    output rnd_seed,
+    output search_seed,
+    output seed_load
   );
-  modport unit (
-    input input_enable, input output_enable, input class_weight, input weight_mode,
-    input age_threshold, input age_boost, input mc_age_threshold, input pack_timeout,
-    input rnd_seed, input search_seed, input seed_load
+  modport unit(
+    input input_enable,
+    input output_enable,
+    input class_weight,
+    input weight_mode,
+    input age_threshold,
+    input age_boost,
+    input mc_age_threshold,
+    input pack_timeout,
+    input rnd_seed,
+    input search_seed,
+    input seed_load
   );
 endinterface

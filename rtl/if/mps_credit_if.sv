@@ -6,6 +6,6 @@
 interface mps_credit_if;
   logic ret;
 
-  modport egr   (output ret);
-  modport sched (input ret);
+  modport egr(output ret);
+  modport sched(input ret);
 endinterface

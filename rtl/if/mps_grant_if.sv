@@ -9,9 +9,9 @@ interface mps_grant_if #(
   import mps_pkg::*;
   localparam int PORT_W = $clog2(NUM_PORTS);
 
-  grant_kind_e       kind;
-  logic [PORT_W-1:0] output_port;
+  grant_kind_e              kind;
+  logic        [PORT_W-1:0] output_port;
 
-  modport sched (output kind, output output_port);
-  modport vbm   (input kind, input output_port);
+  modport sched(output kind, output output_port);
+  modport vbm(input kind, input output_port);
 endinterface

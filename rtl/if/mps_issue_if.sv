@@ -13,7 +13,7 @@ interface mps_issue_if #(
   logic [NUM_PORTS-1:0][PORT_W-1:0] grant_output;
   logic [NUM_PORTS-1:0]             credit_nonzero;
 
-  modport fill (output grant_valid, output grant_output, output credit_nonzero);
-  modport wgt  (input grant_valid, input grant_output, input credit_nonzero);
-  modport sel  (input grant_valid, input grant_output);
+  modport fill(output grant_valid, output grant_output, output credit_nonzero);
+  modport wgt(input grant_valid, input grant_output, input credit_nonzero);
+  modport sel(input grant_valid, input grant_output);
 endinterface

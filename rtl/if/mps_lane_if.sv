@@ -10,6 +10,6 @@ interface mps_lane_if;
   logic              sop;
   logic [BEAT_W-1:0] data;
 
-  modport src (output valid, output sop, output data);
-  modport dst (input valid, input sop, input data);
+  modport src(output valid, output sop, output data);
+  modport dst(input valid, input sop, input data);
 endinterface

@@ -11,6 +11,6 @@ interface mps_match_if #(
   logic                             valid;
   logic [NUM_PORTS-1:0][PORT_W-1:0] perm;
 
-  modport src (output valid, output perm);
-  modport dst (input valid, input perm);
+  modport src(output valid, output perm);
+  modport dst(input valid, input perm);
 endinterface

@@ -14,21 +14,29 @@ interface mps_qevt_if #(
 
   logic              enq_valid;
   logic [PORT_W-1:0] enq_output;
-  logic [TS_W-1:0]   enq_head_ts;
+  logic [  TS_W-1:0] enq_head_ts;
 
   logic              deq_valid;
   logic              deq_null;
   logic [PORT_W-1:0] deq_output;
-  logic [TS_W-1:0]   deq_head_ts;
+  logic [  TS_W-1:0] deq_head_ts;
 
-  modport vbm (
-    output enq_valid, output enq_output, output enq_head_ts,
-    output deq_valid, output deq_null, output deq_output,
+  modport vbm(
+    output enq_valid,
+    output enq_output,
+    output enq_head_ts,
+    output deq_valid,
+    output deq_null,
+    output deq_output,
     output deq_head_ts
   );
-  modport sched (
-    input enq_valid, input enq_output, input enq_head_ts,
-    input deq_valid, input deq_null, input deq_output,
+  modport sched(
+    input enq_valid,
+    input enq_output,
+    input enq_head_ts,
+    input deq_valid,
+    input deq_null,
+    input deq_output,
     input deq_head_ts
   );
 endinterface

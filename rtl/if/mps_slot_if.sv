@@ -8,6 +8,6 @@ interface mps_slot_if;
   logic [PHASE_W-1:0] phase;
   logic [TS_W-1:0]    slot;
 
-  modport timer (output phase, output slot);
-  modport unit  (input phase, input slot);
+  modport timer(output phase, output slot);
+  modport unit(input phase, input slot);
 endinterface

@@ -12,7 +12,7 @@ interface mps_snap_if #(
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero;
 
-  modport wgt  (output weight, output avail_nonzero);
-  modport sel  (input weight);
-  modport fill (input avail_nonzero);
+  modport wgt(output weight, output avail_nonzero);
+  modport sel(input weight);
+  modport fill(input avail_nonzero);
 endinterface

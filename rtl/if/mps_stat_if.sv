@@ -12,13 +12,21 @@ interface mps_stat_if;
   logic tx_packet;
   logic tx_error;
 
-  modport ing (
-    output rx_packet, output drop_dest, output drop_format, output drop_disabled,
+  modport ing(
+    output rx_packet,
+    output drop_dest,
+    output drop_format,
+    output drop_disabled,
     output drop_multicast
   );
-  modport egr (output tx_packet, output tx_error);
-  modport csr (
-    input rx_packet, input drop_dest, input drop_format, input drop_disabled,
-    input drop_multicast, input tx_packet, input tx_error
+  modport egr(output tx_packet, output tx_error);
+  modport csr(
+    input rx_packet,
+    input drop_dest,
+    input drop_format,
+    input drop_disabled,
+    input drop_multicast,
+    input tx_packet,
+    input tx_error
   );
 endinterface

@@ -12,6 +12,6 @@ interface mps_xsel_if #(
   logic [NUM_PORTS-1:0]             valid;
   logic [NUM_PORTS-1:0][PORT_W-1:0] input_port;
 
-  modport sched (output valid, output input_port);
-  modport xbar  (input valid, input input_port);
+  modport sched(output valid, output input_port);
+  modport xbar(input valid, input input_port);
 endinterface

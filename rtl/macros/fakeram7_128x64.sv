@@ -7,12 +7,12 @@ module fakeram7_128x64 (
   input  logic        clk,
   input  logic        ce_in,
   input  logic        we_in,
-  input  logic [6:0]  addr_in,
+  input  logic [ 6:0] addr_in,
   input  logic [63:0] wd_in,
   output logic [63:0] rd_out
 );
 
-  logic [63:0] memory [128];
+  logic [63:0] memory[128];
 
   always_ff @(posedge clk) begin
     if (ce_in) begin

@@ -12,7 +12,7 @@ module fakeram7_2048x39 (
   output logic [38:0] rd_out
 );
 
-  logic [38:0] memory [2048];
+  logic [38:0] memory[2048];
 
   always_ff @(posedge clk) begin
     if (ce_in) begin

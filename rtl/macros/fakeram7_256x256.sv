@@ -7,12 +7,12 @@ module fakeram7_256x256 (
   input  logic         clk,
   input  logic         ce_in,
   input  logic         we_in,
-  input  logic [7:0]   addr_in,
+  input  logic [  7:0] addr_in,
   input  logic [255:0] wd_in,
   output logic [255:0] rd_out
 );
 
-  logic [255:0] memory [256];
+  logic [255:0] memory[256];
 
   always_ff @(posedge clk) begin
     if (ce_in) begin

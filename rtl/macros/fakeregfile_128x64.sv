@@ -6,16 +6,16 @@
 module fakeregfile_128x64 (
   input  logic        rclk,
   input  logic        ren_in,
-  input  logic [6:0]  raddr_in,
+  input  logic [ 6:0] raddr_in,
   output logic [63:0] rdata_out,
   input  logic        wclk,
   input  logic        wen_in,
-  input  logic [6:0]  waddr_in,
+  input  logic [ 6:0] waddr_in,
   input  logic [63:0] wdata_in,
   input  logic [63:0] wmask_in
 );
 
-  logic [63:0] memory [128];
+  logic [63:0] memory[128];
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin

@@ -6,16 +6,16 @@
 module fakeregfile_32x46 (
   input  logic        rclk,
   input  logic        ren_in,
-  input  logic [4:0]  raddr_in,
+  input  logic [ 4:0] raddr_in,
   output logic [45:0] rdata_out,
   input  logic        wclk,
   input  logic        wen_in,
-  input  logic [4:0]  waddr_in,
+  input  logic [ 4:0] waddr_in,
   input  logic [45:0] wdata_in,
   input  logic [45:0] wmask_in
 );
 
-  logic [45:0] memory [32];
+  logic [45:0] memory[32];
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin

@@ -7,23 +7,23 @@ module mps_fill
 #(
   parameter int NUM_PORTS = 16
 ) (
-  input  logic        clk,
-  input  logic        rst_n,
-  mps_slot_if.unit    slot,
-  mps_cfg_if.unit     cfg,
-  mps_snap_if.fill    snap,
-  mps_match_if.dst    chosen,
-  mps_issue_if.fill   issue,
-  mps_grant_if.sched  grant [NUM_PORTS],
-  mps_xsel_if.sched   xsel,
-  mps_credit_if.sched credit [NUM_PORTS]
+  input logic               clk,
+  input logic               rst_n,
+        mps_slot_if.unit    slot,
+        mps_cfg_if.unit     cfg,
+        mps_snap_if.fill    snap,
+        mps_match_if.dst    chosen,
+        mps_issue_if.fill   issue,
+        mps_grant_if.sched  grant [NUM_PORTS],
+        mps_xsel_if.sched   xsel,
+        mps_credit_if.sched credit[NUM_PORTS]
 );
 
-  localparam int PORT_W   = $clog2(NUM_PORTS);
+  localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int RETURN_W = 3;
 
-  localparam logic [PHASE_W-1:0]  PHASE_DROP    = PHASE_EVENT - 1'b1;
-  localparam logic [CREDIT_W-1:0] CREDIT_RESET  = CREDIT_W'(EGR_FIFO_CELLS);
+  localparam logic [PHASE_W-1:0] PHASE_DROP = PHASE_EVENT - 1'b1;
+  localparam logic [CREDIT_W-1:0] CREDIT_RESET = CREDIT_W'(EGR_FIFO_CELLS);
 
   // --------------------------------------------------------------------------
   // Enables sampled with the ledger
@@ -73,7 +73,7 @@ module mps_fill
   logic [NUM_PORTS-1:0]               credit_nonzero;
   logic [NUM_PORTS-1:0]               grant_open;
   logic [NUM_PORTS-1:0]               grant_valid_q;
-  logic [NUM_PORTS-1:0][PORT_W-1:0]   grant_output_q;
+  logic [NUM_PORTS-1:0][  PORT_W-1:0] grant_output_q;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
@@ -175,8 +175,8 @@ module mps_fill
   // --------------------------------------------------------------------------
   // Two slots of selects are in flight: the grants of slot s steer the cells
   // of slot s + 2.
-  logic [NUM_PORTS-1:0]             select_valid_q  [2];
-  logic [NUM_PORTS-1:0][PORT_W-1:0] select_source_q [2];
+  logic [NUM_PORTS-1:0]             select_valid_q [2];
+  logic [NUM_PORTS-1:0][PORT_W-1:0] select_source_q[2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

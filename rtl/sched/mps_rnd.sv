@@ -5,27 +5,27 @@
 module mps_rnd #(
   parameter int NUM_PORTS = 16
 ) (
-  input  logic      clk,
-  input  logic      rst_n,
-  mps_slot_if.unit  slot,
-  mps_cfg_if.unit   cfg,
-  mps_match_if.src  perm
+  input logic            clk,
+  input logic            rst_n,
+        mps_slot_if.unit slot,
+        mps_cfg_if.unit  cfg,
+        mps_match_if.src perm
 );
   import mps_pkg::*;
 
-  localparam int PORT_W           = $clog2(NUM_PORTS);
-  localparam int HALF_PORTS       = NUM_PORTS / 2;
-  localparam int NUM_STAGES       = 2 * PORT_W - 1;
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int HALF_PORTS = NUM_PORTS / 2;
+  localparam int NUM_STAGES = 2 * PORT_W - 1;
   localparam int STAGES_PER_CYCLE = 4;
-  localparam int MAX_LFSR_W       = 79;
-  localparam int NUM_PRIMES       = 21;
+  localparam int MAX_LFSR_W = 79;
+  localparam int NUM_PRIMES = 21;
 
-  localparam logic [PHASE_W-1:0] PHASE_LAST     = PHASE_W'(SLOT_CYCLES - 1);
-  localparam logic [SEED_W-1:0]  RND_SEED_RESET = 32'h2545_F491;
-  localparam logic [SEED_W-1:0]  SEED_SPREAD    = 32'h9E37_79B9;
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(SLOT_CYCLES - 1);
+  localparam logic [SEED_W-1:0] RND_SEED_RESET = 32'h2545_F491;
+  localparam logic [SEED_W-1:0] SEED_SPREAD = 32'h9E37_79B9;
 
   typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
-  typedef logic [MAX_LFSR_W-1:0]            lfsr_mask_t;
+  typedef logic [MAX_LFSR_W-1:0] lfsr_mask_t;
 
   // --------------------------------------------------------------------------
   // LFSR tables
@@ -76,28 +76,27 @@ module mps_rnd #(
 
   function automatic lfsr_mask_t tap_mask(input int length);
     case (length)
-      3:       tap_mask = tap_bit(3)  | tap_bit(2);
-      5:       tap_mask = tap_bit(5)  | tap_bit(3);
-      7:       tap_mask = tap_bit(7)  | tap_bit(6);
-      11:      tap_mask = tap_bit(11) | tap_bit(9);
-      13:      tap_mask = tap_bit(13) | tap_bit(4)  | tap_bit(3)  | tap_bit(1);
-      17:      tap_mask = tap_bit(17) | tap_bit(14);
-      19:      tap_mask = tap_bit(19) | tap_bit(6)  | tap_bit(2)  | tap_bit(1);
-      23:      tap_mask = tap_bit(23) | tap_bit(18);
-      29:      tap_mask = tap_bit(29) | tap_bit(27);
-      31:      tap_mask = tap_bit(31) | tap_bit(28);
-      37:      tap_mask = tap_bit(37) | tap_bit(5)  | tap_bit(4)  | tap_bit(3)  | tap_bit(2)
-                        | tap_bit(1);
-      41:      tap_mask = tap_bit(41) | tap_bit(38);
-      43:      tap_mask = tap_bit(43) | tap_bit(42) | tap_bit(38) | tap_bit(37);
-      47:      tap_mask = tap_bit(47) | tap_bit(42);
-      53:      tap_mask = tap_bit(53) | tap_bit(52) | tap_bit(38) | tap_bit(37);
-      59:      tap_mask = tap_bit(59) | tap_bit(58) | tap_bit(38) | tap_bit(37);
-      61:      tap_mask = tap_bit(61) | tap_bit(60) | tap_bit(46) | tap_bit(45);
-      67:      tap_mask = tap_bit(67) | tap_bit(66) | tap_bit(58) | tap_bit(57);
-      71:      tap_mask = tap_bit(71) | tap_bit(65);
-      73:      tap_mask = tap_bit(73) | tap_bit(48);
-      79:      tap_mask = tap_bit(79) | tap_bit(70);
+      3: tap_mask = tap_bit(3) | tap_bit(2);
+      5: tap_mask = tap_bit(5) | tap_bit(3);
+      7: tap_mask = tap_bit(7) | tap_bit(6);
+      11: tap_mask = tap_bit(11) | tap_bit(9);
+      13: tap_mask = tap_bit(13) | tap_bit(4) | tap_bit(3) | tap_bit(1);
+      17: tap_mask = tap_bit(17) | tap_bit(14);
+      19: tap_mask = tap_bit(19) | tap_bit(6) | tap_bit(2) | tap_bit(1);
+      23: tap_mask = tap_bit(23) | tap_bit(18);
+      29: tap_mask = tap_bit(29) | tap_bit(27);
+      31: tap_mask = tap_bit(31) | tap_bit(28);
+      37: tap_mask = tap_bit(37) | tap_bit(5) | tap_bit(4) | tap_bit(3) | tap_bit(2) | tap_bit(1);
+      41: tap_mask = tap_bit(41) | tap_bit(38);
+      43: tap_mask = tap_bit(43) | tap_bit(42) | tap_bit(38) | tap_bit(37);
+      47: tap_mask = tap_bit(47) | tap_bit(42);
+      53: tap_mask = tap_bit(53) | tap_bit(52) | tap_bit(38) | tap_bit(37);
+      59: tap_mask = tap_bit(59) | tap_bit(58) | tap_bit(38) | tap_bit(37);
+      61: tap_mask = tap_bit(61) | tap_bit(60) | tap_bit(46) | tap_bit(45);
+      67: tap_mask = tap_bit(67) | tap_bit(66) | tap_bit(58) | tap_bit(57);
+      71: tap_mask = tap_bit(71) | tap_bit(65);
+      73: tap_mask = tap_bit(73) | tap_bit(48);
+      79: tap_mask = tap_bit(79) | tap_bit(70);
       default: tap_mask = '0;
     endcase
   endfunction
@@ -159,11 +158,11 @@ module mps_rnd #(
   // Stage LFSRs
   // --------------------------------------------------------------------------
 
-  logic [HALF_PORTS-1:0] control [NUM_STAGES];
+  logic [HALF_PORTS-1:0] control[NUM_STAGES];
 
   for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_lfsr
-    localparam int               LENGTH = lfsr_length(NUM_PORTS, stage);
-    localparam logic [LENGTH-1:0] TAPS  = LENGTH'(tap_mask(LENGTH));
+    localparam int LENGTH = lfsr_length(NUM_PORTS, stage);
+    localparam logic [LENGTH-1:0] TAPS = LENGTH'(tap_mask(LENGTH));
     localparam logic [SEED_W-1:0] SPREAD = SEED_SPREAD * unsigned'(stage + 1);
 
     logic [LENGTH-1:0] state_q;
@@ -175,7 +174,7 @@ module mps_rnd #(
       logic [SEED_W-1:0] spread;
       spread = seed ^ SPREAD;
       for (int index = 0; index < LENGTH; index++) begin
-        seed_of[index] = spread[index % SEED_W];
+        seed_of[index] = spread[index%SEED_W];
       end
       if (seed_of == '0) begin
         seed_of[0] = 1'b1;
@@ -216,8 +215,7 @@ module mps_rnd #(
     stage_bit = (stage < PORT_W) ? stage : 2 * PORT_W - 2 - stage;
   endfunction
 
-  function automatic perm_t exchange(input perm_t values,
-                                     input int bit_index,
+  function automatic perm_t exchange(input perm_t values, input int bit_index,
                                      input logic [HALF_PORTS-1:0] swap);
     int low;
     int high;

@@ -5,11 +5,11 @@
 module mps_rnd_chk #(
   parameter int NUM_PORTS = 16
 ) (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
-  input  logic [mps_pkg::PHASE_W-1:0]              phase,
-  input  logic                                     valid,
-  input  logic [NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] perm
+  input logic                                               clk,
+  input logic                                               rst_n,
+  input logic [mps_pkg::PHASE_W-1:0]                        phase,
+  input logic                                               valid,
+  input logic [       NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] perm
 );
   import mps_pkg::*;
 
@@ -36,26 +36,26 @@ module mps_rnd_chk #(
   endfunction
 
   // Candidate shape and timing
-  a_permutation: assert property (@(posedge clk) disable iff (!rst_n)
-    is_permutation(perm));
+  a_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) is_permutation(perm));
 
-  a_valid_phase: assert property (@(posedge clk) disable iff (!rst_n)
-    valid == (phase == PHASE_CELL_START));
+  a_valid_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) valid == (phase == PHASE_CELL_START));
 
-  a_holds_in_slot: assert property (@(posedge clk) disable iff (!rst_n)
-    phase != PHASE_CELL_START |-> $stable(perm));
+  a_holds_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) phase != PHASE_CELL_START |-> $stable(perm));
 
-  a_identity_after_reset: assert property (@(posedge clk) disable iff (!rst_n)
-    !$past(rst_n) |-> is_identity(perm));
+  a_identity_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> is_identity(perm));
 
 endmodule
 
 bind mps_rnd mps_rnd_chk #(
-  .NUM_PORTS (NUM_PORTS)
+  .NUM_PORTS(NUM_PORTS)
 ) u_rnd_chk (
-  .clk   (clk),
-  .rst_n (rst_n),
-  .phase (slot.phase),
-  .valid (perm.valid),
-  .perm  (perm_q)
+  .clk  (clk),
+  .rst_n(rst_n),
+  .phase(slot.phase),
+  .valid(perm.valid),
+  .perm (perm_q)
 );

@@ -4,26 +4,25 @@
 
 // The observation port carries NUM_SEARCHERS + 2 candidates: the held
 // matching, the searchers and the random candidate.
-module mps_sched
-#(
+module mps_sched #(
   parameter int NUM_PORTS     = 16,
   parameter int NUM_SEARCHERS = 4
 ) (
-  input  logic           clk,
-  input  logic           rst_n,
-  mps_slot_if.unit       slot,
-  mps_cfg_if.unit        cfg,
-  mps_qevt_if.sched      qevt   [NUM_PORTS],
-  mps_grant_if.sched     grant  [NUM_PORTS],
-  mps_credit_if.sched    credit [NUM_PORTS],
-  mps_xsel_if.sched      xsel,
-  mps_sched_obs_if.sched obs
+  input logic                  clk,
+  input logic                  rst_n,
+        mps_slot_if.unit       slot,
+        mps_cfg_if.unit        cfg,
+        mps_qevt_if.sched      qevt  [NUM_PORTS],
+        mps_grant_if.sched     grant [NUM_PORTS],
+        mps_credit_if.sched    credit[NUM_PORTS],
+        mps_xsel_if.sched      xsel,
+        mps_sched_obs_if.sched obs
 );
 
   // --------------------------------------------------------------------------
   // Internal interfaces
   // --------------------------------------------------------------------------
-  mps_snap_if  #(.NUM_PORTS(NUM_PORTS)) snap ();
+  mps_snap_if #(.NUM_PORTS(NUM_PORTS)) snap ();
   mps_issue_if #(.NUM_PORTS(NUM_PORTS)) issue ();
   mps_match_if #(.NUM_PORTS(NUM_PORTS)) random_perm ();
   mps_match_if #(.NUM_PORTS(NUM_PORTS)) chosen ();
@@ -31,84 +30,84 @@ module mps_sched
 
   localparam int PORT_W = $clog2(NUM_PORTS);
 
-  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][PORT_W-1:0]           search_perm;
+  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][           PORT_W-1:0] search_perm;
   logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] search_weight;
 
   // --------------------------------------------------------------------------
   // Weights
   // --------------------------------------------------------------------------
   mps_wgt #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS)
   ) u_wgt (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .slot  (slot),
-    .cfg   (cfg),
-    .qevt  (qevt),
-    .issue (issue),
-    .snap  (snap)
+    .clk  (clk),
+    .rst_n(rst_n),
+    .slot (slot),
+    .cfg  (cfg),
+    .qevt (qevt),
+    .issue(issue),
+    .snap (snap)
   );
 
   // --------------------------------------------------------------------------
   // Candidates and selection
   // --------------------------------------------------------------------------
   mps_rnd #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS)
   ) u_rnd (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .slot  (slot),
-    .cfg   (cfg),
-    .perm  (random_perm)
+    .clk  (clk),
+    .rst_n(rst_n),
+    .slot (slot),
+    .cfg  (cfg),
+    .perm (random_perm)
   );
 
   mps_srch #(
-    .NUM_PORTS     (NUM_PORTS),
-    .NUM_SEARCHERS (NUM_SEARCHERS)
+    .NUM_PORTS    (NUM_PORTS),
+    .NUM_SEARCHERS(NUM_SEARCHERS)
   ) u_srch (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .slot          (slot),
-    .cfg           (cfg),
-    .snap          (snap),
-    .start         (search_start),
-    .result_perm   (search_perm),
-    .result_weight (search_weight)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slot         (slot),
+    .cfg          (cfg),
+    .snap         (snap),
+    .start        (search_start),
+    .result_perm  (search_perm),
+    .result_weight(search_weight)
   );
 
   mps_sel #(
-    .NUM_PORTS     (NUM_PORTS),
-    .NUM_SEARCHERS (NUM_SEARCHERS)
+    .NUM_PORTS    (NUM_PORTS),
+    .NUM_SEARCHERS(NUM_SEARCHERS)
   ) u_sel (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .slot          (slot),
-    .snap          (snap),
-    .search_perm   (search_perm),
-    .search_weight (search_weight),
-    .rnd           (random_perm),
-    .issue         (issue),
-    .chosen        (chosen),
-    .start         (search_start),
-    .obs           (obs)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slot         (slot),
+    .snap         (snap),
+    .search_perm  (search_perm),
+    .search_weight(search_weight),
+    .rnd          (random_perm),
+    .issue        (issue),
+    .chosen       (chosen),
+    .start        (search_start),
+    .obs          (obs)
   );
 
   // --------------------------------------------------------------------------
   // Fill
   // --------------------------------------------------------------------------
   mps_fill #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS)
   ) u_fill (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .slot   (slot),
-    .cfg    (cfg),
-    .snap   (snap),
-    .chosen (chosen),
-    .issue  (issue),
-    .grant  (grant),
-    .xsel   (xsel),
-    .credit (credit)
+    .clk   (clk),
+    .rst_n (rst_n),
+    .slot  (slot),
+    .cfg   (cfg),
+    .snap  (snap),
+    .chosen(chosen),
+    .issue (issue),
+    .grant (grant),
+    .xsel  (xsel),
+    .credit(credit)
   );
 
 endmodule

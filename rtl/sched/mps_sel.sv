@@ -6,44 +6,44 @@ module mps_sel #(
   parameter int NUM_PORTS     = 16,
   parameter int NUM_SEARCHERS = 4
 ) (
-  input  logic                                                            clk,
-  input  logic                                                            rst_n,
-  mps_slot_if.unit                                                        slot,
-  mps_snap_if.sel                                                         snap,
-  input  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0]  search_perm,
-  input  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0]  search_weight,
-  mps_match_if.dst                                                        rnd,
-  mps_issue_if.sel                                                        issue,
-  mps_match_if.src                                                        chosen,
-  mps_match_if.src                                                        start,
-  mps_sched_obs_if.sched                                                  obs
+  input logic clk,
+  input logic rst_n,
+  mps_slot_if.unit slot,
+  mps_snap_if.sel snap,
+  input logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] search_perm,
+  input logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] search_weight,
+  mps_match_if.dst rnd,
+  mps_issue_if.sel issue,
+  mps_match_if.src chosen,
+  mps_match_if.src start,
+  mps_sched_obs_if.sched obs
 );
   import mps_pkg::*;
 
-  localparam int PORT_W         = $clog2(NUM_PORTS);
-  localparam int SUM_W          = WEIGHT_W + PORT_W;
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int SUM_W = WEIGHT_W + PORT_W;
   localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
-  localparam int CAND_W         = (NUM_CANDIDATES > 1) ? $clog2(NUM_CANDIDATES) : 1;
-  localparam int HELD           = 0;
+  localparam int CAND_W = (NUM_CANDIDATES > 1) ? $clog2(NUM_CANDIDATES) : 1;
+  localparam int HELD = 0;
   localparam int FIRST_SEARCHER = 1;
-  localparam int RANDOM         = NUM_CANDIDATES - 1;
-  localparam int LOW_LEVELS     = (PORT_W + 1) / 2;
-  localparam int NUM_PARTIALS   = NUM_PORTS >> LOW_LEVELS;
+  localparam int RANDOM = NUM_CANDIDATES - 1;
+  localparam int LOW_LEVELS = (PORT_W + 1) / 2;
+  localparam int NUM_PARTIALS = NUM_PORTS >> LOW_LEVELS;
 
   // In slot k, phases 0 to 3 finish computation k - 1 and phases 4 to 6
   // gather computation k
   localparam logic [PHASE_W-1:0] PHASE_CORRECT = 3'd0;
   localparam logic [PHASE_W-1:0] PHASE_SUM_LOW = 3'd1;
-  localparam logic [PHASE_W-1:0] PHASE_SUM     = 3'd2;
-  localparam logic [PHASE_W-1:0] PHASE_ARGMAX  = 3'd3;
-  localparam logic [PHASE_W-1:0] PHASE_HELD    = 3'd4;
-  localparam logic [PHASE_W-1:0] PHASE_RANDOM  = 3'd5;
-  localparam logic [PHASE_W-1:0] PHASE_SEARCH  = 3'd6;
-  localparam logic [PHASE_W-1:0] PHASE_LAST    = PHASE_W'(SLOT_CYCLES - 1);
+  localparam logic [PHASE_W-1:0] PHASE_SUM = 3'd2;
+  localparam logic [PHASE_W-1:0] PHASE_ARGMAX = 3'd3;
+  localparam logic [PHASE_W-1:0] PHASE_HELD = 3'd4;
+  localparam logic [PHASE_W-1:0] PHASE_RANDOM = 3'd5;
+  localparam logic [PHASE_W-1:0] PHASE_SEARCH = 3'd6;
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(SLOT_CYCLES - 1);
 
-  typedef logic [NUM_PORTS-1:0][PORT_W-1:0]   perm_t;
+  typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
   typedef logic [NUM_PORTS-1:0][WEIGHT_W-1:0] row_t;
-  typedef logic [SUM_W-1:0]                   sum_t;
+  typedef logic [SUM_W-1:0] sum_t;
 
   function automatic perm_t identity();
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -71,8 +71,8 @@ module mps_sel #(
   // Grants of the previous computation
   // --------------------------------------------------------------------------
 
-  logic [NUM_PORTS-1:0] grant_valid_q;
-  perm_t                grant_output_q;
+  logic  [NUM_PORTS-1:0] grant_valid_q;
+  perm_t                 grant_output_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -80,7 +80,7 @@ module mps_sel #(
       grant_output_q <= '0;
     end else if (slot.phase == PHASE_EVENT) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        grant_valid_q[port]  <= issue.grant_valid[port] && running_q;
+        grant_valid_q[port] <= issue.grant_valid[port] && running_q;
         grant_output_q[port] <= issue.grant_valid[port] && running_q
                               ? issue.grant_output[port] : '0;
       end
@@ -110,9 +110,9 @@ module mps_sel #(
     end
   end
 
-  row_t                        corrected_weight_q;
-  perm_t [NUM_CANDIDATES-1:0]  candidate_q;
-  row_t  [NUM_CANDIDATES-1:0]  candidate_weight_q;
+  row_t                       corrected_weight_q;
+  perm_t [NUM_CANDIDATES-1:0] candidate_q;
+  row_t  [NUM_CANDIDATES-1:0] candidate_weight_q;
 
   always_ff @(posedge clk) begin
     if (slot.phase == PHASE_CORRECT) begin
@@ -146,7 +146,7 @@ module mps_sel #(
 
   sum_t [NUM_CANDIDATES-1:0][NUM_PARTIALS-1:0] partial_d;
   sum_t [NUM_CANDIDATES-1:0][NUM_PARTIALS-1:0] partial_q;
-  sum_t [NUM_PORTS-1:0]                        low_tree [NUM_CANDIDATES];
+  sum_t [     NUM_PORTS-1:0]                   low_tree  [NUM_CANDIDATES];
 
   always_comb begin
     for (int cand = 0; cand < NUM_CANDIDATES; cand++) begin
@@ -180,9 +180,9 @@ module mps_sel #(
   // Upper adder levels
   // --------------------------------------------------------------------------
 
-  sum_t [NUM_CANDIDATES-1:0]  sum_d;
-  sum_t [NUM_CANDIDATES-1:0]  sum_q;
-  sum_t [NUM_PARTIALS-1:0]    high_tree [NUM_CANDIDATES];
+  sum_t [NUM_CANDIDATES-1:0] sum_d;
+  sum_t [NUM_CANDIDATES-1:0] sum_q;
+  sum_t [  NUM_PARTIALS-1:0] high_tree[NUM_CANDIDATES];
 
   always_comb begin
     for (int cand = 0; cand < NUM_CANDIDATES; cand++) begin
@@ -208,9 +208,9 @@ module mps_sel #(
 
   // A candidate wins when it beats every lower index and is not beaten by
   // any higher one, so exactly one wins and ties go to the lower index.
-  logic [NUM_CANDIDATES-1:0] wins;
-  perm_t                     chosen_d;
-  logic [CAND_W-1:0]         chosen_index_d;
+  logic  [NUM_CANDIDATES-1:0] wins;
+  perm_t                      chosen_d;
+  logic  [        CAND_W-1:0] chosen_index_d;
 
   always_comb begin
     for (int cand = 0; cand < NUM_CANDIDATES; cand++) begin
@@ -256,11 +256,11 @@ module mps_sel #(
   // Outputs
   // --------------------------------------------------------------------------
 
-  assign chosen.valid = chosen_valid_q;
-  assign chosen.perm  = chosen_q;
+  assign chosen.valid         = chosen_valid_q;
+  assign chosen.perm          = chosen_q;
 
-  assign start.valid  = (slot.phase == PHASE_CELL_START);
-  assign start.perm   = chosen_q;
+  assign start.valid          = (slot.phase == PHASE_CELL_START);
+  assign start.perm           = chosen_q;
 
   assign obs.snapshot         = snap.weight;
   assign obs.result_valid     = chosen_valid_q;

@@ -6,32 +6,32 @@ module mps_srch #(
   parameter int NUM_PORTS     = 16,
   parameter int NUM_SEARCHERS = 4
 ) (
-  input  logic                                                              clk,
-  input  logic                                                              rst_n,
-  mps_slot_if.unit                                                          slot,
-  mps_cfg_if.unit                                                           cfg,
-  mps_snap_if.sel                                                           snap,
-  mps_match_if.dst                                                          start,
-  output logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0]    result_perm,
-  output logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0]    result_weight
+  input  logic                                                                      clk,
+  input  logic                                                                      rst_n,
+         mps_slot_if.unit                                                           slot,
+         mps_cfg_if.unit                                                            cfg,
+         mps_snap_if.sel                                                            snap,
+         mps_match_if.dst                                                           start,
+  output logic            [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] result_perm,
+  output logic            [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] result_weight
 );
   import mps_pkg::*;
 
-  localparam int PORT_W    = $clog2(NUM_PORTS);
-  localparam int LFSR_W    = 31;
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int LFSR_W = 31;
   localparam int NUM_DRAWS = 3;
 
   localparam logic [PHASE_W-1:0] PHASE_LAST_STEP = 3'd5;
-  localparam logic [PHASE_W-1:0] PHASE_LAST      = PHASE_W'(SLOT_CYCLES - 1);
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(SLOT_CYCLES - 1);
 
   localparam logic [SEED_W-1:0] SEARCH_SEED_RESET = 32'h9E37_79B9;
-  localparam logic [SEED_W-1:0] SEED_SPREAD       = 32'h9E37_79B9;
+  localparam logic [SEED_W-1:0] SEED_SPREAD = 32'h9E37_79B9;
 
-  typedef logic [NUM_PORTS-1:0][PORT_W-1:0]   perm_t;
+  typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
   typedef logic [NUM_PORTS-1:0][WEIGHT_W-1:0] row_t;
-  typedef logic [LFSR_W-1:0]                  lfsr_t;
-  typedef logic [PORT_W-1:0]                  pairing_t;
-  typedef pairing_t [NUM_DRAWS-1:0]           draws_t;
+  typedef logic [LFSR_W-1:0] lfsr_t;
+  typedef logic [PORT_W-1:0] pairing_t;
+  typedef pairing_t [NUM_DRAWS-1:0] draws_t;
 
   // --------------------------------------------------------------------------
   // LFSR functions
@@ -149,7 +149,11 @@ module mps_srch #(
         state_q <= seed_of(SEARCH_SEED_RESET[LFSR_W-1:0]);
         draws_q <= draws_of(seed_of(SEARCH_SEED_RESET[LFSR_W-1:0]));
       end else if (slot_end) begin
-        state_q <= reload ? seed_of(cfg.search_seed[LFSR_W-1:0]) : advance(state_q, NUM_DRAWS * PORT_W);
+        state_q <= reload ? seed_of(
+          cfg.search_seed[LFSR_W-1:0]
+        ) : advance(
+          state_q, NUM_DRAWS * PORT_W
+        );
         draws_q <= draws_of(state_q);
       end else if (decide) begin
         draws_q <= {draws_q[NUM_DRAWS-1], draws_q[NUM_DRAWS-1:1]};
@@ -174,9 +178,9 @@ module mps_srch #(
     end
 
     // Swap decision, made alike by both members of a pair
-    perm_t                partner_output_q;
-    row_t                 swap_weight_q;
-    logic [NUM_PORTS-1:0] exchange;
+    perm_t                 partner_output_q;
+    row_t                  swap_weight_q;
+    logic  [NUM_PORTS-1:0] exchange;
 
     always_comb begin
       for (int port = 0; port < NUM_PORTS; port++) begin

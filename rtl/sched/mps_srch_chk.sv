@@ -6,26 +6,26 @@ module mps_srch_chk #(
   parameter int NUM_PORTS     = 16,
   parameter int NUM_SEARCHERS = 4
 ) (
-  input  logic                                                            clk,
-  input  logic                                                            rst_n,
-  input  logic [mps_pkg::PHASE_W-1:0]                                     phase,
-  input  logic                                                            first,
-  input  logic                                                            lookup,
-  input  logic                                                            decide,
-  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0]      weight,
-  input  logic [NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0]                     start_perm,
-  input  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0]  result_perm,
-  input  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0]  result_weight
+  input logic                                                                      clk,
+  input logic                                                                      rst_n,
+  input logic [mps_pkg::PHASE_W-1:0]                                               phase,
+  input logic                                                                      first,
+  input logic                                                                      lookup,
+  input logic                                                                      decide,
+  input logic [       NUM_PORTS-1:0][        NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] weight,
+  input logic [       NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0]                        start_perm,
+  input logic [   NUM_SEARCHERS-1:0][        NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] result_perm,
+  input logic [   NUM_SEARCHERS-1:0][        NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] result_weight
 );
   import mps_pkg::*;
 
   localparam int PORT_W = $clog2(NUM_PORTS);
-  localparam int SUM_W  = WEIGHT_W + PORT_W;
+  localparam int SUM_W = WEIGHT_W + PORT_W;
 
-  localparam logic [PHASE_W-1:0] PHASE_FIRST  = 3'd0;
+  localparam logic [PHASE_W-1:0] PHASE_FIRST = 3'd0;
   localparam logic [PHASE_W-1:0] PHASE_RESULT = 3'd6;
 
-  typedef logic [NUM_PORTS-1:0][PORT_W-1:0]   perm_t;
+  typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
   typedef logic [NUM_PORTS-1:0][WEIGHT_W-1:0] row_t;
 
   function automatic bit is_permutation(input perm_t value);
@@ -70,38 +70,46 @@ module mps_srch_chk #(
   end
 
   // Control flags decoded ahead
-  a_flags_follow_phase: assert property (@(posedge clk) disable iff (!rst_n)
+  a_flags_follow_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
     first == (phase == PHASE_FIRST)
     && lookup == (phase < PHASE_RESULT && !phase[0])
     && decide == (phase < PHASE_RESULT && phase[0]));
 
   for (genvar searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin : g_searcher
-    a_result_permutation: assert property (@(posedge clk) disable iff (!rst_n)
-      phase == PHASE_RESULT |-> is_permutation(result_perm[searcher]));
+    a_result_permutation :
+    assert property (@(posedge clk) disable iff (!rst_n) phase == PHASE_RESULT |-> is_permutation(
+      result_perm[searcher]
+    ));
 
-    a_result_weights: assert property (@(posedge clk) disable iff (!rst_n)
-      phase == PHASE_RESULT |-> weights_track(result_perm[searcher], result_weight[searcher]));
+    a_result_weights :
+    assert property (@(posedge clk) disable iff (!rst_n) phase == PHASE_RESULT |-> weights_track(
+      result_perm[searcher], result_weight[searcher]
+    ));
 
     // Every swap strictly raises the sum, so a result never falls below its start
-    a_not_below_start: assert property (@(posedge clk) disable iff (!rst_n)
-      phase == PHASE_RESULT && $past(phase, 6) == PHASE_FIRST
-      |-> tracked_sum(result_weight[searcher]) >= start_sum_q);
+    a_not_below_start :
+    assert property (@(posedge clk) disable iff (!rst_n) phase == PHASE_RESULT && $past(
+      phase, 6
+    ) == PHASE_FIRST |-> tracked_sum(
+      result_weight[searcher]
+    ) >= start_sum_q);
   end
 
 endmodule
 
 bind mps_srch mps_srch_chk #(
-  .NUM_PORTS     (NUM_PORTS),
-  .NUM_SEARCHERS (NUM_SEARCHERS)
+  .NUM_PORTS    (NUM_PORTS),
+  .NUM_SEARCHERS(NUM_SEARCHERS)
 ) u_srch_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .phase         (slot.phase),
-  .first         (first),
-  .lookup        (lookup),
-  .decide        (decide),
-  .weight        (snap.weight),
-  .start_perm    (start.perm),
-  .result_perm   (result_perm),
-  .result_weight (result_weight)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .phase        (slot.phase),
+  .first        (first),
+  .lookup       (lookup),
+  .decide       (decide),
+  .weight       (snap.weight),
+  .start_perm   (start.perm),
+  .result_perm  (result_perm),
+  .result_weight(result_weight)
 );

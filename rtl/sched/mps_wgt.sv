@@ -8,29 +8,29 @@ module mps_wgt
   parameter int NUM_PORTS = 16,
   parameter int NUM_CELLS = 1024
 ) (
-  input  logic      clk,
-  input  logic      rst_n,
-  mps_slot_if.unit  slot,
-  mps_cfg_if.unit   cfg,
-  mps_qevt_if.sched qevt [NUM_PORTS],
-  mps_issue_if.wgt  issue,
-  mps_snap_if.wgt   snap
+  input logic             clk,
+  input logic             rst_n,
+        mps_slot_if.unit  slot,
+        mps_cfg_if.unit   cfg,
+        mps_qevt_if.sched qevt [NUM_PORTS],
+        mps_issue_if.wgt  issue,
+        mps_snap_if.wgt   snap
 );
 
-  localparam int PORT_W  = $clog2(NUM_PORTS);
+  localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int AVAIL_W = $clog2(NUM_CELLS + 1);
-  localparam int GIF_W   = 2;
+  localparam int GIF_W = 2;
 
   // --------------------------------------------------------------------------
   // Queue events per input
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0]              enq_valid;
-  logic [NUM_PORTS-1:0][PORT_W-1:0]  enq_output;
-  logic [NUM_PORTS-1:0][TS_W-1:0]    enq_age;
-  logic [NUM_PORTS-1:0]              deq_valid;
-  logic [NUM_PORTS-1:0]              deq_null;
-  logic [NUM_PORTS-1:0][PORT_W-1:0]  deq_output;
-  logic [NUM_PORTS-1:0][TS_W-1:0]    deq_age;
+  logic [NUM_PORTS-1:0]             enq_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] enq_output;
+  logic [NUM_PORTS-1:0][  TS_W-1:0] enq_age;
+  logic [NUM_PORTS-1:0]             deq_valid;
+  logic [NUM_PORTS-1:0]             deq_null;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] deq_output;
+  logic [NUM_PORTS-1:0][  TS_W-1:0] deq_age;
 
   // The age of the new head is taken once per input here, so the edges only
   // select it or increment their own age.
@@ -56,27 +56,25 @@ module mps_wgt
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              grant_hit;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][AVAIL_W-1:0] avail_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][AVAIL_W-1:0] avail_next;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GIF_W-1:0]   gif_q;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GIF_W-1:0]   gif_next;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][TS_W-1:0]    age_q;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][TS_W-1:0]    age_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][  GIF_W-1:0] gif_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][  GIF_W-1:0] gif_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   TS_W-1:0] age_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   TS_W-1:0] age_next;
 
   assign ledger_update = (slot.phase == PHASE_EVENT);
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        enq_hit[i][j]   = enq_valid[i] && (enq_output[i] == PORT_W'(unsigned'(j)));
-        deq_hit[i][j]   = deq_valid[i] && (deq_output[i] == PORT_W'(unsigned'(j)));
+        enq_hit[i][j] = enq_valid[i] && (enq_output[i] == PORT_W'(unsigned'(j)));
+        deq_hit[i][j] = deq_valid[i] && (deq_output[i] == PORT_W'(unsigned'(j)));
         grant_hit[i][j] = issue.grant_valid[i] && (issue.grant_output[i] == PORT_W'(unsigned'(j)));
 
         avail_next[i][j] = avail_q[i][j]
                          + AVAIL_W'(enq_hit[i][j])
                          + AVAIL_W'(deq_hit[i][j] && deq_null[i])
                          - AVAIL_W'(grant_hit[i][j]);
-        gif_next[i][j]   = gif_q[i][j]
-                         + GIF_W'(grant_hit[i][j])
-                         - GIF_W'(deq_hit[i][j]);
+        gif_next[i][j] = gif_q[i][j] + GIF_W'(grant_hit[i][j]) - GIF_W'(deq_hit[i][j]);
 
         if (deq_hit[i][j]) begin
           age_next[i][j] = deq_age[i];
@@ -112,11 +110,11 @@ module mps_wgt
   // --------------------------------------------------------------------------
   // Configuration sampled with the ledger
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0] input_enable_q;
-  logic [NUM_PORTS-1:0] output_enable_q;
-  weight_mode_e         weight_mode_q;
-  logic [TS_W-1:0]      age_threshold_q;
-  logic [WEIGHT_W-1:0]  age_boost_q;
+  logic         [NUM_PORTS-1:0] input_enable_q;
+  logic         [NUM_PORTS-1:0] output_enable_q;
+  weight_mode_e                 weight_mode_q;
+  logic         [     TS_W-1:0] age_threshold_q;
+  logic         [ WEIGHT_W-1:0] age_boost_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

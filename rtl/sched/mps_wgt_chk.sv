@@ -8,22 +8,22 @@ module mps_wgt_chk #(
   parameter int GIF_W     = 2,
   parameter int WEIGHT_W  = 8
 ) (
-  input logic                                             clk,
-  input logic                                             rst_n,
-  input logic                                             ledger_update,
-  input logic                                             snapshot_load,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              enq_hit,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              deq_hit,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              grant_hit,
-  input logic [NUM_PORTS-1:0]                             deq_null,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][AVAIL_W-1:0] avail_q,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][GIF_W-1:0]   gif_q,
+  input logic                                              clk,
+  input logic                                              rst_n,
+  input logic                                              ledger_update,
+  input logic                                              snapshot_load,
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               enq_hit,
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               deq_hit,
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               grant_hit,
+  input logic [NUM_PORTS-1:0]                              deq_null,
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ AVAIL_W-1:0] avail_q,
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   GIF_W-1:0] gif_q,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_q,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              avail_nonzero
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero
 );
 
   localparam int AVAIL_MAX = (1 << AVAIL_W) - 1;
-  localparam int GIF_MAX   = (1 << GIF_W) - 1;
+  localparam int GIF_MAX = (1 << GIF_W) - 1;
 
   // --------------------------------------------------------------------------
   // Counts after each ledger update
@@ -34,60 +34,61 @@ module mps_wgt_chk #(
       int occ_after;
       int avail_after;
 
-      assign gif_after   = int'(gif_q[i][j]) + int'(grant_hit[i][j]) - int'(deq_hit[i][j]);
+      assign gif_after = int'(gif_q[i][j]) + int'(grant_hit[i][j]) - int'(deq_hit[i][j]);
       assign occ_after   = int'(avail_q[i][j]) + int'(gif_q[i][j]) + int'(enq_hit[i][j])
                          - int'(deq_hit[i][j] && !deq_null[i]);
       assign avail_after = int'(avail_q[i][j]) + int'(enq_hit[i][j])
                          + int'(deq_hit[i][j] && deq_null[i]) - int'(grant_hit[i][j]);
 
-      gif_range : assert property (
+      gif_range :
+      assert property (
         @(posedge clk) disable iff (!rst_n)
         ledger_update |-> (gif_after >= 0) && (gif_after <= GIF_MAX)
-      ) else $error("gif of edge (%0d, %0d) leaves its range: %0d", i, j, gif_after);
+      )
+      else $error("gif of edge (%0d, %0d) leaves its range: %0d", i, j, gif_after);
 
-      occ_nonnegative : assert property (
-        @(posedge clk) disable iff (!rst_n)
-        ledger_update |-> (occ_after >= 0)
-      ) else $error("occ of edge (%0d, %0d) underflows", i, j);
+      occ_nonnegative :
+      assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> (occ_after >= 0))
+      else $error("occ of edge (%0d, %0d) underflows", i, j);
 
-      avail_range : assert property (
+      avail_range :
+      assert property (
         @(posedge clk) disable iff (!rst_n)
         ledger_update |-> (avail_after >= 0) && (avail_after <= AVAIL_MAX)
-      ) else $error("avail of edge (%0d, %0d) leaves its range: %0d", i, j, avail_after);
+      )
+      else $error("avail of edge (%0d, %0d) leaves its range: %0d", i, j, avail_after);
     end
   end
 
   // --------------------------------------------------------------------------
   // Snapshot and availability timing
   // --------------------------------------------------------------------------
-  snapshot_hold : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    !snapshot_load |=> $stable(weight_q)
-  ) else $error("snapshot changed outside the end of phase 7");
+  snapshot_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !snapshot_load |=> $stable(weight_q))
+  else $error("snapshot changed outside the end of phase 7");
 
-  avail_hold : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    !ledger_update |=> $stable(avail_nonzero)
-  ) else $error("avail_nonzero changed outside the end of phase 6");
+  avail_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !ledger_update |=> $stable(avail_nonzero))
+  else $error("avail_nonzero changed outside the end of phase 6");
 
 endmodule
 
 bind mps_wgt mps_wgt_chk #(
-  .NUM_PORTS (NUM_PORTS),
-  .AVAIL_W   (AVAIL_W),
-  .GIF_W     (GIF_W),
-  .WEIGHT_W  (mps_pkg::WEIGHT_W)
+  .NUM_PORTS(NUM_PORTS),
+  .AVAIL_W  (AVAIL_W),
+  .GIF_W    (GIF_W),
+  .WEIGHT_W (mps_pkg::WEIGHT_W)
 ) u_wgt_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .ledger_update (ledger_update),
-  .snapshot_load (snapshot_load),
-  .enq_hit       (enq_hit),
-  .deq_hit       (deq_hit),
-  .grant_hit     (grant_hit),
-  .deq_null      (deq_null),
-  .avail_q       (avail_q),
-  .gif_q         (gif_q),
-  .weight_q      (weight_q),
-  .avail_nonzero (avail_nonzero)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .ledger_update(ledger_update),
+  .snapshot_load(snapshot_load),
+  .enq_hit      (enq_hit),
+  .deq_hit      (deq_hit),
+  .grant_hit    (grant_hit),
+  .deq_null     (deq_null),
+  .avail_q      (avail_q),
+  .gif_q        (gif_q),
+  .weight_q     (weight_q),
+  .avail_nonzero(avail_nonzero)
 );

@@ -5,8 +5,8 @@
 module mps_slot_timer
   import mps_pkg::*;
 (
-  input  logic clk,
-  input  logic rst_n,
+  input logic clk,
+  input logic rst_n,
   mps_slot_if.timer slot
 );
 

@@ -9,47 +9,47 @@ module mps_top
   parameter int NUM_SEARCHERS = 4,
   parameter int NUM_CELLS     = 512
 ) (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // --------------------------------------------------------------------------
   // Input streams
   // --------------------------------------------------------------------------
-  input  logic [NUM_PORTS-1:0]                  s_axis_tvalid,
-  output logic [NUM_PORTS-1:0]                  s_axis_tready,
-  input  logic [NUM_PORTS-1:0][BEAT_W-1:0]      s_axis_tdata,
-  input  logic [NUM_PORTS-1:0][KEEP_W-1:0]      s_axis_tkeep,
-  input  logic [NUM_PORTS-1:0]                  s_axis_tlast,
-  input  logic [NUM_PORTS-1:0][TUSER_IN_W-1:0]  s_axis_tuser,
+  input  logic [NUM_PORTS-1:0]                 s_axis_tvalid,
+  output logic [NUM_PORTS-1:0]                 s_axis_tready,
+  input  logic [NUM_PORTS-1:0][    BEAT_W-1:0] s_axis_tdata,
+  input  logic [NUM_PORTS-1:0][    KEEP_W-1:0] s_axis_tkeep,
+  input  logic [NUM_PORTS-1:0]                 s_axis_tlast,
+  input  logic [NUM_PORTS-1:0][TUSER_IN_W-1:0] s_axis_tuser,
 
   // --------------------------------------------------------------------------
   // Output streams
   // --------------------------------------------------------------------------
   output logic [NUM_PORTS-1:0]                  m_axis_tvalid,
   input  logic [NUM_PORTS-1:0]                  m_axis_tready,
-  output logic [NUM_PORTS-1:0][BEAT_W-1:0]      m_axis_tdata,
-  output logic [NUM_PORTS-1:0][KEEP_W-1:0]      m_axis_tkeep,
+  output logic [NUM_PORTS-1:0][     BEAT_W-1:0] m_axis_tdata,
+  output logic [NUM_PORTS-1:0][     KEEP_W-1:0] m_axis_tkeep,
   output logic [NUM_PORTS-1:0]                  m_axis_tlast,
-  output logic [NUM_PORTS-1:0][TID_W-1:0]       m_axis_tid,
+  output logic [NUM_PORTS-1:0][      TID_W-1:0] m_axis_tid,
   output logic [NUM_PORTS-1:0][TUSER_OUT_W-1:0] m_axis_tuser,
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  input  logic                                  psel,
-  input  logic                                  penable,
-  input  logic                                  pwrite,
-  input  logic [15:0]                           paddr,
-  input  logic [31:0]                           pwdata,
-  input  logic [3:0]                            pstrb,
-  input  logic [2:0]                            pprot,
-  output logic [31:0]                           prdata,
-  output logic                                  pready,
-  output logic                                  pslverr,
-  output logic                                  irq
+  input  logic        psel,
+  input  logic        penable,
+  input  logic        pwrite,
+  input  logic [15:0] paddr,
+  input  logic [31:0] pwdata,
+  input  logic [ 3:0] pstrb,
+  input  logic [ 2:0] pprot,
+  output logic [31:0] prdata,
+  output logic        pready,
+  output logic        pslverr,
+  output logic        irq
 );
 
-  localparam int PORT_W         = $clog2(NUM_PORTS);
+  localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
 
   // --------------------------------------------------------------------------
@@ -58,59 +58,59 @@ module mps_top
   logic rst_n_sync;
 
   mps_reset_sync u_reset_sync (
-    .clk       (clk),
-    .rst_n_in  (rst_n),
-    .rst_n_out (rst_n_sync)
+    .clk      (clk),
+    .rst_n_in (rst_n),
+    .rst_n_out(rst_n_sync)
   );
 
   mps_slot_if slot ();
 
   mps_slot_timer u_slot_timer (
-    .clk   (clk),
-    .rst_n (rst_n_sync),
-    .slot  (slot)
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .slot (slot)
   );
 
   // --------------------------------------------------------------------------
   // Unit connections
   // --------------------------------------------------------------------------
-  mps_cfg_if       #(.NUM_PORTS(NUM_PORTS)) cfg ();
-  mps_stat_if                               stat     [NUM_PORTS] ();
-  mps_cell_if                               cells    [NUM_PORTS] ();
-  mps_qevt_if      #(.NUM_PORTS(NUM_PORTS)) qevt     [NUM_PORTS] ();
-  mps_grant_if     #(.NUM_PORTS(NUM_PORTS)) grant    [NUM_PORTS] ();
-  mps_lane_if                               lane_in  [NUM_PORTS] ();
-  mps_lane_if                               lane_out [NUM_PORTS] ();
-  mps_credit_if                             credit   [NUM_PORTS] ();
-  mps_xsel_if      #(.NUM_PORTS(NUM_PORTS)) xsel ();
+  mps_cfg_if #(.NUM_PORTS(NUM_PORTS)) cfg ();
+  mps_stat_if stat[NUM_PORTS] ();
+  mps_cell_if cells[NUM_PORTS] ();
+  mps_qevt_if #(.NUM_PORTS(NUM_PORTS)) qevt[NUM_PORTS] ();
+  mps_grant_if #(.NUM_PORTS(NUM_PORTS)) grant[NUM_PORTS] ();
+  mps_lane_if lane_in[NUM_PORTS] ();
+  mps_lane_if lane_out[NUM_PORTS] ();
+  mps_credit_if credit[NUM_PORTS] ();
+  mps_xsel_if #(.NUM_PORTS(NUM_PORTS)) xsel ();
   mps_sched_obs_if #(
-    .NUM_PORTS      (NUM_PORTS),
-    .NUM_CANDIDATES (NUM_CANDIDATES)
+    .NUM_PORTS     (NUM_PORTS),
+    .NUM_CANDIDATES(NUM_CANDIDATES)
   ) obs ();
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
   mps_csr #(
-    .NUM_PORTS     (NUM_PORTS),
-    .NUM_SEARCHERS (NUM_SEARCHERS),
-    .NUM_CELLS     (NUM_CELLS)
+    .NUM_PORTS    (NUM_PORTS),
+    .NUM_SEARCHERS(NUM_SEARCHERS),
+    .NUM_CELLS    (NUM_CELLS)
   ) u_csr (
-    .clk     (clk),
-    .rst_n   (rst_n_sync),
-    .psel    (psel),
-    .penable (penable),
-    .pwrite  (pwrite),
-    .paddr   (paddr),
-    .pwdata  (pwdata),
-    .pstrb   (pstrb),
-    .pprot   (pprot),
-    .prdata  (prdata),
-    .pready  (pready),
-    .pslverr (pslverr),
-    .cfg     (cfg),
-    .stat    (stat),
-    .irq     (irq)
+    .clk    (clk),
+    .rst_n  (rst_n_sync),
+    .psel   (psel),
+    .penable(penable),
+    .pwrite (pwrite),
+    .paddr  (paddr),
+    .pwdata (pwdata),
+    .pstrb  (pstrb),
+    .pprot  (pprot),
+    .prdata (prdata),
+    .pready (pready),
+    .pslverr(pslverr),
+    .cfg    (cfg),
+    .stat   (stat),
+    .irq    (irq)
   );
 
   // --------------------------------------------------------------------------
@@ -120,55 +120,55 @@ module mps_top
     localparam logic [PORT_W-1:0] PORT_ID = PORT_W'(port);
 
     mps_ing #(
-      .NUM_PORTS (NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS)
     ) u_ing (
-      .clk           (clk),
-      .rst_n         (rst_n_sync),
-      .slot          (slot),
-      .cfg           (cfg),
-      .port_id       (PORT_ID),
-      .s_axis_tvalid (s_axis_tvalid[port]),
-      .s_axis_tready (s_axis_tready[port]),
-      .s_axis_tdata  (s_axis_tdata[port]),
-      .s_axis_tkeep  (s_axis_tkeep[port]),
-      .s_axis_tlast  (s_axis_tlast[port]),
-      .s_axis_tuser  (s_axis_tuser[port]),
-      .cell_out      (cells[port]),
-      .stat          (stat[port])
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .slot         (slot),
+      .cfg          (cfg),
+      .port_id      (PORT_ID),
+      .s_axis_tvalid(s_axis_tvalid[port]),
+      .s_axis_tready(s_axis_tready[port]),
+      .s_axis_tdata (s_axis_tdata[port]),
+      .s_axis_tkeep (s_axis_tkeep[port]),
+      .s_axis_tlast (s_axis_tlast[port]),
+      .s_axis_tuser (s_axis_tuser[port]),
+      .cell_out     (cells[port]),
+      .stat         (stat[port])
     );
 
     mps_vbm #(
-      .NUM_PORTS (NUM_PORTS),
-      .NUM_CELLS (NUM_CELLS)
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
     ) u_vbm (
-      .clk     (clk),
-      .rst_n   (rst_n_sync),
-      .slot    (slot),
-      .cfg     (cfg),
-      .port_id (PORT_ID),
-      .cell_in (cells[port]),
-      .qevt    (qevt[port]),
-      .grant   (grant[port]),
-      .lane    (lane_in[port])
+      .clk    (clk),
+      .rst_n  (rst_n_sync),
+      .slot   (slot),
+      .cfg    (cfg),
+      .port_id(PORT_ID),
+      .cell_in(cells[port]),
+      .qevt   (qevt[port]),
+      .grant  (grant[port]),
+      .lane   (lane_in[port])
     );
 
     mps_egr #(
-      .NUM_PORTS (NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS)
     ) u_egr (
-      .clk           (clk),
-      .rst_n         (rst_n_sync),
-      .slot          (slot),
-      .cfg           (cfg),
-      .lane          (lane_out[port]),
-      .credit        (credit[port]),
-      .stat          (stat[port]),
-      .m_axis_tvalid (m_axis_tvalid[port]),
-      .m_axis_tready (m_axis_tready[port]),
-      .m_axis_tdata  (m_axis_tdata[port]),
-      .m_axis_tkeep  (m_axis_tkeep[port]),
-      .m_axis_tlast  (m_axis_tlast[port]),
-      .m_axis_tid    (m_axis_tid[port]),
-      .m_axis_tuser  (m_axis_tuser[port])
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .slot         (slot),
+      .cfg          (cfg),
+      .lane         (lane_out[port]),
+      .credit       (credit[port]),
+      .stat         (stat[port]),
+      .m_axis_tvalid(m_axis_tvalid[port]),
+      .m_axis_tready(m_axis_tready[port]),
+      .m_axis_tdata (m_axis_tdata[port]),
+      .m_axis_tkeep (m_axis_tkeep[port]),
+      .m_axis_tlast (m_axis_tlast[port]),
+      .m_axis_tid   (m_axis_tid[port]),
+      .m_axis_tuser (m_axis_tuser[port])
     );
   end
 
@@ -176,29 +176,29 @@ module mps_top
   // Scheduler and crossbar
   // --------------------------------------------------------------------------
   mps_sched #(
-    .NUM_PORTS     (NUM_PORTS),
-    .NUM_SEARCHERS (NUM_SEARCHERS)
+    .NUM_PORTS    (NUM_PORTS),
+    .NUM_SEARCHERS(NUM_SEARCHERS)
   ) u_sched (
-    .clk    (clk),
-    .rst_n  (rst_n_sync),
-    .slot   (slot),
-    .cfg    (cfg),
-    .qevt   (qevt),
-    .grant  (grant),
-    .credit (credit),
-    .xsel   (xsel),
-    .obs    (obs)
+    .clk   (clk),
+    .rst_n (rst_n_sync),
+    .slot  (slot),
+    .cfg   (cfg),
+    .qevt  (qevt),
+    .grant (grant),
+    .credit(credit),
+    .xsel  (xsel),
+    .obs   (obs)
   );
 
   mps_xbar #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS)
   ) u_xbar (
-    .clk      (clk),
-    .rst_n    (rst_n_sync),
-    .slot     (slot),
-    .xsel     (xsel),
-    .lane_in  (lane_in),
-    .lane_out (lane_out)
+    .clk     (clk),
+    .rst_n   (rst_n_sync),
+    .slot    (slot),
+    .xsel    (xsel),
+    .lane_in (lane_in),
+    .lane_out(lane_out)
   );
 
 endmodule

@@ -13,43 +13,43 @@ module mps_vbm_chk
   localparam int CELL_W     = $clog2(NUM_CELLS),
   localparam int COUNT_W    = CELL_W + 1
 ) (
-  input logic                  clk,
-  input logic                  rst_n,
-  input logic [PHASE_W-1:0]    phase,
-  input logic [PORT_W-1:0]     port_id,
+  input logic               clk,
+  input logic               rst_n,
+  input logic [PHASE_W-1:0] phase,
+  input logic [ PORT_W-1:0] port_id,
 
-  input logic                  cell_valid,
-  input logic                  cell_ready,
-  input logic [HEADER_W-1:0]   cell_header,
-  input logic                  accept,
-  input grant_kind_e           grant_kind,
+  input logic                       cell_valid,
+  input logic                       cell_ready,
+  input logic        [HEADER_W-1:0] cell_header,
+  input logic                       accept,
+  input grant_kind_e                grant_kind,
 
-  input logic                  enq_event,
-  input logic                  deq_event,
-  input logic                  lane_valid,
-  input logic                  lane_sop,
+  input logic enq_event,
+  input logic deq_event,
+  input logic lane_valid,
+  input logic lane_sop,
 
   input logic                  alloc_ready,
   input logic                  deq_valid,
-  input logic [QUEUE_W-1:0]    deq_queue,
-  input logic [CELL_W-1:0]     deq_cell,
+  input logic [   QUEUE_W-1:0] deq_queue,
+  input logic [    CELL_W-1:0] deq_cell,
   input logic [NUM_QUEUES-1:0] nonempty,
 
-  input logic                  enq_active,
-  input logic [QUEUE_W-1:0]    enq_queue,
-  input logic [CELL_W-1:0]     enq_cell,
-  input logic                  deq_pending,
-  input logic                  retire_valid,
-  input logic [CELL_W-1:0]     retire_cell,
-  input logic [COUNT_W-1:0]    free_length,
-  input logic [CELL_W-1:0]     free_head,
-  input logic [COUNT_W-1:0]    high_water,
-  input logic                  pop_list,
-  input logic [2:0]            head_access,
-  input logic [2:0]            tail_access,
-  input logic [3:0]            link_access,
-  input logic [1:0]            even_access,
-  input logic [1:0]            odd_access
+  input logic               enq_active,
+  input logic [QUEUE_W-1:0] enq_queue,
+  input logic [ CELL_W-1:0] enq_cell,
+  input logic               deq_pending,
+  input logic               retire_valid,
+  input logic [ CELL_W-1:0] retire_cell,
+  input logic [COUNT_W-1:0] free_length,
+  input logic [ CELL_W-1:0] free_head,
+  input logic [COUNT_W-1:0] high_water,
+  input logic               pop_list,
+  input logic [        2:0] head_access,
+  input logic [        2:0] tail_access,
+  input logic [        3:0] link_access,
+  input logic [        1:0] even_access,
+  input logic [        1:0] odd_access
 );
 
   localparam logic [COUNT_W-1:0] CELL_COUNT = COUNT_W'(NUM_CELLS);
@@ -70,13 +70,13 @@ module mps_vbm_chk
   // --------------------------------------------------------------------------
   // Shadow counts
   // --------------------------------------------------------------------------
-  logic [COUNT_W-1:0]                    queued;
-  logic [NUM_QUEUES-1:0][COUNT_W-1:0]    length;
-  logic [COUNT_W+2:0]                    total;
-  logic                                  enq_update;
-  logic                                  deq_update;
-  logic                                  refill_unused;
-  logic [NUM_QUEUES-1:0]                 length_nonzero;
+  logic [   COUNT_W-1:0]              queued;
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0] length;
+  logic [   COUNT_W+2:0]              total;
+  logic                               enq_update;
+  logic                               deq_update;
+  logic                               refill_unused;
+  logic [NUM_QUEUES-1:0]              length_nonzero;
 
   assign enq_update    = (phase == 3'd2) && enq_active;
   assign deq_update    = (phase == 3'd2) && deq_valid;
@@ -108,7 +108,7 @@ module mps_vbm_chk
   // --------------------------------------------------------------------------
   // Shadow cell ownership
   // --------------------------------------------------------------------------
-  cell_state_e state [NUM_CELLS];
+  cell_state_e state        [NUM_CELLS];
   logic        ownership_ok;
 
   always_comb begin
@@ -161,7 +161,7 @@ module mps_vbm_chk
   // exactly the cells that were ahead of it, and never from another queue.
   logic               tag_active;
   logic [QUEUE_W-1:0] tag_queue;
-  logic [CELL_W-1:0]  tag_cell;
+  logic [ CELL_W-1:0] tag_cell;
   logic [COUNT_W-1:0] tag_ahead;
   logic               order_ok;
   logic [COUNT_W-1:0] enq_ahead;
@@ -223,90 +223,107 @@ module mps_vbm_chk
   // Assertions
   // --------------------------------------------------------------------------
   // One access per RAM port and cycle, so at most eight per slot
-  a_head_port : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_access));
-  a_tail_port : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tail_access));
-  a_link_port : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(link_access));
-  a_even_port : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(even_access));
-  a_odd_port  : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(odd_access));
+  a_head_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_access));
+  a_tail_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tail_access));
+  a_link_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(link_access));
+  a_even_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(even_access));
+  a_odd_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(odd_access));
 
   // Cell conservation, ownership and queue order
-  a_count     : assert property (@(posedge clk) disable iff (!rst_n)
-                                 total == (COUNT_W+3)'(NUM_CELLS));
-  a_ownership : assert property (@(posedge clk) disable iff (!rst_n) ownership_ok);
-  a_order     : assert property (@(posedge clk) disable iff (!rst_n) order_ok);
-  a_nonempty  : assert property (@(posedge clk) disable iff (!rst_n) nonempty == length_nonzero);
-  a_deq_queue : assert property (@(posedge clk) disable iff (!rst_n)
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) total == (COUNT_W + 3)'(NUM_CELLS));
+  a_ownership :
+  assert property (@(posedge clk) disable iff (!rst_n) ownership_ok);
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+  a_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) nonempty == length_nonzero);
+  a_deq_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                  (phase == 3'd0) && deq_valid |-> nonempty[deq_queue]);
 
   // Cell handshake
-  a_ready_phase : assert property (@(posedge clk) disable iff (!rst_n)
+  a_ready_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                    cell_ready |-> (phase == PHASE_CELL_START) && alloc_ready);
-  a_ready_free  : assert property (@(posedge clk) disable iff (!rst_n)
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                    (phase == PHASE_CELL_START)
                                    && ((free_length != '0) || (high_water != CELL_COUNT))
                                    |-> cell_ready);
-  a_refused     : assert property (@(posedge clk) disable iff (!rst_n)
+  a_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                    (phase == PHASE_CELL_START) && cell_valid && !cell_ready
                                    |=> !enq_active);
-  a_header      : assert property (@(posedge clk) disable iff (!rst_n)
+  a_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                    accept |-> (header.cell_type == CELL_UNICAST)
                                               && (header.dest < PORT_FIELD_W'(NUM_PORTS))
                                               && (header.source == PORT_FIELD_W'(port_id)));
 
   // Grants and events
-  a_grant_kind : assert property (@(posedge clk) disable iff (!rst_n)
+  a_grant_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                   (phase == PHASE_EVENT)
                                   |-> (grant_kind == GRANT_NONE) || (grant_kind == GRANT_UNICAST));
-  a_enq_phase  : assert property (@(posedge clk) disable iff (!rst_n)
-                                  enq_event |-> (phase == PHASE_EVENT));
-  a_deq_phase  : assert property (@(posedge clk) disable iff (!rst_n)
-                                  deq_event |-> (phase == PHASE_EVENT));
+  a_enq_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_event |-> (phase == PHASE_EVENT));
+  a_deq_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_event |-> (phase == PHASE_EVENT));
 
   // Lane cells of exactly eight beats
-  a_lane_start : assert property (@(posedge clk) disable iff (!rst_n)
+  a_lane_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                   lane_valid && !lane_sop |-> (beats != '0) && (beats < 4'd8));
-  a_lane_sop   : assert property (@(posedge clk) disable iff (!rst_n)
+  a_lane_sop :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                   lane_sop |-> lane_valid && ((beats == '0) || (beats == 4'd8)));
-  a_lane_end   : assert property (@(posedge clk) disable iff (!rst_n)
+  a_lane_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                   (beats != '0) && (beats < 4'd8) |-> lane_valid && !lane_sop);
 
 endmodule
 
 bind mps_vbm mps_vbm_chk #(
-  .NUM_PORTS (NUM_PORTS),
-  .NUM_CELLS (NUM_CELLS)
+  .NUM_PORTS(NUM_PORTS),
+  .NUM_CELLS(NUM_CELLS)
 ) u_chk (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .phase        (phase),
-  .port_id      (port_id),
-  .cell_valid   (cell_in.valid),
-  .cell_ready   (cell_in.ready),
-  .cell_header  (cell_in.data[HEADER_W-1:0]),
-  .accept       (accept),
-  .grant_kind   (grant.kind),
-  .enq_event    (qevt.enq_valid),
-  .deq_event    (qevt.deq_valid),
-  .lane_valid   (lane.valid),
-  .lane_sop     (lane.sop),
-  .alloc_ready  (alloc_ready),
-  .deq_valid    (deq_valid),
-  .deq_queue    (deq_queue),
-  .deq_cell     (deq_cell),
-  .nonempty     (nonempty),
-  .enq_active   (obs_enq_active),
-  .enq_queue    (obs_enq_queue),
-  .enq_cell     (obs_enq_cell),
-  .deq_pending  (obs_deq_pending),
-  .retire_valid (obs_retire_valid),
-  .retire_cell  (obs_retire_cell),
-  .free_length  (obs_free_length),
-  .free_head    (obs_free_head),
-  .high_water   (obs_high_water),
-  .pop_list     (obs_pop_list),
-  .head_access  (obs_head_access),
-  .tail_access  (obs_tail_access),
-  .link_access  (obs_link_access),
-  .even_access  (obs_even_access),
-  .odd_access   (obs_odd_access)
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .phase       (phase),
+  .port_id     (port_id),
+  .cell_valid  (cell_in.valid),
+  .cell_ready  (cell_in.ready),
+  .cell_header (cell_in.data[HEADER_W-1:0]),
+  .accept      (accept),
+  .grant_kind  (grant.kind),
+  .enq_event   (qevt.enq_valid),
+  .deq_event   (qevt.deq_valid),
+  .lane_valid  (lane.valid),
+  .lane_sop    (lane.sop),
+  .alloc_ready (alloc_ready),
+  .deq_valid   (deq_valid),
+  .deq_queue   (deq_queue),
+  .deq_cell    (deq_cell),
+  .nonempty    (nonempty),
+  .enq_active  (obs_enq_active),
+  .enq_queue   (obs_enq_queue),
+  .enq_cell    (obs_enq_cell),
+  .deq_pending (obs_deq_pending),
+  .retire_valid(obs_retire_valid),
+  .retire_cell (obs_retire_cell),
+  .free_length (obs_free_length),
+  .free_head   (obs_free_head),
+  .high_water  (obs_high_water),
+  .pop_list    (obs_pop_list),
+  .head_access (obs_head_access),
+  .tail_access (obs_tail_access),
+  .link_access (obs_link_access),
+  .even_access (obs_even_access),
+  .odd_access  (obs_odd_access)
 );

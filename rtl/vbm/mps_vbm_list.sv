@@ -11,48 +11,48 @@ module mps_vbm_list
   localparam int CELL_W     = $clog2(NUM_CELLS),
   localparam int COUNT_W    = CELL_W + 1
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  input  logic [PHASE_W-1:0]              phase,
-  input  logic [TS_W-1:0]                 stamp,
+  input logic               clk,
+  input logic               rst_n,
+  input logic [PHASE_W-1:0] phase,
+  input logic [   TS_W-1:0] stamp,
 
-  output logic                            alloc_ready,
-  output logic [CELL_W-1:0]               alloc_cell,
-  input  logic                            alloc_take,
-  input  logic [QUEUE_W-1:0]              alloc_queue,
+  output logic               alloc_ready,
+  output logic [ CELL_W-1:0] alloc_cell,
+  input  logic               alloc_take,
+  input  logic [QUEUE_W-1:0] alloc_queue,
 
-  input  logic                            deq_valid,
-  input  logic [QUEUE_W-1:0]              deq_queue,
-  output logic [CELL_W-1:0]               deq_cell,
+  input  logic               deq_valid,
+  input  logic [QUEUE_W-1:0] deq_queue,
+  output logic [ CELL_W-1:0] deq_cell,
 
   output logic [NUM_QUEUES-1:0]           nonempty,
   output logic [NUM_QUEUES-1:0][TS_W-1:0] head_ts,
 
-  output logic                            obs_enq_active,
-  output logic [QUEUE_W-1:0]              obs_enq_queue,
-  output logic [CELL_W-1:0]               obs_enq_cell,
-  output logic                            obs_deq_pending,
-  output logic                            obs_retire_valid,
-  output logic [CELL_W-1:0]               obs_retire_cell,
-  output logic [COUNT_W-1:0]              obs_free_length,
-  output logic [CELL_W-1:0]               obs_free_head,
-  output logic [COUNT_W-1:0]              obs_high_water,
-  output logic                            obs_pop_list,
-  output logic [2:0]                      obs_head_access,
-  output logic [2:0]                      obs_tail_access,
-  output logic [3:0]                      obs_link_access
+  output logic               obs_enq_active,
+  output logic [QUEUE_W-1:0] obs_enq_queue,
+  output logic [ CELL_W-1:0] obs_enq_cell,
+  output logic               obs_deq_pending,
+  output logic               obs_retire_valid,
+  output logic [ CELL_W-1:0] obs_retire_cell,
+  output logic [COUNT_W-1:0] obs_free_length,
+  output logic [ CELL_W-1:0] obs_free_head,
+  output logic [COUNT_W-1:0] obs_high_water,
+  output logic               obs_pop_list,
+  output logic [        2:0] obs_head_access,
+  output logic [        2:0] obs_tail_access,
+  output logic [        3:0] obs_link_access
 );
 
   localparam int LINK_W = CELL_W + TS_W;
 
-  localparam logic [PHASE_W-1:0] PHASE_HEAD_READ   = 3'd0;
-  localparam logic [PHASE_W-1:0] PHASE_LINK_READ   = 3'd1;
-  localparam logic [PHASE_W-1:0] PHASE_UPDATE      = 3'd2;
-  localparam logic [PHASE_W-1:0] PHASE_APPEND      = 3'd3;
-  localparam logic [PHASE_W-1:0] PHASE_HEAD_FILL   = 3'd4;
-  localparam logic [PHASE_W-1:0] PHASE_RETIRE      = 3'd5;
-  localparam logic [PHASE_W-1:0] PHASE_REFILL      = 3'd6;
-  localparam logic [PHASE_W-1:0] PHASE_POP         = 3'd7;
+  localparam logic [PHASE_W-1:0] PHASE_HEAD_READ = 3'd0;
+  localparam logic [PHASE_W-1:0] PHASE_LINK_READ = 3'd1;
+  localparam logic [PHASE_W-1:0] PHASE_UPDATE = 3'd2;
+  localparam logic [PHASE_W-1:0] PHASE_APPEND = 3'd3;
+  localparam logic [PHASE_W-1:0] PHASE_HEAD_FILL = 3'd4;
+  localparam logic [PHASE_W-1:0] PHASE_RETIRE = 3'd5;
+  localparam logic [PHASE_W-1:0] PHASE_REFILL = 3'd6;
+  localparam logic [PHASE_W-1:0] PHASE_POP = 3'd7;
 
   localparam logic [COUNT_W-1:0] CELL_COUNT = COUNT_W'(NUM_CELLS);
 
@@ -64,52 +64,52 @@ module mps_vbm_list
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  logic                 next_valid;
-  logic [CELL_W-1:0]    next_cell;
-  logic [COUNT_W-1:0]   high_water;
-  logic [CELL_W-1:0]    free_head;
-  logic [COUNT_W-1:0]   free_length;
-  logic                 pop_list;
+  logic                next_valid;
+  logic  [ CELL_W-1:0] next_cell;
+  logic  [COUNT_W-1:0] high_water;
+  logic  [ CELL_W-1:0] free_head;
+  logic  [COUNT_W-1:0] free_length;
+  logic                pop_list;
 
-  logic                 enq_active;
-  logic [QUEUE_W-1:0]   enq_queue;
-  logic [CELL_W-1:0]    enq_cell;
-  logic                 enq_empty;
-  logic [CELL_W-1:0]    enq_tail;
+  logic                enq_active;
+  logic  [QUEUE_W-1:0] enq_queue;
+  logic  [ CELL_W-1:0] enq_cell;
+  logic                enq_empty;
+  logic  [ CELL_W-1:0] enq_tail;
 
-  logic                 deq_single;
-  logic [CELL_W-1:0]    deq_next;
-  logic                 deq_pending;
-  logic                 retire_valid;
-  logic [CELL_W-1:0]    retire_cell;
+  logic                deq_single;
+  logic  [ CELL_W-1:0] deq_next;
+  logic                deq_pending;
+  logic                retire_valid;
+  logic  [ CELL_W-1:0] retire_cell;
 
-  logic [CELL_W-1:0]    head_rdata;
-  logic [CELL_W-1:0]    tail_rdata;
-  link_t                link_rdata;
-  logic                 enq_finds_empty;
+  logic  [ CELL_W-1:0] head_rdata;
+  logic  [ CELL_W-1:0] tail_rdata;
+  link_t               link_rdata;
+  logic                enq_finds_empty;
 
   // --------------------------------------------------------------------------
   // Access plan
   // --------------------------------------------------------------------------
-  logic head_read_deq;
-  logic head_write_deq;
-  logic head_write_enq;
-  logic tail_read_deq;
-  logic tail_read_enq;
-  logic tail_write_enq;
-  logic link_read_deq;
-  logic link_write_enq;
-  logic link_write_retire;
-  logic link_read_pop;
+  logic                head_read_deq;
+  logic                head_write_deq;
+  logic                head_write_enq;
+  logic                tail_read_deq;
+  logic                tail_read_enq;
+  logic                tail_write_enq;
+  logic                link_read_deq;
+  logic                link_write_enq;
+  logic                link_write_retire;
+  logic                link_read_pop;
 
-  assign head_read_deq     = (phase == PHASE_HEAD_READ) && deq_valid;
-  assign head_write_deq    = (phase == PHASE_APPEND) && deq_valid && !deq_single;
-  assign head_write_enq    = (phase == PHASE_HEAD_FILL) && enq_active && enq_empty;
-  assign tail_read_deq     = (phase == PHASE_HEAD_READ) && deq_valid;
-  assign tail_read_enq     = (phase == PHASE_LINK_READ) && enq_active;
-  assign tail_write_enq    = (phase == PHASE_APPEND) && enq_active;
-  assign link_read_deq     = (phase == PHASE_LINK_READ) && deq_valid;
-  assign link_write_enq    = (phase == PHASE_APPEND) && enq_active && !enq_empty;
+  assign head_read_deq = (phase == PHASE_HEAD_READ) && deq_valid;
+  assign head_write_deq = (phase == PHASE_APPEND) && deq_valid && !deq_single;
+  assign head_write_enq = (phase == PHASE_HEAD_FILL) && enq_active && enq_empty;
+  assign tail_read_deq = (phase == PHASE_HEAD_READ) && deq_valid;
+  assign tail_read_enq = (phase == PHASE_LINK_READ) && enq_active;
+  assign tail_write_enq = (phase == PHASE_APPEND) && enq_active;
+  assign link_read_deq = (phase == PHASE_LINK_READ) && deq_valid;
+  assign link_write_enq = (phase == PHASE_APPEND) && enq_active && !enq_empty;
   assign link_write_retire = (phase == PHASE_RETIRE) && retire_valid;
   assign link_read_pop     = (phase == PHASE_REFILL) && !next_valid && (high_water == CELL_COUNT)
                              && (free_length != '0);
@@ -124,7 +124,7 @@ module mps_vbm_list
   logic               head_en;
   logic               head_we;
   logic [QUEUE_W-1:0] head_addr;
-  logic [CELL_W-1:0]  head_wdata;
+  logic [ CELL_W-1:0] head_wdata;
 
   assign head_en    = head_read_deq || head_write_deq || head_write_enq;
   assign head_we    = head_write_deq || head_write_enq;
@@ -132,15 +132,15 @@ module mps_vbm_list
   assign head_wdata = head_write_enq ? enq_cell : deq_next;
 
   mps_ram_sp #(
-    .WIDTH (CELL_W),
-    .DEPTH (NUM_QUEUES)
+    .WIDTH(CELL_W),
+    .DEPTH(NUM_QUEUES)
   ) u_head_ram (
-    .clk   (clk),
-    .en    (head_en),
-    .we    (head_we),
-    .addr  (head_addr),
-    .wdata (head_wdata),
-    .rdata (head_rdata)
+    .clk  (clk),
+    .en   (head_en),
+    .we   (head_we),
+    .addr (head_addr),
+    .wdata(head_wdata),
+    .rdata(head_rdata)
   );
 
   // --------------------------------------------------------------------------
@@ -155,24 +155,24 @@ module mps_vbm_list
   assign tail_addr = tail_read_deq ? deq_queue : enq_queue;
 
   mps_ram_sp #(
-    .WIDTH (CELL_W),
-    .DEPTH (NUM_QUEUES)
+    .WIDTH(CELL_W),
+    .DEPTH(NUM_QUEUES)
   ) u_tail_ram (
-    .clk   (clk),
-    .en    (tail_en),
-    .we    (tail_we),
-    .addr  (tail_addr),
-    .wdata (enq_cell),
-    .rdata (tail_rdata)
+    .clk  (clk),
+    .en   (tail_en),
+    .we   (tail_we),
+    .addr (tail_addr),
+    .wdata(enq_cell),
+    .rdata(tail_rdata)
   );
 
   // --------------------------------------------------------------------------
   // Link RAM
   // --------------------------------------------------------------------------
-  logic              link_en;
-  logic              link_we;
-  logic [CELL_W-1:0] link_addr;
-  link_t             link_wdata;
+  logic               link_en;
+  logic               link_we;
+  logic  [CELL_W-1:0] link_addr;
+  link_t              link_wdata;
 
   assign link_en = link_read_deq || link_write_enq || link_write_retire || link_read_pop;
   assign link_we = link_write_enq || link_write_retire;
@@ -191,15 +191,15 @@ module mps_vbm_list
   end
 
   mps_ram_sp #(
-    .WIDTH (LINK_W),
-    .DEPTH (NUM_CELLS)
+    .WIDTH(LINK_W),
+    .DEPTH(NUM_CELLS)
   ) u_link_ram (
-    .clk   (clk),
-    .en    (link_en),
-    .we    (link_we),
-    .addr  (link_addr),
-    .wdata (link_wdata),
-    .rdata (link_rdata)
+    .clk  (clk),
+    .en   (link_en),
+    .we   (link_we),
+    .addr (link_addr),
+    .wdata(link_wdata),
+    .rdata(link_rdata)
   );
 
   // --------------------------------------------------------------------------
@@ -329,8 +329,8 @@ module mps_vbm_list
     end
   end
 
-  assign alloc_ready = next_valid;
-  assign alloc_cell  = next_cell;
+  assign alloc_ready      = next_valid;
+  assign alloc_cell       = next_cell;
 
   assign obs_enq_active   = enq_active;
   assign obs_enq_queue    = enq_queue;

@@ -8,21 +8,21 @@ module mps_vbm_oldest
   parameter  int NUM_PORTS = 16,
   localparam int PORT_W    = $clog2(NUM_PORTS)
 ) (
-  input  logic                                       clk,
-  input  logic [TS_W-1:0]                            stamp,
-  input  logic [PORT_W-1:0]                          edge_output,
-  input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]      class_nonempty,
-  input  logic [NUM_PORTS*NUM_CLASSES-1:0][TS_W-1:0] class_head_ts,
-  output logic [TS_W-1:0]                            oldest_ts
+  input  logic                                              clk,
+  input  logic [                 TS_W-1:0]                  stamp,
+  input  logic [               PORT_W-1:0]                  edge_output,
+  input  logic [            NUM_PORTS-1:0][NUM_CLASSES-1:0] class_nonempty,
+  input  logic [NUM_PORTS*NUM_CLASSES-1:0][       TS_W-1:0] class_head_ts,
+  output logic [                 TS_W-1:0]                  oldest_ts
 );
 
   // The edge is registered, then the ages, and the compare is combinational,
   // so oldest_ts belongs to the edge presented two cycles earlier.
-  logic [NUM_CLASSES-1:0]            select_nonempty;
-  logic [NUM_CLASSES-1:0][TS_W-1:0]  select_ts;
-  logic [NUM_CLASSES-1:0]            age_nonempty;
-  logic [NUM_CLASSES-1:0][TS_W-1:0]  age_ts;
-  logic [NUM_CLASSES-1:0][TS_W-1:0]  age;
+  logic [NUM_CLASSES-1:0]           select_nonempty;
+  logic [NUM_CLASSES-1:0][TS_W-1:0] select_ts;
+  logic [NUM_CLASSES-1:0]           age_nonempty;
+  logic [NUM_CLASSES-1:0][TS_W-1:0] age_ts;
+  logic [NUM_CLASSES-1:0][TS_W-1:0] age;
 
   // --------------------------------------------------------------------------
   // Edge select
@@ -48,10 +48,10 @@ module mps_vbm_oldest
   // --------------------------------------------------------------------------
   // Compare, lower class on a tie
   // --------------------------------------------------------------------------
-  logic         low_valid;
-  logic         high_valid;
-  logic [1:0]   low_class;
-  logic [1:0]   high_class;
+  logic       low_valid;
+  logic       high_valid;
+  logic [1:0] low_class;
+  logic [1:0] high_class;
 
   always_comb begin
     low_class  = (age_nonempty[1] && (!age_nonempty[0] || (age[1] > age[0]))) ? 2'd1 : 2'd0;

@@ -8,24 +8,24 @@ module mps_vbm_store
   parameter  int NUM_CELLS = 512,
   localparam int CELL_W    = $clog2(NUM_CELLS)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic [PHASE_W-1:0]    phase,
+  input logic               clk,
+  input logic               rst_n,
+  input logic [PHASE_W-1:0] phase,
 
-  input  logic                  write_start,
-  input  logic [CELL_W-1:0]     write_cell,
-  input  logic [BEAT_W-1:0]     write_data,
+  input logic              write_start,
+  input logic [CELL_W-1:0] write_cell,
+  input logic [BEAT_W-1:0] write_data,
 
-  input  logic                  read_start,
-  input  logic                  read_null,
-  input  logic [CELL_W-1:0]     read_cell,
+  input logic              read_start,
+  input logic              read_null,
+  input logic [CELL_W-1:0] read_cell,
 
-  output logic                  lane_valid,
-  output logic                  lane_sop,
-  output logic [BEAT_W-1:0]     lane_data,
+  output logic              lane_valid,
+  output logic              lane_sop,
+  output logic [BEAT_W-1:0] lane_data,
 
-  output logic [1:0]            obs_even_access,
-  output logic [1:0]            obs_odd_access
+  output logic [1:0] obs_even_access,
+  output logic [1:0] obs_odd_access
 );
 
   // Even beats sit in one bank and odd beats in the other, four words per
@@ -33,18 +33,18 @@ module mps_vbm_store
   // the read stream two cycles ahead of the lane, so each bank reads in one
   // parity of phase and writes in the other.
   localparam int WORDS_PER_CELL = BEATS_PER_CELL / 2;
-  localparam int BANK_DEPTH     = NUM_CELLS * WORDS_PER_CELL;
-  localparam int BANK_ADDR_W    = $clog2(BANK_DEPTH);
+  localparam int BANK_DEPTH = NUM_CELLS * WORDS_PER_CELL;
+  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
 
   localparam logic [PHASE_W-1:0] PHASE_READ_LOAD = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_LANE_LOAD = 3'd7;
 
   logic                  write_active;
-  logic [CELL_W-1:0]     write_cell_q;
-  logic [BEAT_W-1:0]     write_beat;
+  logic [    CELL_W-1:0] write_cell_q;
+  logic [    BEAT_W-1:0] write_beat;
   logic                  read_active;
   logic                  read_null_q;
-  logic [CELL_W-1:0]     read_cell_q;
+  logic [    CELL_W-1:0] read_cell_q;
   logic                  lane_null;
 
   logic [BEAT_IDX_W-1:0] write_index;
@@ -92,55 +92,55 @@ module mps_vbm_store
   logic                   even_en;
   logic                   even_we;
   logic [BANK_ADDR_W-1:0] even_addr;
-  logic [BEAT_W-1:0]      even_rdata;
+  logic [     BEAT_W-1:0] even_rdata;
   logic                   odd_en;
   logic                   odd_we;
   logic [BANK_ADDR_W-1:0] odd_addr;
-  logic [BEAT_W-1:0]      odd_rdata;
+  logic [     BEAT_W-1:0] odd_rdata;
   logic                   even_write;
   logic                   even_read;
   logic                   odd_write;
   logic                   odd_read;
 
   assign even_write = write_active && write_even;
-  assign even_read  = read_enable && read_even;
-  assign odd_write  = write_active && !write_even;
-  assign odd_read   = read_enable && !read_even;
+  assign even_read = read_enable && read_even;
+  assign odd_write = write_active && !write_even;
+  assign odd_read = read_enable && !read_even;
 
-  assign even_en   = even_write || even_read;
-  assign even_we   = even_write;
+  assign even_en = even_write || even_read;
+  assign even_we = even_write;
   assign even_addr = even_write ? {write_cell_q, write_index[BEAT_IDX_W-1:1]}
                                 : {read_cell_q, read_index[BEAT_IDX_W-1:1]};
-  assign odd_en    = odd_write || odd_read;
-  assign odd_we    = odd_write;
+  assign odd_en = odd_write || odd_read;
+  assign odd_we = odd_write;
   assign odd_addr  = odd_write ? {write_cell_q, write_index[BEAT_IDX_W-1:1]}
                                : {read_cell_q, read_index[BEAT_IDX_W-1:1]};
 
   assign obs_even_access = {even_read, even_write};
-  assign obs_odd_access  = {odd_read, odd_write};
+  assign obs_odd_access = {odd_read, odd_write};
 
   mps_ram_sp #(
-    .WIDTH (BEAT_W),
-    .DEPTH (BANK_DEPTH)
+    .WIDTH(BEAT_W),
+    .DEPTH(BANK_DEPTH)
   ) u_even_bank (
-    .clk   (clk),
-    .en    (even_en),
-    .we    (even_we),
-    .addr  (even_addr),
-    .wdata (write_beat),
-    .rdata (even_rdata)
+    .clk  (clk),
+    .en   (even_en),
+    .we   (even_we),
+    .addr (even_addr),
+    .wdata(write_beat),
+    .rdata(even_rdata)
   );
 
   mps_ram_sp #(
-    .WIDTH (BEAT_W),
-    .DEPTH (BANK_DEPTH)
+    .WIDTH(BEAT_W),
+    .DEPTH(BANK_DEPTH)
   ) u_odd_bank (
-    .clk   (clk),
-    .en    (odd_en),
-    .we    (odd_we),
-    .addr  (odd_addr),
-    .wdata (write_beat),
-    .rdata (odd_rdata)
+    .clk  (clk),
+    .en   (odd_en),
+    .we   (odd_we),
+    .addr (odd_addr),
+    .wdata(write_beat),
+    .rdata(odd_rdata)
   );
 
   // --------------------------------------------------------------------------

@@ -8,27 +8,27 @@ module mps_vbm_wrr
   parameter  int NUM_PORTS = 16,
   localparam int PORT_W    = $clog2(NUM_PORTS)
 ) (
-  input  logic                                           clk,
-  input  logic                                           rst_n,
-  input  logic [PHASE_W-1:0]                             phase,
-  input  logic                                           grant_valid,
-  input  logic [PORT_W-1:0]                              grant_output,
-  input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]          class_nonempty,
-  input  logic [NUM_CLASSES-1:0][CLASS_WEIGHT_W-1:0]     class_weight,
+  input logic                                       clk,
+  input logic                                       rst_n,
+  input logic [    PHASE_W-1:0]                     phase,
+  input logic                                       grant_valid,
+  input logic [     PORT_W-1:0]                     grant_output,
+  input logic [  NUM_PORTS-1:0][   NUM_CLASSES-1:0] class_nonempty,
+  input logic [NUM_CLASSES-1:0][CLASS_WEIGHT_W-1:0] class_weight,
 
-  output logic                                           pick_valid,
-  output logic                                           pick_null,
-  output logic [PORT_W-1:0]                              pick_output,
-  output logic [CLASS_W-1:0]                             pick_class
+  output logic               pick_valid,
+  output logic               pick_null,
+  output logic [ PORT_W-1:0] pick_output,
+  output logic [CLASS_W-1:0] pick_class
 );
 
   localparam logic [PHASE_W-1:0] PHASE_PICK = 3'd7;
 
-  logic [NUM_PORTS-1:0][CLASS_W-1:0]        pointer;
+  logic [NUM_PORTS-1:0][       CLASS_W-1:0] pointer;
   logic [NUM_PORTS-1:0][CLASS_WEIGHT_W-1:0] served;
 
-  logic                      granted;
-  logic [PORT_W-1:0]         granted_output;
+  logic                                     granted;
+  logic [   PORT_W-1:0]                     granted_output;
 
   // --------------------------------------------------------------------------
   // Grant capture
@@ -46,13 +46,13 @@ module mps_vbm_wrr
   // --------------------------------------------------------------------------
   // Class pick
   // --------------------------------------------------------------------------
-  logic [NUM_CLASSES-1:0]    edge_nonempty;
-  logic [CLASS_W-1:0]        current;
+  logic [   NUM_CLASSES-1:0] edge_nonempty;
+  logic [       CLASS_W-1:0] current;
   logic [CLASS_WEIGHT_W-1:0] count;
   logic [CLASS_WEIGHT_W-1:0] limit;
   logic                      stay;
   logic                      found;
-  logic [CLASS_W-1:0]        chosen;
+  logic [       CLASS_W-1:0] chosen;
 
   assign edge_nonempty = class_nonempty[granted_output];
   assign current       = pointer[granted_output];
@@ -64,7 +64,7 @@ module mps_vbm_wrr
     found  = 1'b0;
     chosen = current;
     for (int step = NUM_CLASSES; step >= 1; step--) begin
-      if (edge_nonempty[CLASS_W'(current + CLASS_W'(step))]) begin
+      if (edge_nonempty[CLASS_W'(current+CLASS_W'(step))]) begin
         found  = 1'b1;
         chosen = CLASS_W'(current + CLASS_W'(step));
       end

@@ -5,12 +5,12 @@
 module mps_xbar #(
   parameter int NUM_PORTS = 16
 ) (
-  input  logic     clk,
-  input  logic     rst_n,
-  mps_slot_if.unit slot,
-  mps_xsel_if.xbar xsel,
-  mps_lane_if.dst  lane_in  [NUM_PORTS],
-  mps_lane_if.src  lane_out [NUM_PORTS]
+  input logic            clk,
+  input logic            rst_n,
+        mps_slot_if.unit slot,
+        mps_xsel_if.xbar xsel,
+        mps_lane_if.dst  lane_in [NUM_PORTS],
+        mps_lane_if.src  lane_out[NUM_PORTS]
 );
 
   import mps_pkg::*;
@@ -20,11 +20,11 @@ module mps_xbar #(
   // --------------------------------------------------------------------------
   // The first stage picks within groups of GROUP_SIZE inputs by the low select
   // bits, the second stage picks the group by the high bits.
-  localparam int PORT_W       = $clog2(NUM_PORTS);
-  localparam int LOW_W        = (PORT_W + 1) / 2;
-  localparam int HIGH_W       = (PORT_W > LOW_W) ? PORT_W - LOW_W : 1;
-  localparam int GROUP_SIZE   = 1 << LOW_W;
-  localparam int GROUPS       = (NUM_PORTS + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int LOW_W = (PORT_W + 1) / 2;
+  localparam int HIGH_W = (PORT_W > LOW_W) ? PORT_W - LOW_W : 1;
+  localparam int GROUP_SIZE = 1 << LOW_W;
+  localparam int GROUPS = (NUM_PORTS + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int PADDED_PORTS = GROUPS * GROUP_SIZE;
 
   if (XBAR_LATENCY != 2) begin : g_latency_check
@@ -63,7 +63,7 @@ module mps_xbar #(
 
   // The slot count is not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_slot;
+  logic                             unused_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_slot  = ^slot.slot;
@@ -92,13 +92,13 @@ module mps_xbar #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
-    logic [LOW_W-1:0]  low_select;
+    logic [ LOW_W-1:0] low_select;
     logic [HIGH_W-1:0] high_select;
     logic              first_enable_q;
     logic [HIGH_W-1:0] first_high_q;
     logic [GROUPS-1:0] first_valid_q;
     logic [GROUPS-1:0] first_sop_q;
-    logic [BEAT_W-1:0] first_data_q [GROUPS];
+    logic [BEAT_W-1:0] first_data_q   [GROUPS];
     logic              out_valid_q;
     logic              out_sop_q;
     logic [BEAT_W-1:0] out_data_q;
