@@ -17,6 +17,7 @@ rtl/if/mps_issue_if.sv
 rtl/common/mps_reset_sync.sv
 rtl/common/mps_ram_sp.sv
 rtl/common/mps_ram_1r1w.sv
+rtl/common/mps_axis_slice.sv
 rtl/ing/mps_ing.sv
 rtl/sched/mps_rnd.sv
 rtl/sched/mps_sel.sv

@@ -9,9 +9,10 @@ Each input has one ingress segmenter. It takes the AXI4-Stream input of its
 port, drops the packets that the Interface Specification (section 10.1) rejects,
 packs the bytes of the accepted packets into one open cell per input and hands
 closed cells to the buffer manager in phase 0 of a slot. The open cell is held
-in flops. Closed cells wait in a cell FIFO of four entries. The input accepts
-one beat per cycle whenever a FIFO entry is free, whatever the alignment of the
-beat to the cell.
+in flops. Closed cells wait in a cell FIFO of four entries. The input passes
+through a registered slice of two entries (``mps_axis_slice``) before any
+decision is taken on it, and the unit accepts one beat per cycle whenever a FIFO
+entry is free, whatever the alignment of the beat to the cell.
 
 The unit has the following ports.
 
@@ -33,16 +34,29 @@ is a keyword of SystemVerilog.
 2. Pipeline
 ===========
 
-2.1 Input cycle
+2.1 Input slice
 ---------------
 
-Every decision on a beat is taken in the cycle in which the beat is accepted.
-The beat is decoded (format check, byte count, tuser on the first beat), the
-close decision is formed from the registered state of the open cell, and the
-beat is written into the open cell or into its successor at the end of the same
-cycle. ``s_axis_tready`` is a register that is high whenever at least one FIFO
-entry is free after the current cycle, and it is gated with ``rst_n`` so that it
-is low from the first cycle of reset and in the cycle after reset.
+The slice holds tdata, tkeep, tlast and tuser of up to two beats in registers.
+Its output entry feeds the segmenter, and its skid entry takes the beat that
+arrives while the output entry is stalled. ``s_axis_tready`` is a register that
+is high whenever the skid entry is empty, and it is gated with ``rst_n`` so that
+it is low from the first cycle of reset and in the cycle after reset. No path
+runs through the slice without a register, in either direction. A beat is
+offered to the segmenter in the cycle after its handshake on the port, or later
+when it queues behind a stalled beat, and the slice passes one beat per cycle
+while the segmenter takes them.
+
+2.2 Input cycle
+---------------
+
+Every decision on a beat is taken in the cycle in which the segmenter takes the
+beat from the slice. The beat is decoded (format check, byte count, tuser on
+the first beat), the close decision is formed from the registered state of the
+open cell, and the beat is written into the open cell or into its successor at
+the end of the same cycle. The segmenter takes a beat from the slice while its
+ready register is high, which is whenever at least one FIFO entry is free after
+the current cycle.
 
 The beat is rotated by (16 + fill) mod 32 byte lanes, where fill is the payload
 byte count of the open cell, so that its byte k lands in the lane of payload
@@ -52,10 +66,11 @@ and the new fill. A beat that straddles two cells continues at payload byte 0 of
 the next cell, which is 240 bytes later and so uses the same rotation with its
 two 16-byte halves exchanged. A beat that starts a cell uses the rotation of an
 empty cell. One rotator therefore serves every case. The longest path runs
-from tkeep through its byte count, the close decision, the rotator and an 8-bit
-compare to the byte multiplexer of the open cell.
+from the tkeep register of the slice through its byte count, the close
+decision, the rotator and an 8-bit compare to the byte multiplexer of the open
+cell and the FIFO write data.
 
-2.2 Close decision
+2.3 Close decision
 ------------------
 
 The open cell closes in one of two ways. A close before the beat takes the
@@ -74,16 +89,16 @@ byte. A good beat instead overflows the full cell with none of its bytes placed
 there. The close is later than the moment the cell became full, never earlier,
 and the timeout still applies.
 
-2.3 Timeout count
+2.4 Timeout count
 -----------------
 
 A counter holds the number of cycles since the first byte of the open cell was
-accepted, counting 1 in the cycle after. A registered flag is set when the count
+taken from the slice into the cell, counting 1 in the cycle after. A registered flag is set when the count
 reaches PACK_TIMEOUT, and the cell closes before the beat in that cycle, so a
-beat accepted in the cycle in which the count reaches PACK_TIMEOUT starts the
+beat taken in the cycle in which the count reaches PACK_TIMEOUT starts the
 next cell. A PACK_TIMEOUT of 0 acts as 1. The count saturates at 65,535.
 
-2.4 Cell output
+2.5 Cell output
 ---------------
 
 A closed cell is written whole into the FIFO in the cycle in which it closes.
@@ -107,7 +122,7 @@ handed-over cell stays in use until beat 7 has been read in phase 5. It is
 released at the end of phase 4, because a new cell written in phase 5 meets that
 read and the RAM returns the old word.
 
-2.5 Drops and statistics
+2.6 Drops and statistics
 ------------------------
 
 A first beat is dropped with the rest of its packet for a format error, a
@@ -116,7 +131,8 @@ that order, and one statistics pulse of the first kind found is given. A format
 error on a later beat gives a ``drop_format`` pulse, marks the end of the packet
 at its last good byte with the end error bit, and discards the beats up to
 tlast. ``rx_packet`` pulses at the last beat of every packet accepted whole.
-The output enable is read in the cycle of the first beat.
+The output enable is read in the cycle in which the segmenter takes the first
+beat.
 
 3. Storage
 ==========
@@ -138,8 +154,10 @@ fills, as section 4.2 of the specification states.
 
 With ready high in phase 0 of every slot, a partial cell leaves the open cell
 within PACK_TIMEOUT + 11 cycles of the cycle in which its first byte was
-accepted, and every closed cell is handed over within 31 cycles of its close.
-A PACK_TIMEOUT of 0 counts as 1 in both bounds.
+taken from the slice, and every closed cell is handed over within 31 cycles of its close.
+A PACK_TIMEOUT of 0 counts as 1 in both bounds. Counted from the handshake of
+that byte on the port, the first bound grows by one cycle for the slice, and by
+the time the byte waits there while no FIFO entry is free.
 
 The 11 cycles are spent waiting for a FIFO entry. In the worst case the offer of
 phase 6 finds the FIFO empty, four short cells close in phases 6, 7, 0 and 1,
@@ -152,7 +170,7 @@ Both bounds are maxima over PACK_TIMEOUT and are reached only at 1. Two
 further properties pin the timeout for every value. The timeout flag of the
 unit is set exactly when the independent age of the open cell has reached
 PACK_TIMEOUT, and a cell older than PACK_TIMEOUT is still open only when no FIFO
-entry was free in the cycle before (``s_axis_tready`` low).
+entry was free in the cycle before (the ready register of the segmenter low).
 
 The proof (``dv/formal/ing``) runs the unit at four ports with PACK_TIMEOUT held
 constant at any value from 0 to 4, reset in the first cycle only, ready assumed
@@ -194,4 +212,10 @@ equal those of the reference. Runs cover ready always high, random and with long
 stalls, PACK_TIMEOUT of 0, 1, random and 2,000, a heavy error mix, a reset in
 mid-traffic, and the 64-port build.
 
-The timing of the unit has not been checked by synthesis.
+The checker of the slice keeps a reference queue of the beats it has accepted.
+Every beat must leave in order, unchanged and once, at most two may be held,
+the output must hold its beat while stalled, and ``s_axis_tready`` must be high
+outside reset whenever fewer than two beats are held.
+
+Synthesis of the unit alone at the slow corner (ASAP7 RVT) with input and
+output delays of 588 ps meets the 2,353 ps clock by the estimate of the layout.

@@ -8,121 +8,154 @@ module mps_ing
   parameter int NUM_PORTS = 16,
   localparam int PORT_W = $clog2(NUM_PORTS)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  mps_slot_if.unit              slot,
-  mps_cfg_if.unit               cfg,
-  input  logic [PORT_W-1:0]     port_id,
-  input  logic                  s_axis_tvalid,
-  output logic                  s_axis_tready,
-  input  logic [BEAT_W-1:0]     s_axis_tdata,
-  input  logic [KEEP_W-1:0]     s_axis_tkeep,
-  input  logic                  s_axis_tlast,
-  input  logic [TUSER_IN_W-1:0] s_axis_tuser,
-  mps_cell_if.ing               cell_out,
-  mps_stat_if.ing               stat
+  input  logic                             clk,
+  input  logic                             rst_n,
+         mps_slot_if.unit                  slot,
+         mps_cfg_if.unit                   cfg,
+  input  logic            [    PORT_W-1:0] port_id,
+  input  logic                             s_axis_tvalid,
+  output logic                             s_axis_tready,
+  input  logic            [    BEAT_W-1:0] s_axis_tdata,
+  input  logic            [    KEEP_W-1:0] s_axis_tkeep,
+  input  logic                             s_axis_tlast,
+  input  logic            [TUSER_IN_W-1:0] s_axis_tuser,
+         mps_cell_if.ing                   cell_out,
+         mps_stat_if.ing                   stat
 );
 
   // --------------------------------------------------------------------------
   // Local sizes
   // --------------------------------------------------------------------------
-  localparam int                   FILL_W       = BYTE_COUNT_W;
-  localparam int                   NBYTES_W     = $clog2(BEAT_BYTES) + 1;
-  localparam int                   LANE_W       = $clog2(BEAT_BYTES);
-  localparam int                   DEST_W       = GROUP_W;
-  localparam int                   FIFO_CELLS   = 4;
-  localparam int                   FIFO_PTR_W   = $clog2(FIFO_CELLS);
-  localparam int                   FIFO_COUNT_W = FIFO_PTR_W + 1;
-  localparam int                   END_IDX_W    = $clog2(MAX_ENDS);
-  localparam logic [FILL_W-1:0]    FULL_FILL    = FILL_W'(PAYLOAD_BYTES);
-  localparam logic [PHASE_W-1:0]   PHASE_LATCH  = 3'd5;
-  localparam logic [PHASE_W-1:0]   PHASE_OFFER  = 3'd6;
-  localparam logic [PHASE_W-1:0]   PHASE_VALID  = 3'd7;
-  localparam logic [PHASE_W-1:0]   PHASE_FREE   = 3'd4;
-  localparam logic [TIMEOUT_W-1:0] ELAPSED_MAX  = '1;
+  localparam int FILL_W = BYTE_COUNT_W;
+  localparam int NBYTES_W = $clog2(BEAT_BYTES) + 1;
+  localparam int LANE_W = $clog2(BEAT_BYTES);
+  localparam int DEST_W = GROUP_W;
+  localparam int FIFO_CELLS = 4;
+  localparam int FIFO_PTR_W = $clog2(FIFO_CELLS);
+  localparam int FIFO_COUNT_W = FIFO_PTR_W + 1;
+  localparam int END_IDX_W = $clog2(MAX_ENDS);
+  localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(PAYLOAD_BYTES);
+  localparam logic [PHASE_W-1:0] PHASE_LATCH = 3'd5;
+  localparam logic [PHASE_W-1:0] PHASE_OFFER = 3'd6;
+  localparam logic [PHASE_W-1:0] PHASE_VALID = 3'd7;
+  localparam logic [PHASE_W-1:0] PHASE_FREE = 3'd4;
+  localparam logic [TIMEOUT_W-1:0] ELAPSED_MAX = '1;
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  logic                                 ready_q;
-  logic                                 in_packet_q;
-  logic                                 discard_q;
-  logic [DEST_W-1:0]                    packet_dest_q;
-  logic [CLASS_W-1:0]                   packet_cls_q;
+  logic                          ready_q;
+  logic                          in_packet_q;
+  logic                          discard_q;
+  logic [       DEST_W-1:0]      packet_dest_q;
+  logic [      CLASS_W-1:0]      packet_cls_q;
 
-  logic [PAYLOAD_BYTES-1:0][7:0]        open_payload_q;
-  logic [FILL_W-1:0]                    open_fill_q;
-  logic [END_IDX_W-1:0]                 open_ends_q;
-  logic [MAX_ENDS-1:0][7:0]             open_offset_q;
-  logic [MAX_ENDS-1:0]                  open_error_q;
-  logic                                 open_cont_q;
-  logic [DEST_W-1:0]                    open_dest_q;
-  logic [CLASS_W-1:0]                   open_cls_q;
-  logic [TIMEOUT_W-1:0]                 elapsed_q;
-  logic                                 expire_q;
+  logic [PAYLOAD_BYTES-1:0][7:0] open_payload_q;
+  logic [       FILL_W-1:0]      open_fill_q;
+  logic [    END_IDX_W-1:0]      open_ends_q;
+  logic [     MAX_ENDS-1:0][7:0] open_offset_q;
+  logic [     MAX_ENDS-1:0]      open_error_q;
+  logic                          open_cont_q;
+  logic [       DEST_W-1:0]      open_dest_q;
+  logic [      CLASS_W-1:0]      open_cls_q;
+  logic [    TIMEOUT_W-1:0]      elapsed_q;
+  logic                          expire_q;
 
-  logic [FIFO_PTR_W-1:0]                tail_q;
-  logic [FIFO_PTR_W-1:0]                head_q;
-  logic [FIFO_PTR_W-1:0]                read_entry_q;
-  logic [FIFO_COUNT_W-1:0]              closed_count_q;
-  logic [FIFO_COUNT_W-1:0]              used_count_q;
-  logic                                 sent_q;
-  logic                                 offer_q;
-  logic                                 valid_q;
-  logic [BEAT_W-1:0]                    data_q;
+  logic [   FIFO_PTR_W-1:0]      tail_q;
+  logic [   FIFO_PTR_W-1:0]      head_q;
+  logic [   FIFO_PTR_W-1:0]      read_entry_q;
+  logic [ FIFO_COUNT_W-1:0]      closed_count_q;
+  logic [ FIFO_COUNT_W-1:0]      used_count_q;
+  logic                          sent_q;
+  logic                          offer_q;
+  logic                          valid_q;
+  logic [       BEAT_W-1:0]      data_q;
 
-  logic                                 stat_rx_packet_q;
-  logic                                 stat_drop_dest_q;
-  logic                                 stat_drop_format_q;
-  logic                                 stat_drop_disabled_q;
-  logic                                 stat_drop_multicast_q;
+  logic                          stat_rx_packet_q;
+  logic                          stat_drop_dest_q;
+  logic                          stat_drop_format_q;
+  logic                          stat_drop_disabled_q;
+  logic                          stat_drop_multicast_q;
+
+  // --------------------------------------------------------------------------
+  // Input slice
+  // --------------------------------------------------------------------------
+  // The beat is registered before any decision on it, so no path runs from
+  // the port into the close decision, and the slice's own tready register
+  // keeps the reset timing of the port.
+  logic                          in_valid;
+  logic                          in_ready;
+  logic [       BEAT_W-1:0]      in_data;
+  logic [       KEEP_W-1:0]      in_keep;
+  logic                          in_last;
+  logic [   TUSER_IN_W-1:0]      in_user;
+
+  mps_axis_slice #(
+    .DATA_W(BEAT_W),
+    .USER_W(TUSER_IN_W)
+  ) u_slice (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .s_tvalid(s_axis_tvalid),
+    .s_tready(s_axis_tready),
+    .s_tdata (s_axis_tdata),
+    .s_tkeep (s_axis_tkeep),
+    .s_tlast (s_axis_tlast),
+    .s_tuser (s_axis_tuser),
+    .m_tvalid(in_valid),
+    .m_tready(in_ready),
+    .m_tdata (in_data),
+    .m_tkeep (in_keep),
+    .m_tlast (in_last),
+    .m_tuser (in_user)
+  );
 
   // --------------------------------------------------------------------------
   // Beat decode
   // --------------------------------------------------------------------------
-  logic                                 beat;
-  logic                                 first;
-  logic                                 keep_full;
-  logic                                 keep_last_ok;
-  logic                                 format_error;
-  logic [NBYTES_W-1:0]                  beat_bytes;
-  logic [DEST_W-1:0]                    user_dest;
-  logic [CLASS_W-1:0]                   user_cls;
-  logic                                 user_mcast;
-  logic                                 dest_missing;
-  logic                                 dest_disabled;
-  logic [MAX_PORTS-1:0]                 enable_all;
-  logic                                 drop_first;
-  logic                                 take;
-  logic                                 truncate;
-  logic [DEST_W-1:0]                    key_dest;
-  logic [CLASS_W-1:0]                   key_cls;
+  logic                 beat;
+  logic                 first;
+  logic                 keep_full;
+  logic                 keep_last_ok;
+  logic                 format_error;
+  logic [ NBYTES_W-1:0] beat_bytes;
+  logic [   DEST_W-1:0] user_dest;
+  logic [  CLASS_W-1:0] user_cls;
+  logic                 user_mcast;
+  logic                 dest_missing;
+  logic                 dest_disabled;
+  logic [MAX_PORTS-1:0] enable_all;
+  logic                 drop_first;
+  logic                 take;
+  logic                 truncate;
+  logic [   DEST_W-1:0] key_dest;
+  logic [  CLASS_W-1:0] key_cls;
 
-  assign beat         = s_axis_tvalid && s_axis_tready;
+  assign beat         = in_valid && in_ready;
   assign first        = !in_packet_q;
-  assign keep_full    = &s_axis_tkeep;
-  assign keep_last_ok = s_axis_tkeep[0] && ((s_axis_tkeep & (s_axis_tkeep + 1'b1)) == '0);
-  assign format_error = s_axis_tlast ? !keep_last_ok : !keep_full;
+  assign keep_full    = &in_keep;
+  assign keep_last_ok = in_keep[0] && ((in_keep & (in_keep + 1'b1)) == '0);
+  assign format_error = in_last ? !keep_last_ok : !keep_full;
 
   always_comb begin
     beat_bytes = '0;
     for (int lane = 0; lane < KEEP_W; lane++) begin
-      beat_bytes = beat_bytes + NBYTES_W'(s_axis_tkeep[lane]);
+      beat_bytes = beat_bytes + NBYTES_W'(in_keep[lane]);
     end
   end
 
-  assign user_dest     = s_axis_tuser[TUSER_DEST_LSB+:DEST_W];
-  assign user_cls      = s_axis_tuser[TUSER_CLASS_LSB+:CLASS_W];
-  assign user_mcast    = s_axis_tuser[TUSER_MCAST_BIT];
+  assign user_dest     = in_user[TUSER_DEST_LSB+:DEST_W];
+  assign user_cls      = in_user[TUSER_CLASS_LSB+:CLASS_W];
+  assign user_mcast    = in_user[TUSER_MCAST_BIT];
   assign dest_missing  = {1'b0, user_dest} >= (DEST_W + 1)'(NUM_PORTS);
   assign enable_all    = MAX_PORTS'(cfg.output_enable);
   assign dest_disabled = !enable_all[user_dest];
   assign drop_first    = format_error || user_mcast || dest_missing || dest_disabled;
 
-  assign take     = beat && !discard_q && (first ? !drop_first : !format_error);
-  assign truncate = beat && !discard_q && !first && format_error;
-  assign key_dest = first ? user_dest : packet_dest_q;
-  assign key_cls  = first ? user_cls : packet_cls_q;
+  assign take          = beat && !discard_q && (first ? !drop_first : !format_error);
+  assign truncate      = beat && !discard_q && !first && format_error;
+  assign key_dest      = first ? user_dest : packet_dest_q;
+  assign key_cls       = first ? user_cls : packet_cls_q;
 
   // --------------------------------------------------------------------------
   // Close decision
@@ -130,43 +163,43 @@ module mps_ing
   // A full cell whose last byte is not a packet end stays open until the next
   // beat of its packet, so a format error on that beat can still mark the end.
   // That beat then overflows the cell with no byte left for it.
-  logic                                 open_busy;
-  logic                                 fifo_space;
-  logic                                 key_change;
-  logic                                 close_before;
-  logic [FILL_W:0]                      fill_sum;
-  logic                                 straddle;
-  logic                                 exact_full;
-  logic                                 append;
-  logic                                 start_open;
-  logic                                 new_bytes;
-  logic [NBYTES_W-1:0]                  new_count;
-  logic [FILL_W-1:0]                    old_end;
-  logic                                 mark_old;
-  logic [7:0]                           mark_position;
-  logic                                 close_now;
+  logic                open_busy;
+  logic                fifo_space;
+  logic                key_change;
+  logic                close_before;
+  logic [    FILL_W:0] fill_sum;
+  logic                straddle;
+  logic                exact_full;
+  logic                append;
+  logic                start_open;
+  logic                new_bytes;
+  logic [NBYTES_W-1:0] new_count;
+  logic [  FILL_W-1:0] old_end;
+  logic                mark_old;
+  logic [         7:0] mark_position;
+  logic                close_now;
 
-  assign open_busy    = open_fill_q != '0;
-  assign fifo_space   = used_count_q != FIFO_COUNT_W'(FIFO_CELLS);
+  assign open_busy = open_fill_q != '0;
+  assign fifo_space = used_count_q != FIFO_COUNT_W'(FIFO_CELLS);
   assign key_change   = take && first && open_busy &&
                         ((user_dest != open_dest_q) || (user_cls != open_cls_q));
   assign close_before = open_busy && ((expire_q && fifo_space) || key_change);
 
-  assign fill_sum     = {1'b0, open_fill_q} + (FILL_W + 1)'(beat_bytes);
-  assign append       = take && !close_before;
-  assign straddle     = append && (fill_sum > (FILL_W + 1)'(PAYLOAD_BYTES));
-  assign exact_full   = fill_sum == (FILL_W + 1)'(PAYLOAD_BYTES);
-  assign start_open   = append && !open_busy;
-  assign new_bytes    = take && (close_before || straddle);
-  assign new_count    = close_before ? beat_bytes : NBYTES_W'(fill_sum - (FILL_W + 1)'(PAYLOAD_BYTES));
-  assign old_end      = straddle ? FULL_FILL : fill_sum[FILL_W-1:0];
+  assign fill_sum = {1'b0, open_fill_q} + (FILL_W + 1)'(beat_bytes);
+  assign append = take && !close_before;
+  assign straddle = append && (fill_sum > (FILL_W + 1)'(PAYLOAD_BYTES));
+  assign exact_full = fill_sum == (FILL_W + 1)'(PAYLOAD_BYTES);
+  assign start_open = append && !open_busy;
+  assign new_bytes = take && (close_before || straddle);
+  assign new_count = close_before ? beat_bytes : NBYTES_W'(fill_sum - (FILL_W + 1)'(PAYLOAD_BYTES));
+  assign old_end = straddle ? FULL_FILL : fill_sum[FILL_W-1:0];
 
-  assign mark_old      = (append && !straddle && s_axis_tlast) || (truncate && open_busy);
+  assign mark_old = (append && !straddle && in_last) || (truncate && open_busy);
   assign mark_position = truncate ? open_fill_q - 1'b1 : fill_sum[7:0] - 1'b1;
 
   assign close_now = close_before ||
                      straddle ||
-                     (append && s_axis_tlast && (exact_full || (open_ends_q == 2'd3))) ||
+                     (append && in_last && (exact_full || (open_ends_q == 2'd3))) ||
                      (truncate && open_busy && ((open_ends_q == 2'd3) || (open_fill_q == FULL_FILL)));
 
   // --------------------------------------------------------------------------
@@ -176,23 +209,23 @@ module mps_ing
   // its byte k lands in the lane of payload byte fill + k. The remainder of a
   // straddling beat starts the next cell 240 bytes later, which is the same
   // rotation with its halves exchanged.
-  logic [BEAT_BYTES-1:0][7:0]           beat_in;
-  logic [BEAT_BYTES-1:0][7:0]           rotated;
-  logic [LANE_W-1:0]                    rotate;
-  logic [BEAT_BYTES-1:0][7:0]           new_source;
+  logic [BEAT_BYTES-1:0][7:0] beat_in;
+  logic [BEAT_BYTES-1:0][7:0] rotated;
+  logic [    LANE_W-1:0]      rotate;
+  logic [BEAT_BYTES-1:0][7:0] new_source;
 
-  assign beat_in = s_axis_tdata;
+  assign beat_in = in_data;
   assign rotate  = close_before ? LANE_W'(HEADER_BYTES) : open_fill_q[LANE_W-1:0] + LANE_W'(HEADER_BYTES);
 
   always_comb begin
     for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-      rotated[lane] = beat_in[LANE_W'(lane) - rotate];
+      rotated[lane] = beat_in[LANE_W'(lane)-rotate];
     end
   end
 
   always_comb begin
     for (int index = 0; index < BEAT_BYTES; index++) begin
-      new_source[index] = close_before ? rotated[(index + HEADER_BYTES) % BEAT_BYTES] : rotated[index];
+      new_source[index] = close_before ? rotated[(index+HEADER_BYTES)%BEAT_BYTES] : rotated[index];
     end
   end
 
@@ -201,13 +234,13 @@ module mps_ing
   // --------------------------------------------------------------------------
   // Bytes past the fill are held at zero, so a closed cell needs no mask. The
   // first byte of a cell clears the rest, which covers the state after reset.
-  logic [PAYLOAD_BYTES-1:0][7:0]        merged;
-  logic [PAYLOAD_BYTES-1:0][7:0]        open_payload_next;
+  logic [PAYLOAD_BYTES-1:0][7:0] merged;
+  logic [PAYLOAD_BYTES-1:0][7:0] open_payload_next;
 
   always_comb begin
     for (int index = 0; index < PAYLOAD_BYTES; index++) begin
       if (append && (FILL_W'(index) >= open_fill_q) && (FILL_W'(index) < old_end)) begin
-        merged[index] = rotated[(index + HEADER_BYTES) % BEAT_BYTES];
+        merged[index] = rotated[(index+HEADER_BYTES)%BEAT_BYTES];
       end else if (start_open) begin
         merged[index] = '0;
       end else begin
@@ -221,7 +254,7 @@ module mps_ing
       if (!close_now) begin
         open_payload_next[index] = merged[index];
       end else if ((index < BEAT_BYTES) && new_bytes && (NBYTES_W'(index) < new_count)) begin
-        open_payload_next[index] = new_source[index % BEAT_BYTES];
+        open_payload_next[index] = new_source[index%BEAT_BYTES];
       end else begin
         open_payload_next[index] = '0;
       end
@@ -235,9 +268,9 @@ module mps_ing
   // --------------------------------------------------------------------------
   // Closed cell header
   // --------------------------------------------------------------------------
-  cell_header_t                         header;
-  logic [MAX_ENDS-1:0][7:0]             close_offset;
-  logic [MAX_ENDS-1:0]                  close_error;
+  cell_header_t                     header;
+  logic         [MAX_ENDS-1:0][7:0] close_offset;
+  logic         [MAX_ENDS-1:0]      close_error;
 
   always_comb begin
     close_offset = open_offset_q;
@@ -249,24 +282,24 @@ module mps_ing
   end
 
   always_comb begin
-    header               = '0;
-    header.cell_type     = CELL_UNICAST;
-    header.cls           = open_cls_q;
-    header.cont          = open_cont_q;
-    header.source        = PORT_FIELD_W'(port_id);
-    header.dest          = PORT_FIELD_W'(open_dest_q);
-    header.byte_count    = append ? old_end : open_fill_q;
-    header.end_count     = END_COUNT_W'(open_ends_q) + END_COUNT_W'(mark_old);
-    header.end_error     = close_error;
-    header.end_offset    = close_offset;
+    header            = '0;
+    header.cell_type  = CELL_UNICAST;
+    header.cls        = open_cls_q;
+    header.cont       = open_cont_q;
+    header.source     = PORT_FIELD_W'(port_id);
+    header.dest       = PORT_FIELD_W'(open_dest_q);
+    header.byte_count = append ? old_end : open_fill_q;
+    header.end_count  = END_COUNT_W'(open_ends_q) + END_COUNT_W'(mark_old);
+    header.end_error  = close_error;
+    header.end_offset = close_offset;
   end
 
   // --------------------------------------------------------------------------
   // Open cell control
   // --------------------------------------------------------------------------
-  logic [TIMEOUT_W-1:0]                 timeout;
-  logic                                 cell_start;
-  logic                                 busy_next;
+  logic [TIMEOUT_W-1:0] timeout;
+  logic                 cell_start;
+  logic                 busy_next;
 
   assign timeout    = (cfg.pack_timeout == '0) ? TIMEOUT_W'(1) : cfg.pack_timeout;
   assign cell_start = start_open || new_bytes;
@@ -293,7 +326,7 @@ module mps_ing
           open_cont_q <= close_before ? !first : 1'b1;
           open_dest_q <= key_dest;
           open_cls_q  <= key_cls;
-          if (s_axis_tlast) begin
+          if (in_last) begin
             open_ends_q      <= 2'd1;
             open_offset_q[0] <= 8'(new_count) - 1'b1;
           end
@@ -305,7 +338,7 @@ module mps_ing
           open_dest_q <= key_dest;
           open_cls_q  <= key_cls;
         end
-        if (s_axis_tlast) begin
+        if (in_last) begin
           open_ends_q                <= open_ends_q + 1'b1;
           open_offset_q[open_ends_q] <= mark_position;
         end
@@ -341,8 +374,8 @@ module mps_ing
       packet_dest_q <= '0;
       packet_cls_q  <= '0;
     end else if (beat) begin
-      in_packet_q <= !s_axis_tlast;
-      if (s_axis_tlast) begin
+      in_packet_q <= !in_last;
+      if (in_last) begin
         discard_q <= 1'b0;
       end else if ((first && drop_first) || truncate) begin
         discard_q <= 1'b1;
@@ -358,7 +391,7 @@ module mps_ing
   // Statistics
   // --------------------------------------------------------------------------
   // One packet is counted once, with a format error ahead of the other kinds.
-  logic                                 drop_now;
+  logic drop_now;
 
   assign drop_now = beat && first && drop_first;
 
@@ -370,7 +403,7 @@ module mps_ing
       stat_drop_disabled_q  <= 1'b0;
       stat_drop_multicast_q <= 1'b0;
     end else begin
-      stat_rx_packet_q      <= take && s_axis_tlast;
+      stat_rx_packet_q      <= take && in_last;
       stat_drop_format_q    <= (drop_now && format_error) || truncate;
       stat_drop_multicast_q <= drop_now && !format_error && user_mcast;
       stat_drop_dest_q      <= drop_now && !format_error && !user_mcast && dest_missing;
@@ -390,9 +423,9 @@ module mps_ing
   // An entry stays in use after its handshake until beat 7 has been read in
   // phase 5. It is released at the end of phase 4, because a write in phase 5
   // meets that read and the read returns the old word.
-  logic                                 transfer;
-  logic                                 release_entry;
-  logic [FIFO_COUNT_W-1:0]              used_next;
+  logic                                  transfer;
+  logic                                  release_entry;
+  logic [  FIFO_COUNT_W-1:0]             used_next;
   logic [BEATS_PER_CELL-1:0][BEAT_W-1:0] close_word;
   logic [BEATS_PER_CELL-1:0][BEAT_W-1:0] read_word;
 
@@ -409,16 +442,16 @@ module mps_ing
 
   for (genvar word = 0; word < BEATS_PER_CELL; word++) begin : g_word
     mps_ram_1r1w #(
-      .WIDTH (BEAT_W),
-      .DEPTH (FIFO_CELLS)
+      .WIDTH(BEAT_W),
+      .DEPTH(FIFO_CELLS)
     ) u_ram (
-      .clk   (clk),
-      .wen   (close_now),
-      .waddr (tail_q),
-      .wdata (close_word[word]),
-      .ren   (slot.phase == PHASE_W'(word + PHASE_OFFER)),
-      .raddr (read_entry_q),
-      .rdata (read_word[word])
+      .clk  (clk),
+      .wen  (close_now),
+      .waddr(tail_q),
+      .wdata(close_word[word]),
+      .ren  (slot.phase == PHASE_W'(word + PHASE_OFFER)),
+      .raddr(read_entry_q),
+      .rdata(read_word[word])
     );
   end
 
@@ -458,12 +491,10 @@ module mps_ing
 
   // Beat b is read in phase b + 6 and registered for phase b
   always_ff @(posedge clk) begin
-    data_q <= read_word[PHASE_W'(slot.phase + 1'b1)];
+    data_q <= read_word[PHASE_W'(slot.phase+1'b1)];
   end
 
-  // Gated with the reset so that tready is low from its first cycle, before
-  // the synchronous reset has reached ready_q.
-  assign s_axis_tready = ready_q && rst_n;
+  assign in_ready = ready_q && rst_n;
   assign cell_out.valid   = valid_q;
   assign cell_out.data    = data_q;
 

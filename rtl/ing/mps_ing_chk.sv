@@ -10,24 +10,25 @@ module mps_ing_chk
 ) (
   input logic                  clk,
   input logic                  rst_n,
-  input logic [PHASE_W-1:0]    phase,
-  input logic [TIMEOUT_W-1:0]  pack_timeout,
-  input logic [PORT_W-1:0]     port_id,
+  input logic [   PHASE_W-1:0] phase,
+  input logic [ TIMEOUT_W-1:0] pack_timeout,
+  input logic [    PORT_W-1:0] port_id,
   input logic                  s_axis_tvalid,
   input logic                  s_axis_tready,
-  input logic [BEAT_W-1:0]     s_axis_tdata,
-  input logic [KEEP_W-1:0]     s_axis_tkeep,
+  input logic [    BEAT_W-1:0] s_axis_tdata,
+  input logic [    KEEP_W-1:0] s_axis_tkeep,
   input logic                  s_axis_tlast,
   input logic [TUSER_IN_W-1:0] s_axis_tuser,
+  input logic                  beat_ready,
   input logic                  cell_valid,
   input logic                  cell_ready,
-  input logic [HEADER_W-1:0]   cell_header,
+  input logic [  HEADER_W-1:0] cell_header,
   input logic                  expire,
   input logic                  close_now,
   input logic                  new_bytes,
   input logic                  start_open,
-  input logic [2:0]            closed_count,
-  input logic [2:0]            used_count
+  input logic [           2:0] closed_count,
+  input logic [           2:0] used_count
 );
 
   // --------------------------------------------------------------------------
@@ -35,15 +36,15 @@ module mps_ing_chk
   // --------------------------------------------------------------------------
   // Cycles from the timeout to the close, spent waiting for a FIFO entry, and
   // from the close to the handshake when ready is high in every phase 0.
-  localparam int CLOSE_WAIT  = 11;
+  localparam int CLOSE_WAIT = 11;
   localparam int QUEUE_BOUND = 31;
-  localparam int FIFO_CELLS  = 4;
+  localparam int FIFO_CELLS = 4;
 
-  logic          transfer;
-  logic          rst_q;
+  logic         transfer;
+  logic         rst_q;
   // The class and cont fields carry no rule of their own.
   /* verilator lint_off UNUSEDSIGNAL */
-  cell_header_t  header;
+  cell_header_t header;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign transfer = cell_valid && cell_ready && (phase == PHASE_CELL_START);
@@ -56,47 +57,62 @@ module mps_ing_chk
   // --------------------------------------------------------------------------
   // Input stream
   // --------------------------------------------------------------------------
-  a_ready_in_reset : assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
 
-  a_ready_after_reset : assert property (@(posedge clk) rst_n && !rst_q |-> !s_axis_tready);
+  a_ready_after_reset :
+  assert property (@(posedge clk) rst_n && !rst_q |-> !s_axis_tready);
 
-  a_source_hold : assert property (@(posedge clk) disable iff (!rst_n)
-    s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(s_axis_tdata) &&
-    $stable(s_axis_tkeep) && $stable(s_axis_tlast) && $stable(s_axis_tuser));
+  a_source_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
+    s_axis_tdata
+  ) && $stable(
+    s_axis_tkeep
+  ) && $stable(
+    s_axis_tlast
+  ) && $stable(
+    s_axis_tuser
+  ));
 
-  // Outside reset tready is low only while all four entries are in use.
-  a_ready_full : assert property (@(posedge clk) disable iff (!rst_n)
-    rst_q |-> s_axis_tready == (used_count != 3'(FIFO_CELLS)));
+  // Outside reset the segmenter takes beats whenever a FIFO entry is free.
+  a_ready_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_q |-> beat_ready == (used_count != 3'(FIFO_CELLS)));
 
   // --------------------------------------------------------------------------
   // Cell FIFO
   // --------------------------------------------------------------------------
-  a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
     used_count <= 3'(FIFO_CELLS) && closed_count <= used_count);
 
-  a_close_has_space : assert property (@(posedge clk) disable iff (!rst_n)
-    close_now |-> used_count != 3'(FIFO_CELLS));
+  a_close_has_space :
+  assert property (@(posedge clk) disable iff (!rst_n) close_now |-> used_count != 3'(FIFO_CELLS));
 
-  a_no_underflow : assert property (@(posedge clk) disable iff (!rst_n)
-    transfer |-> closed_count != '0);
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) transfer |-> closed_count != '0);
 
-  a_valid_phase : assert property (@(posedge clk) disable iff (!rst_n)
-    cell_valid |-> phase == PHASE_CELL_START);
+  a_valid_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_valid |-> phase == PHASE_CELL_START);
 
   // --------------------------------------------------------------------------
   // Header of every cell leaving
   // --------------------------------------------------------------------------
-  a_header_type : assert property (@(posedge clk) disable iff (!rst_n)
+  a_header_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
     transfer |-> header.cell_type == CELL_UNICAST && header.source == PORT_FIELD_W'(port_id) &&
                  header.reserved_low == '0 && header.reserved_end == 1'b0 &&
                  header.reserved_high == '0 && header.dest < PORT_FIELD_W'(NUM_PORTS));
 
-  a_header_count : assert property (@(posedge clk) disable iff (!rst_n)
+  a_header_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
     transfer |-> header.byte_count >= 8'd1 && header.byte_count <= 8'(PAYLOAD_BYTES) &&
                  header.end_count <= 3'(MAX_ENDS));
 
   for (genvar index = 0; index < MAX_ENDS; index++) begin : g_end
-    a_end_offset : assert property (@(posedge clk) disable iff (!rst_n)
+    a_end_offset :
+    assert property (@(posedge clk) disable iff (!rst_n)
       transfer |-> (3'(index) < header.end_count)
                    ? (header.end_offset[index] < header.byte_count &&
                       (index == 0 || header.end_offset[index] > header.end_offset[(index + MAX_ENDS - 1) % MAX_ENDS]))
@@ -108,12 +124,12 @@ module mps_ing_chk
   // --------------------------------------------------------------------------
   // Ages count cycles since the first byte of the open cell and since each
   // close, independently of the design's own timer.
-  logic [16:0]   open_age;
-  logic          open_active;
-  logic [5:0]    queue_age [FIFO_CELLS];
-  logic [2:0]    queue_count;
-  logic [16:0]   limit;
-  logic          ready_kept;
+  logic [16:0] open_age;
+  logic        open_active;
+  logic [ 5:0] queue_age   [FIFO_CELLS];
+  logic [ 2:0] queue_count;
+  logic [16:0] limit;
+  logic        ready_kept;
 
   assign limit = (pack_timeout == '0) ? 17'd1 : {1'b0, pack_timeout};
 
@@ -149,50 +165,56 @@ module mps_ing_chk
         end
       end
       if (close_now) begin
-        queue_age[2'(queue_count - 3'(transfer))] <= 6'd1;
+        queue_age[2'(queue_count-3'(transfer))] <= 6'd1;
       end
       queue_count <= queue_count + 3'(close_now) - 3'(transfer);
     end
   end
 
   // Both bounds hold while ready has been high in every phase 0 since reset.
-  a_open_bound : assert property (@(posedge clk) disable iff (!rst_n)
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ready_kept && open_active |-> open_age <= limit + 17'(CLOSE_WAIT));
 
   // The timeout flag of the unit agrees with the independent count.
-  a_timer_exact : assert property (@(posedge clk) disable iff (!rst_n)
+  a_timer_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
     expire == (open_active && open_age >= limit));
 
   // Past its timeout a cell stays open only while no FIFO entry is free.
-  a_open_exact : assert property (@(posedge clk) disable iff (!rst_n)
-    open_active && open_age > limit |-> !$past(s_axis_tready));
+  a_open_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) open_active && open_age > limit |-> !$past(
+    beat_ready
+  ));
 
-  a_queue_bound : assert property (@(posedge clk) disable iff (!rst_n)
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ready_kept && queue_count != '0 |-> queue_age[0] <= 6'(QUEUE_BOUND));
 
 endmodule
 
 bind mps_ing mps_ing_chk #(
-  .NUM_PORTS (NUM_PORTS)
+  .NUM_PORTS(NUM_PORTS)
 ) u_mps_ing_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .phase         (slot.phase),
-  .pack_timeout  (cfg.pack_timeout),
-  .port_id       (port_id),
-  .s_axis_tvalid (s_axis_tvalid),
-  .s_axis_tready (s_axis_tready),
-  .s_axis_tdata  (s_axis_tdata),
-  .s_axis_tkeep  (s_axis_tkeep),
-  .s_axis_tlast  (s_axis_tlast),
-  .s_axis_tuser  (s_axis_tuser),
-  .cell_valid    (cell_out.valid),
-  .cell_ready    (cell_out.ready),
-  .cell_header   (cell_out.data[HEADER_W-1:0]),
-  .expire        (expire_q),
-  .close_now     (close_now),
-  .new_bytes     (new_bytes),
-  .start_open    (start_open),
-  .closed_count  (closed_count_q),
-  .used_count    (used_count_q)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .phase        (slot.phase),
+  .pack_timeout (cfg.pack_timeout),
+  .port_id      (port_id),
+  .s_axis_tvalid(s_axis_tvalid),
+  .s_axis_tready(s_axis_tready),
+  .s_axis_tdata (s_axis_tdata),
+  .s_axis_tkeep (s_axis_tkeep),
+  .s_axis_tlast (s_axis_tlast),
+  .s_axis_tuser (s_axis_tuser),
+  .beat_ready   (in_ready),
+  .cell_valid   (cell_out.valid),
+  .cell_ready   (cell_out.ready),
+  .cell_header  (cell_out.data[HEADER_W-1:0]),
+  .expire       (expire_q),
+  .close_now    (close_now),
+  .new_bytes    (new_bytes),
+  .start_open   (start_open),
+  .closed_count (closed_count_q),
+  .used_count   (used_count_q)
 );

@@ -11,7 +11,7 @@ module mps_ing_prop
   input logic [TIMEOUT_W-1:0] pack_timeout,
   input logic                 cell_valid,
   input logic                 cell_ready,
-  input logic                 s_axis_tready,
+  input logic                 beat_ready,
   input logic                 expire,
   input logic                 close_now,
   input logic                 new_bytes,
@@ -40,7 +40,7 @@ module mps_ing_prop
   // Ages of the open cell and of every closed cell
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    ready_before <= s_axis_tready;
+    ready_before <= beat_ready;
     if (!rst_n) begin
       open_active <= 1'b0;
       open_age    <= '0;
@@ -95,7 +95,7 @@ bind mps_ing mps_ing_prop u_mps_ing_prop (
   .pack_timeout (cfg.pack_timeout),
   .cell_valid   (cell_out.valid),
   .cell_ready   (cell_out.ready),
-  .s_axis_tready (s_axis_tready),
+  .beat_ready   (in_ready),
   .expire       (expire_q),
   .close_now    (close_now),
   .new_bytes    (new_bytes),
