@@ -2,8 +2,10 @@
 # mutation.py : apply one mutant row to a file's lines
 # ============================================================================
 """The row's old text is found with whitespace ignored, so a reformatted line
-still matches. It is looked for on the row's line first, then on the one other
-line of the file that holds it."""
+still matches. It is looked for on the row's line first, then on the nearest
+line that holds it, within a few lines, because formatting can move lines."""
+
+NEAR = 8
 
 
 def _span(line, old):
@@ -20,10 +22,13 @@ def apply_row(lines, number, old, new):
     """Returns the mutated lines, or None when the line is gone."""
     index = number - 1
     if index >= len(lines) or _span(lines[index], old) is None:
-        found = [i for i, line in enumerate(lines) if _span(line, old) is not None]
-        if len(found) != 1:
-            return None
-        index = found[0]
+        found = [i for i, line in enumerate(lines)
+                 if abs(i - index) <= NEAR and _span(line, old) is not None]
+        if not found:
+            found = [i for i, line in enumerate(lines) if _span(line, old) is not None]
+            if len(found) != 1:
+                return None
+        index = min(found, key=lambda i: (abs(i - index), i))
     first, last = _span(lines[index], old)
     lines = list(lines)
     lines[index] = lines[index][:first] + new + lines[index][last:]
