@@ -681,7 +681,8 @@ Port                Interface and modport     Use
 once per computation, starting with computation 0, while the other observation
 fields hold that computation's candidates, candidate sums, corrected weights
 (per input: valid, output and weight of the edge granted by the previous
-computation) and choice.
+computation, with output and weight zero for an input that it did not grant)
+and choice.
 
 13. Not Built in This Release
 =============================

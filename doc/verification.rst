@@ -10,8 +10,9 @@ the whole block, written from the Mariposite-IQS Interface Specification. It
 runs the scheduler slot by slot with its environment, and the ingress, cell
 packing and egress reassembly packet by packet. It needs Python 3.11 and NumPy.
 The scheduler part is bit-exact to the specification's stage LFSRs and seeds,
-Benes network, weight function, ledger timing, corrected weights, argmax, fill,
-credit rule and class round robin (sections 6 to 9). The packet part gives the
+Benes network, searchers with their LFSRs and seeds, weight function, ledger
+timing, corrected weights, argmax, fill, credit rule and class round robin
+(sections 6 to 9). The packet part gives the
 outcome of every packet (delivered bytes, error flag, order per tid) and the
 statistics counters, which do not depend on timing.
 
@@ -32,19 +33,26 @@ Option                   Default           Meaning
 ``--slots``              4000              Length of the run in slots
 ``--seed``               1                 Seed of the traffic generator
 ``--out``                vec               Output folder
-``--mode``               both              sched, top or both (both writes ``sched/`` and ``top/``)
+``--mode``               both              sched, top, both (``sched/`` and ``top/``) or quality (section 4.1)
+``--searchers``          build             S, number of searchers (0 to 8)
 ``--lengths``            uniform:64:9216   Packet lengths: fixed:L, uniform:A:B or imix (7:4:1 of 64, 594, 1518)
 ``--classes``            all               Class of every cell or packet, or all for a uniform draw
 ``--hot``                0                 Output of incast traffic
 ``--cells``              build             Cells per input before the buffer manager refuses a cell
 ``--stall-prob``         0                 Probability that an egress does not drain in a slot
 ``--stall``              none              OUT:START:END, egress drain stopped in slots START to END - 1
+``--return-phase``       random            Phase of every credit return
 ``--event``              none              SLOT:PHASE:KEY=HEX, a configuration change (section 1.2)
 ``--format-error-rate``  0                 Share of packets with a format error on a random beat
 ``--dest-error-rate``    0                 Share of packets to a destination the build lacks
 ``--mcast-rate``         0                 Share of multicast packets
 ``--disable-output``     none              Comma-separated outputs disabled before traffic
 ======================== ================= ==========================================================
+
+The default number of searchers is 2 at 4 and 8 ports, 4 at 16 and 32 ports
+and 8 at 64 ports, which gives the 16-port and 64-port builds their own S. With
+``--searchers 0`` the model is the scheduler with the held and random
+candidates only.
 
 Traffic single sends the cell of input i in slot s to output (i + s) mod N, so
 most queues hold one cell. Diagonal traffic sends 2/3 of the load of input i to
@@ -83,9 +91,10 @@ below. The scheduler testbench implements the same rules on its own.
 Each slot carries one set of configuration values and the phase in which they
 are driven. The ledger of slot s samples the values driven in phase 6 of slot
 s, so a change in phase 7 takes effect one slot later. A SEED_LOAD event drives
-``seed_load`` high for one cycle in the given phase, and the stage LFSRs load
-the seed states of the RND_SEED value of that slot at its end. The vector sets
-never change RND_SEED in the slot of a seed load. During reset the
+``seed_load`` high for one cycle in the given phase, and at the end of that
+slot the stage LFSRs load the seed states of its RND_SEED value and the
+searcher LFSRs those of its SEARCH_SEED value. The vector sets never change
+RND_SEED or SEARCH_SEED in the slot of a seed load. During reset the
 configuration interface holds the reset values of the registers.
 
 The following table lists the keys of ``--event``.
@@ -127,7 +136,13 @@ the seed and step rules, that the Benes network reaches all 24 permutations at
 four ports, the points of the compression table, both weight modes and the zero
 rules, the held matching winning a tie, the corrected weights, the fill rules,
 the class round robin, and the packet outcome of format errors and disabled
-outputs.
+outputs. For the searchers it checks the seed states (with the forced bit 0 of
+the reset SEARCH_SEED for searcher 0), the step of taps 31 and 28, hand-worked
+pairing draws and exchanges at four ports (a gain of exactly 0 keeps the pair),
+that a draw is never 0 and covers 1 to N - 1, that no iteration lowers the
+weight of a searcher's matching on its snapshot, that a searcher of computation
+k starts from C_k-2 with the draws of the state held in slot k - 1, and that a
+seed load reloads the searchers at the end of its slot.
 
 2. Vector Formats
 =================
@@ -142,7 +157,7 @@ sN + p. The following table lists the files.
 =================== ========== ===================== ==========================================================
 File                Digits     Lines                 Fields
 =================== ========== ===================== ==========================================================
-``meta.hex``        8          3                     N, slots, candidates
+``meta.hex``        8          3                     N, slots, candidates (S + 2)
 ``config.hex``      64         slot                  [63:0] input_enable, [127:64] output_enable,
                                                      [143:128] class_weight, [159:144] age_threshold,
                                                      [167:160] age_boost, [168] weight_mode, [171:169] phase
@@ -156,21 +171,24 @@ File                Digits     Lines                 Fields
 ``grant.hex``       4          slot, input           [8] grant in phase 6, [7:0] output
 ``xsel.hex``        4          slot, output          [8] select in phase 0, [7:0] input
 ``snapshot.hex``    2N         slot, input           Snapshot of the slot, weight of output j at [8j+7:8j]
-``compute.hex``     16         computation           [15:0] sum of candidate 0, [31:16] sum of candidate 1,
-                                                     [39:32] chosen index
-``compute_row.hex`` 12         computation, input    [7:0] candidate 0, [15:8] candidate 1, [23:16] chosen,
-                                                     [24] corrected valid, [39:32] corrected output,
-                                                     [47:40] corrected weight
+``compute.hex``     64         computation           [7:0] chosen index, [16c+31:16c+16] sum of candidate c
+``compute_row.hex`` 32         computation, input    [7:0] chosen, [8] corrected valid, [23:16] corrected
+                                                     output, [31:24] corrected weight, [8c+39:8c+32]
+                                                     candidate c
 ``summary.txt``     text       one per figure        Counts of the run
 =================== ========== ===================== ==========================================================
 
 ``qevt.hex`` and the credit flag of ``egress.hex`` are the model's own
 environment. The testbench compares its buffer managers and egresses with them,
 so a disagreement of the two environments is told apart from a fault of the
-design. ``summary.txt`` counts offered, accepted, refused and served cells,
-grants, null dequeues, ties, and the computations in which the corrected
-weights reversed the choice of the uncorrected ones (``r1_flips``) or a held
-matching through an output without credit lost (``creditless_held_lost``).
+design. Candidate c follows the numbering of the specification: 0 is the held
+matching, 1 to S are the searchers and S + 1 is the random candidate.
+``summary.txt`` counts offered, accepted, refused and served cells, grants,
+null dequeues, the computations won by a searcher (``chosen_searcher``) and by
+the random candidate (``chosen_random``), ties kept by the held matching, and
+the computations in which the corrected weights reversed the choice of the
+uncorrected ones (``r1_flips``) or a held matching through an output without
+credit lost (``creditless_held_lost``).
 
 2.2 Top-level vectors
 ---------------------
@@ -225,8 +243,9 @@ errors.
 ======================
 
 ``tb_sched`` (``dv/sched``) runs ``mps_sched`` alone with the parameters
-NUM_PORTS and NUM_SEARCHERS and a NUM_CANDIDATES of 2 on the observation
-interface. It drives the phase and slot counter itself (both 0 in the first
+NUM_PORTS and NUM_SEARCHERS (4 by default, 8 in the 64-port runs) and a
+NUM_CANDIDATES of NUM_SEARCHERS + 2 on the observation interface. It stops at
+once when the candidate count of ``meta.hex`` differs. It drives the phase and slot counter itself (both 0 in the first
 cycle after reset, the slot counter incrementing at phase 0), drives the
 configuration interface from ``config.hex``, and plays the buffer managers and
 egresses by the rules of section 1.1 in its own SystemVerilog. Inputs change
@@ -234,8 +253,11 @@ one time unit after the rising edge and outputs are sampled on the falling edge.
 Outside phase 6 the queue-event valids are low and the other event fields carry
 random values. With ``+valid_noise`` the valids are random outside phase 6 as
 well. ``+reset_at=S`` with ``+reset_phase=P`` asserts reset in phase P of slot S
-and then runs the vectors again from slot 0. ``+slots=S`` shortens a run and ``+seed`` sets the random choices of
-the testbench (reset length and idle fields).
+and then runs the vectors again from slot 0. ``+slots=S`` shortens a run and
+``+seed`` sets the random choices of the testbench (reset length and idle
+fields). ``+min_searcher_wins=W`` fails the run when fewer than W computations
+chose a searcher, so a run meant to exercise the searchers cannot pass without
+them.
 
 The testbench reads one vector set given by ``+vecdir``. The Makefile writes
 each set with the model from one line of ``dv/sched/vectors.txt`` (a name, then
@@ -251,8 +273,8 @@ checks.
 Check                          Rule
 ============================== ==================================================================
 Snapshot                       ``obs.snapshot`` equals snapshot k in every cycle of slot k
-Computation                    At every ``obs.result_valid``, in order from computation 0: both
-                               candidates, both sums, the chosen index and matching, and the
+Computation                    At every ``obs.result_valid``, in order from computation 0: every
+                               candidate and its sum, the chosen index and matching, and the
                                corrected valid flags, with output and weight where valid
 Grants                         Kind and output of every input in phase 6 of every slot
 Crossbar selects               Valid and input of every output in phase 0 of every slot
@@ -297,33 +319,48 @@ boost16_s11        16    Queue-length mode, output 6 stalled for 1,600 slots, so
                          age threshold of 1,024 and take the boost
 noise16_s12        16    The vectors of uniform16_s1 with random queue-event valids outside
                          phase 6
+search16_s13       16    Diagonal traffic at 0.95, 1,500 slots, in which a searcher must win at
+                         least 700 computations (the model has 793)
+seed16_s14         16    SEARCH_SEED changed and loaded in phases 0, 2, 5 and 7, among them
+                         0xBC6EF372, whose low 31 bits give searcher 1 an all-zero seed, and a
+                         reload of an unchanged seed
+seed64_s15         64    Uniform traffic at 0.9, 600 slots, seed loads of SEARCH_SEED 0x71BBCDC8
+                         (all-zero seed of searcher 7) and 0, the latter written in phase 7
 ================== ===== ======================================================================
 
-The slot counter is driven from 0 after every reset, so no run wraps it (65,536
-slots would be needed). Multicast, release grants and the searchers are not in
-this release and are not driven.
+Every run checks the searcher candidates, and a searcher wins in every run, in
+225 computations of tie16_s5 and nearly all of the uniform runs. The slot
+counter is driven from 0 after every reset, so no run wraps it (65,536 slots
+would be needed). Multicast and release grants are not in this release and are
+not driven.
 
 4. Quality Run
 ==============
 
-The quality harness (``dv/quality/tb_quality.sv``) runs ``mps_sched`` for a
-number of slots with Bernoulli traffic that it generates itself. Uniform
-traffic sends a cell of input i with probability rho to a uniformly drawn output.
-Diagonal traffic sends it with probability 2 rho / 3 to output i and rho / 3 to
-output i + 1 mod N. Every input holds up to 1,024 cells (NUM_CELLS) and refuses
-cells beyond that. Grants are served by the rules of section 1.1 with one class,
-and every egress drains at once, returning the credit of a cell in phase 2 of
-the slot after its select. The configuration keeps the reset values.
+The quality harness (``dv/quality/tb_quality.sv``) runs ``mps_sched`` with the
+searchers of the build (NUM_SEARCHERS) for a number of slots with Bernoulli
+traffic that it generates itself from a 64-bit xorshift generator seeded by
+``+seed``. Uniform traffic sends a cell of input i with probability rho to a
+uniformly drawn output. Diagonal traffic sends it with probability 2 rho / 3 to
+output i and rho / 3 to output i + 1 mod N. Every input holds up to NUM_CELLS
+cells (1,024 in the large build) and refuses cells beyond that. Grants are
+served by the rules of section 1.1 with one class, and every egress drains at
+once, returning the credit of a cell in phase 2 of the slot after its select.
+The configuration keeps the reset values.
 
 The harness writes three files into the folder given by ``+out``:
 ``matrices.bin`` (the corrected weight matrix of every computation, N x N bytes,
-row-major by input), ``compute.txt`` (a header line, then per computation its
-index, both candidate sums, the chosen index and the chosen matching) and
-``slots.txt`` (per slot the offered, accepted and served cells, the grants and
-the total occupancy).
+row-major by input), ``compute.txt`` (a header line that gives the candidate
+count, then per computation its index, the sum of every candidate, the chosen
+index and the chosen matching) and ``slots.txt`` (per slot the offered,
+accepted and served cells, the grants and the total occupancy).
 
-``dv/quality/quality.py`` prints the figures below beside their targets. It
-needs SciPy, and it fails only when a file is missing or does not parse.
+``dv/quality/quality.py`` prints the figures below beside their targets and the
+number of computations won by the held matching, the searchers and the random
+candidate. It needs SciPy. It fails when a file is missing or does not parse,
+and when a chosen sum differs from the sum of the chosen matching over the
+dumped matrix. With ``--compare DIR`` it also compares the three files with
+those of a second run of the same stimulus and fails at the first difference.
 
 =============================================== ==============
 Figure                                          Target
@@ -342,31 +379,57 @@ SEED=7`` are the following.
 
   verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 4 \
     --top-module tb_quality -GNUM_PORTS=64 -GNUM_SEARCHERS=8 -GNUM_CELLS=1024 \
-    -Mdir build/quality/obj -o sim -f rtl/mps_rtl.f -f rtl/mps_macros.f -f dv/quality/tb.f
-  build/quality/obj/sim +traffic=diagonal +load=0.95 +slots=20000 +seed=7 +out=build/quality/run
-  python3 dv/quality/quality.py build/quality/run
+    -Mdir build/quality_large/obj -o sim -f rtl/mps_rtl.f -f rtl/mps_macros.f -f dv/quality/tb.f
+  build/quality_large/obj/sim +traffic=diagonal +load=0.95 +slots=20000 +seed=7 \
+    +out=build/quality_large/run
+  python3 dv/quality/quality.py build/quality_large/run
 
-The build takes about a minute and a 20,000-slot run at 64 ports about six to
-eight minutes. The script needs ``pip install scipy``.
+The build takes several minutes and a 20,000-slot run at 64 ports about six
+and a half minutes.
 
-4.1 Results
+4.1 Model run
+-------------
+
+The model writes the same three files for the same stimulus with
+``--mode quality``. It then draws the traffic from the harness's generator,
+serves one class, drains every egress at once with the credit returned in
+phase 2 and refuses cells above 512 per input at 16 ports and 1,024 at 64 ports.
+A design that agrees with the model therefore gives identical files, which
+``--compare`` checks.
+
+::
+
+  python3 model/mps_model.py --mode quality --ports 64 --traffic diagonal --load 0.95 \
+    --slots 20000 --seed 7 --out build/quality_model
+  python3 dv/quality/quality.py build/quality_large/run --compare build/quality_model
+
+A 20,000-slot model run at 64 ports takes about two minutes.
+
+4.2 Results
 -----------
 
-The following table gives the figures of the large build over 20,000 slots at
-a load of 0.95 and seed 7, in this release (held and random candidates only).
+The following table gives the figures of the large build (eight searchers) over
+20,000 slots at a load of 0.95 and seed 7, measured with ``make quality
+BUILD=large TRAFFIC=diagonal LOAD=0.95 SLOTS=20000 SEED=7`` and the same target
+with ``TRAFFIC=uniform``.
 
 =============================================== ========== ========== ==============
 Figure                                          Diagonal   Uniform    Target
 =============================================== ========== ========== ==============
-Served over offered cells                       0.120      0.955      At least 0.99
-Occupancy growth, last 5,000 over 10,000-15,000 1.000      1.091      At most 1.10
-Mean chosen over maximum matching weight        0.104      0.289      At least 0.90
-Cells refused at full buffers                   1,004,704  0          None
+Served over offered cells                       0.9927     0.9960     At least 0.99
+Occupancy growth, last 5,000 over 10,000-15,000 0.9883     1.0048     At most 1.10
+Mean chosen over maximum matching weight        0.8698     0.5512     At least 0.90
+Cells refused at full buffers                   0          0          None
+Computations won by the held matching           8,144      1          None
+Computations won by a searcher                  11,855     19,998     None
+Computations won by the random candidate        0          0          None
 =============================================== ========== ========== ==============
 
-Both throughput targets and the quality target are missed. On diagonal traffic
-every input buffer fills, so the occupancy figure meets its target only because
-it cannot grow. The model gives the same behavior: at 64 ports, diagonal
-traffic at 0.95 and 3,000 slots, it serves 7.2 cells per slot against 7.3 in
-the run above. The searchers and the request-grant-accept round of the fill are
-not built in this release.
+Both throughput targets are met on both traffic patterns. The matching quality
+target, which is set for diagonal traffic, is missed there at 0.870, because
+three swap iterations of eight searchers stay below nine tenths of the maximum
+weight. The model run of the same stimulus (section 4.1) gives files
+identical to both runs over all 20,000 slots, so these figures follow from the
+scheduler as specified rather than from a fault of the design. Without the
+searchers, diagonal traffic filled every input buffer and served 0.120 of the
+offered cells at a weight ratio of 0.104.

@@ -49,6 +49,9 @@ LFSR_TAPS = {
 }
 
 CELLS_PER_INPUT = {4: 512, 8: 512, 16: 512, 32: 1024, 64: 1024}
+SEARCHERS = {4: 2, 8: 2, 16: 4, 32: 4, 64: 8}
+SEARCH_LENGTH = 31
+SEARCH_ITERATIONS = 3
 
 RESET_CONFIG = {
     'in_en':         None,   # all ones over the build's ports
@@ -133,6 +136,52 @@ class RandomCandidate:
     def advance(self):
         for lfsr in self.lfsrs:
             lfsr.step(self.ports // 2)
+
+# =============================================================================
+# Searchers
+# =============================================================================
+
+
+class Searchers:
+    def __init__(self, ports, count, seed):
+        self.ports = ports
+        self.log_ports = ports.bit_length() - 1
+        self.count = count
+        self.load(seed)
+
+    def load(self, seed):
+        self.lfsrs = [Lfsr(SEARCH_LENGTH, seed_state(SEARCH_LENGTH, seed, index))
+                      for index in range(self.count)]
+
+    def pairings(self):
+        """Pairings of the next computation, drawn from the states held now."""
+        mask = self.ports - 1
+        draws = []
+        for lfsr in self.lfsrs:
+            probe = Lfsr(SEARCH_LENGTH, lfsr.state)
+            row = []
+            for _ in range(SEARCH_ITERATIONS):
+                probe.step(self.log_ports)
+                row.append((probe.state & mask) or mask)
+            draws.append(tuple(row))
+        return draws
+
+    def advance(self):
+        for lfsr in self.lfsrs:
+            lfsr.step(SEARCH_ITERATIONS * self.log_ports)
+
+
+def search(start, pairings, weights):
+    """Pairwise exchanges of one searcher on one weight matrix."""
+    matching = np.asarray(start, np.int64)
+    rows = np.arange(len(matching))
+    for distance in pairings:
+        partner = rows ^ distance
+        swapped = matching[partner]
+        gain = (weights[rows, swapped] + weights[partner, matching]
+                - weights[rows, matching] - weights[partner, swapped])
+        matching = np.where(gain > 0, swapped, matching)
+    return [int(x) for x in matching]
 
 # =============================================================================
 # Weight function
@@ -272,15 +321,18 @@ class BufferManagers:
 class SchedulerModel:
     """Ledger, snapshots, candidates, argmax and fill of mps_sched."""
 
-    def __init__(self, ports, reset_config):
+    def __init__(self, ports, reset_config, searchers=0):
         self.ports = ports
         self.occ = np.zeros((ports, ports), np.int64)
         self.gif = np.zeros((ports, ports), np.int64)
         self.ts = np.zeros((ports, ports), np.int64)
         self.credit = np.full(ports, RESET_CREDITS, np.int64)
         self.random = RandomCandidate(ports, reset_config['rnd_seed'])
+        self.searchers = Searchers(ports, searchers, reset_config['search_seed'])
         self.identity = list(range(ports))
         self.held = list(self.identity)
+        self.start = list(self.identity)
+        self.pairings = self.searchers.pairings()
         self.snapshot = np.zeros((ports, ports), np.int64)
         self.previous_grants = [None] * ports
         self.random_matching = list(self.identity)
@@ -322,7 +374,8 @@ class SchedulerModel:
                 corrected_output[i] = j
                 corrected_weight[i] = int(next_snapshot[i, j])
         rows = np.arange(ports)
-        candidates = [list(self.held), list(self.random_matching)]
+        searched = [search(self.start, pairing, self.snapshot) for pairing in self.pairings]
+        candidates = [list(self.held)] + searched + [list(self.random_matching)]
         sums = [int(corrected[rows, candidate].sum()) for candidate in candidates]
         raw_sums = [int(self.snapshot[rows, candidate].sum()) for candidate in candidates]
         chosen_index = 0
@@ -347,19 +400,24 @@ class SchedulerModel:
             'corrected_valid': corrected_valid, 'corrected_output': corrected_output,
             'corrected_weight': corrected_weight, 'grants': grants,
             'held_zero_credit': any(self.credit[j] == 0 for j in self.held),
+            'pairings': list(self.pairings),
         }
+        self.start = self.held
         self.held = list(chosen)
         self.previous_grants = grants
         self.snapshot = next_snapshot
         return result
 
-    def end_of_slot(self, seed_load, rnd_seed):
-        # Candidate k + 1 comes from the states held in slot k
+    def end_of_slot(self, seed_load, rnd_seed, search_seed):
+        # Candidates of k + 1 come from the states held in slot k
         self.random_matching = self.random.matching()
+        self.pairings = self.searchers.pairings()
         if seed_load:
             self.random.load(rnd_seed)
+            self.searchers.load(search_seed)
         else:
             self.random.advance()
+            self.searchers.advance()
 
 
 def make_arrivals(args, rng, ports, slots):
@@ -392,25 +450,65 @@ def make_arrivals(args, rng, ports, slots):
     return offered
 
 
+def harness_arrivals(args, ports, slots):
+    """Offered cells of the quality harness, from its own xorshift generator."""
+    mask = (1 << 64) - 1
+    state = ((0x6A09E667 << 32) | (args.seed & MASK32)) ^ 0x9E3779B97F4A7C15
+
+    def draw():
+        nonlocal state
+        state ^= (state << 13) & mask
+        state ^= state >> 7
+        state ^= (state << 17) & mask
+        return state >> 32
+
+    # Real to integer conversion rounds to nearest, as in the harness
+    arrival = int(np.floor(args.load * 4294967296.0 + 0.5))
+    diagonal = int(np.floor(4294967296.0 * 2.0 / 3.0 + 0.5))
+    offered = []
+    for _ in range(slots):
+        row = []
+        for i in range(ports):
+            if draw() >= arrival:
+                row.append(None)
+                continue
+            if args.traffic == 'diagonal':
+                j = i if draw() < diagonal else (i + 1) % ports
+            elif args.traffic == 'uniform':
+                j = draw() % ports
+            else:
+                raise SystemExit(f'traffic {args.traffic} has no quality form')
+            row.append((j, 0))
+        offered.append(row)
+    return offered
+
+
 def make_egress(args, rng, ports, slots):
     """Per-slot drain enable and credit return phase of every output."""
     drain = rng.random((slots, ports)) >= args.stall_prob
     phase = rng.integers(0, SLOT_CYCLES, (slots, ports))
+    if args.return_phase is not None:
+        phase[:] = args.return_phase
     for item in args.stall or []:
         out, start, end = (int(x) for x in item.split(':'))
         drain[start:end, out] = False
     return drain, phase
 
 
-def run_scheduler(args, ports, slots, rng):
+def run_scheduler(args, ports, slots, rng, sink=None):
     events = parse_events(args.event, slots)
     timeline = ConfigTimeline(ports, slots, events)
-    offered = make_arrivals(args, rng, ports, slots)
+    if args.mode == 'quality':
+        offered = harness_arrivals(args, ports, slots)
+    else:
+        offered = make_arrivals(args, rng, ports, slots)
     drain, return_phase = make_egress(args, rng, ports, slots)
     cells_cap = args.cells or CELLS_PER_INPUT[ports]
 
     bm = BufferManagers(ports)
-    sched = SchedulerModel(ports, timeline.reset_value)
+    searchers = SEARCHERS[ports] if args.searchers is None else args.searchers
+    sched = SchedulerModel(ports, timeline.reset_value, searchers)
+    random_index = searchers + 1
     wire = dict(timeline.reset_value)
     egress_count = np.zeros(ports, np.int64)
     late_returns = np.zeros(ports, np.int64)
@@ -418,8 +516,8 @@ def run_scheduler(args, ports, slots, rng):
     grant_history = []
     records = []
     stats = {'offered': 0, 'accepted': 0, 'refused': 0, 'served': 0, 'null': 0,
-             'r1_flips': 0, 'chosen_random': 0, 'ties': 0, 'tie_nonzero': 0,
-             'creditless_held_lost': 0, 'grants': 0}
+             'r1_flips': 0, 'chosen_random': 0, 'chosen_searcher': 0, 'ties': 0,
+             'tie_nonzero': 0, 'creditless_held_lost': 0, 'grants': 0}
 
     for slot in range(slots + 3):
         line = timeline.line(slot)
@@ -492,15 +590,22 @@ def run_scheduler(args, ports, slots, rng):
         snapshot = sched.snapshot
         result = sched.compute(slot, next_snapshot)
 
-        if result['chosen_index'] != 0:
+        chosen_index = result['chosen_index']
+        sums = result['sums']
+        if chosen_index == random_index:
             stats['chosen_random'] += 1
-            if result['raw_sums'][0] >= result['raw_sums'][1]:
+        elif chosen_index != 0:
+            stats['chosen_searcher'] += 1
+        if chosen_index != 0:
+            if result['raw_sums'][0] >= result['raw_sums'][chosen_index]:
                 stats['r1_flips'] += 1
             if result['held_zero_credit']:
                 stats['creditless_held_lost'] += 1
-        if result['sums'][0] == result['sums'][1]:
+        rivals = [c for c in range(1, len(sums)) if sums[c] == sums[0]]
+        if chosen_index == 0 and rivals:
             stats['ties'] += 1
-            if result['sums'][0] > 0 and result['candidates'][0] != result['candidates'][1]:
+            if sums[0] > 0 and any(result['candidates'][c] != result['candidates'][0]
+                                   for c in rivals):
                 stats['tie_nonzero'] += 1
 
         # Crossbar selects of this slot and egress arrivals
@@ -515,17 +620,24 @@ def run_scheduler(args, ports, slots, rng):
         assert (egress_count <= EGRESS_FIFO_CELLS).all(), f'egress overflow in slot {slot}'
 
         grant_history.append(list(presented))
-        records.append({
+        record = {
             'arrivals': arrivals, 'enq': enq, 'deq': deq, 'grants': list(presented),
             'xsel': xsel, 'snapshot': snapshot, 'result': result, 'line': line,
-            'credit_events': credit_events,
-        })
+            'credit_events': credit_events, 'stored': int(bm.stored.sum()),
+            'offered': sum(cell is not None for cell in offered[slot]) if in_range else 0,
+        }
+        if sink is None:
+            records.append(record)
+        elif in_range:
+            sink(slot, record)
         presented = result['grants']
-        sched.end_of_slot(line['seed_load'], line['value']['rnd_seed'])
+        sched.end_of_slot(line['seed_load'], line['value']['rnd_seed'],
+                          line['value']['search_seed'])
 
     stats['slots'] = slots
+    stats['searchers'] = searchers
     return {'records': records[:slots], 'drain': drain, 'phase': return_phase,
-            'stats': stats, 'ports': ports, 'slots': slots}
+            'stats': stats, 'ports': ports, 'slots': slots, 'searchers': searchers}
 
 # =============================================================================
 # Scheduler vector files
@@ -558,7 +670,8 @@ def write_sched_vectors(run, out):
     records = run['records']
     os.makedirs(out, exist_ok=True)
 
-    hex_lines(os.path.join(out, 'meta.hex'), [ports, slots, 2], 8)
+    candidates = run['searchers'] + 2
+    hex_lines(os.path.join(out, 'meta.hex'), [ports, slots, candidates], 8)
     hex_lines(os.path.join(out, 'config.hex'), (config_word(r['line']) for r in records), 64)
 
     arrivals = []
@@ -593,14 +706,17 @@ def write_sched_vectors(run, out):
             row = record['snapshot'][i]
             snapshot.append(int.from_bytes(bytes(int(w) for w in row), 'little'))
         result = record['result']
-        compute.append(result['sums'][0] | (result['sums'][1] << 16)
-                       | (result['chosen_index'] << 32))
+        word = result['chosen_index']
+        for c, total in enumerate(result['sums']):
+            word |= total << (16 * c + 16)
+        compute.append(word)
         for i in range(ports):
-            compute_row.append(result['candidates'][0][i] | (result['candidates'][1][i] << 8)
-                               | (result['chosen'][i] << 16)
-                               | (result['corrected_valid'][i] << 24)
-                               | (result['corrected_output'][i] << 32)
-                               | (result['corrected_weight'][i] << 40))
+            word = (result['chosen'][i] | (result['corrected_valid'][i] << 8)
+                    | (result['corrected_output'][i] << 16)
+                    | (result['corrected_weight'][i] << 24))
+            for c, candidate in enumerate(result['candidates']):
+                word |= candidate[i] << (8 * c + 32)
+            compute_row.append(word)
 
     hex_lines(os.path.join(out, 'arrivals.hex'), arrivals, 4)
     hex_lines(os.path.join(out, 'qevt.hex'), qevt, 16)
@@ -608,14 +724,48 @@ def write_sched_vectors(run, out):
     hex_lines(os.path.join(out, 'grant.hex'), grants, 4)
     hex_lines(os.path.join(out, 'xsel.hex'), xsel, 4)
     hex_lines(os.path.join(out, 'snapshot.hex'), snapshot, 2 * ports)
-    hex_lines(os.path.join(out, 'compute.hex'), compute, 16)
-    hex_lines(os.path.join(out, 'compute_row.hex'), compute_row, 12)
+    hex_lines(os.path.join(out, 'compute.hex'), compute, 64)
+    hex_lines(os.path.join(out, 'compute_row.hex'), compute_row, 32)
 
     stats = run['stats']
     with open(os.path.join(out, 'summary.txt'), 'w') as handle:
         for key in sorted(stats):
             handle.write(f'{key:24s} {stats[key]}\n')
     return stats
+
+# =============================================================================
+# Quality files in the format of the quality harness
+# =============================================================================
+
+
+def run_quality(args, ports, out):
+    os.makedirs(out, exist_ok=True)
+    searchers = SEARCHERS[ports] if args.searchers is None else args.searchers
+    matrix_file = open(os.path.join(out, 'matrices.bin'), 'wb')
+    compute_file = open(os.path.join(out, 'compute.txt'), 'w')
+    slot_file = open(os.path.join(out, 'slots.txt'), 'w')
+    compute_file.write(f'# ports {ports} slots {args.slots} load {args.load:f} '
+                       f'traffic {args.traffic} seed {args.seed} candidates {searchers + 2}\n')
+
+    def sink(slot, record):
+        result = record['result']
+        matrix = np.array(record['snapshot'], np.uint8)
+        for i in range(ports):
+            if result['corrected_valid'][i]:
+                matrix[i, result['corrected_output'][i]] = result['corrected_weight'][i]
+        matrix_file.write(matrix.tobytes())
+        words = [slot] + result['sums'] + [result['chosen_index']] + result['chosen']
+        compute_file.write(' '.join(str(w) for w in words) + '\n')
+        served = sum(1 for d in record['deq'] if d is not None and not d[1])
+        accepted = sum(1 for a in record['arrivals'] if a is not None)
+        grants = sum(1 for g in record['grants'] if g is not None)
+        slot_file.write(f'{slot} {record["offered"]} {accepted} {served} {grants} '
+                        f'{record["stored"]}\n')
+
+    run = run_scheduler(args, ports, args.slots, np.random.default_rng(args.seed), sink)
+    for handle in (matrix_file, compute_file, slot_file):
+        handle.close()
+    return run['stats']
 
 # =============================================================================
 # Packet-level model of the whole block
@@ -832,13 +982,15 @@ def build_parser():
     parser.add_argument('--slots', type=int, default=4000)
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--out', default='vec')
-    parser.add_argument('--mode', default='both', choices=['sched', 'top', 'both'])
+    parser.add_argument('--mode', default='both', choices=['sched', 'top', 'both', 'quality'])
+    parser.add_argument('--searchers', type=int, default=None)
     parser.add_argument('--lengths', default='uniform:64:9216')
     parser.add_argument('--classes', default='all')
     parser.add_argument('--hot', type=int, default=0)
     parser.add_argument('--cells', type=int, default=0)
     parser.add_argument('--stall-prob', type=float, default=0.0)
     parser.add_argument('--stall', action='append', metavar='OUT:START:END')
+    parser.add_argument('--return-phase', type=int, default=None, choices=range(SLOT_CYCLES))
     parser.add_argument('--event', action='append', metavar='SLOT:PHASE:KEY=HEX')
     parser.add_argument('--format-error-rate', type=float, default=0.0)
     parser.add_argument('--dest-error-rate', type=float, default=0.0)
@@ -850,6 +1002,17 @@ def build_parser():
 def main(argv=None):
     args = build_parser().parse_args(argv)
     ports = args.ports
+    if args.searchers is not None and not 0 <= args.searchers <= 8:
+        raise SystemExit('--searchers takes 0 to 8')
+    if args.mode == 'quality':
+        # The harness drains every egress at once and returns credits in phase 2
+        args.stall_prob = 0.0
+        args.stall = None
+        args.return_phase = 2
+        args.cells = args.cells or (512 if ports <= 16 else 1024)
+        stats = run_quality(args, ports, args.out)
+        print('quality: ' + ' '.join(f'{k}={stats[k]}' for k in sorted(stats)))
+        return 0
     if args.mode in ('sched', 'both'):
         run = run_scheduler(args, ports, args.slots, np.random.default_rng(args.seed))
         folder = os.path.join(args.out, 'sched') if args.mode == 'both' else args.out

@@ -266,6 +266,167 @@ def test_corrected_weights_replace_granted_edges():
     assert result['corrected_weight'] == [0, 0, 0, 0]
 
 # =============================================================================
+# Searchers
+# =============================================================================
+
+
+def test_searcher_seed_state_rule():
+    # Low 31 bits of SEARCH_SEED XOR golden (s + 1), bit 0 forced when zero
+    assert model.Searchers(16, 4, 0x9E3779B9).lfsrs[0].state == 1
+    assert model.Searchers(16, 4, 0xBC6EF372).lfsrs[1].state == 1
+    seed = 0x12345678
+    states = [lfsr.state for lfsr in model.Searchers(64, 8, seed).lfsrs]
+    for index, state in enumerate(states):
+        u = (seed ^ ((0x9E3779B9 * (index + 1)) % (1 << 32))) & 0x7FFFFFFF
+        assert state == (u or 1)
+    assert len(set(states)) == 8
+
+
+def test_searcher_lfsr_step():
+    # f = s[30] XOR s[27], new state {s[29:0], f}
+    lfsr = model.Lfsr(31, 1 << 30)
+    lfsr.step()
+    assert lfsr.state == 1
+    lfsr = model.Lfsr(31, (1 << 30) | (1 << 27))
+    lfsr.step()
+    assert lfsr.state == 1 << 28
+    lfsr = model.Lfsr(31, 1 << 27)
+    lfsr.step()
+    assert lfsr.state == (1 << 28) | 1
+
+
+def test_searcher_draws_hand_worked():
+    # State 1 at four ports: 1 -> 4 -> 16 -> 64, low two bits 0 every time,
+    # so each pairing is N - 1
+    searchers = model.Searchers(4, 2, 0x9E3779B9)
+    assert searchers.lfsrs[0].state == 1
+    assert searchers.pairings()[0] == (3, 3, 3)
+    searchers.advance()
+    assert searchers.lfsrs[0].state == 64
+    # State 0b1001 at four ports: 0b100100 gives pairing 0 -> 3,
+    # 0b10010000 gives 3, 0b1001000000 gives 3; state 0b0110 gives 2, 1, 2
+    probe = model.Searchers(4, 1, 0)
+    probe.lfsrs[0].state = 0b0110
+    assert probe.pairings()[0] == (3, 3, 3)
+    probe.lfsrs[0].state = 0b10110
+    # 0b1011000 -> 0, 0b101100000 -> 0, then 0 again
+    assert probe.pairings()[0] == (3, 3, 3)
+    # Bit 29 reaches bit 30 after one step and feeds back on the second, so the
+    # state after two steps is 0b101 (pairing 1), then 0b10100 and 0b1010000
+    probe.lfsrs[0].state = (1 << 29) | 0b1
+    assert probe.pairings()[0] == (1, 3, 3)
+
+
+def test_searcher_draws_never_zero():
+    rng = random.Random(3)
+    for ports in (4, 16, 64):
+        searchers = model.Searchers(ports, 8, rng.getrandbits(32))
+        seen = set()
+        for _ in range(2000):
+            for row in searchers.pairings():
+                assert len(row) == 3
+                assert all(1 <= d <= ports - 1 for d in row), row
+                seen.update(row)
+            searchers.advance()
+        assert seen == set(range(1, ports)), ports
+
+
+def test_search_hand_worked_four_ports():
+    weights = np.array([[2, 0, 0, 3],
+                        [0, 1, 4, 0],
+                        [0, 5, 1, 0],
+                        [3, 0, 0, 2]])
+    # d = 3: (0, 3) gains 3 + 3 - 2 - 2 = 2, (1, 2) gains 4 + 5 - 1 - 1 = 7
+    assert model.search([0, 1, 2, 3], (3,), weights) == [3, 2, 1, 0]
+    # d = 1 and d = 2 then lose on every pair
+    assert model.search([0, 1, 2, 3], (3, 1, 2), weights) == [3, 2, 1, 0]
+    # d = 1 first: (0, 1) gains 0 + 0 - 2 - 1 < 0, (2, 3) gains 0 + 0 - 1 - 2 < 0
+    assert model.search([0, 1, 2, 3], (1, 1, 1), weights) == [0, 1, 2, 3]
+    # A gain of exactly 0 keeps the pair
+    flat = np.array([[1, 2, 0, 0], [2, 3, 0, 0], [0, 0, 0, 0], [0, 0, 0, 0]])
+    assert model.search([0, 1, 2, 3], (1, 1, 1), flat) == [0, 1, 2, 3]
+    # From [3, 2, 1, 0] with d = 1: (0, 1) gains 1 + 0 - 0 - 0, (2, 3) gains 0 + 0 - 0 - 1
+    step = np.array([[0, 0, 1, 0], [0, 0, 0, 0], [0, 0, 0, 0], [1, 0, 0, 0]])
+    assert model.search([3, 2, 1, 0], (1,), step) == [2, 3, 1, 0]
+
+
+def test_searcher_never_lowers_its_weight():
+    rng = np.random.default_rng(5)
+    for ports in (4, 16, 64):
+        rows = np.arange(ports)
+        for _ in range(200):
+            weights = rng.integers(0, 256, (ports, ports)) * (rng.random((ports, ports)) < 0.5)
+            start = list(rng.permutation(ports))
+            pairings = tuple(int(x) for x in rng.integers(1, ports, 3))
+            before = int(weights[rows, start].sum())
+            matching = list(start)
+            for d in pairings:
+                following = model.search(matching, (d,), weights)
+                assert sorted(following) == list(range(ports))
+                assert int(weights[rows, following].sum()) >= int(weights[rows, matching].sum())
+                matching = following
+            assert model.search(start, pairings, weights) == matching
+            assert int(weights[rows, matching].sum()) >= before
+
+
+def _scheduler_records(argv):
+    args = model.build_parser().parse_args(argv)
+    return model.run_scheduler(args, args.ports, args.slots, np.random.default_rng(args.seed))
+
+
+def test_searchers_start_from_chosen_two_back():
+    run = _scheduler_records(['--mode', 'sched', '--ports', '4', '--traffic', 'uniform',
+                              '--load', '0.9', '--slots', '300', '--seed', '3'])
+    assert run['searchers'] == 2
+    records = run['records']
+    searchers = model.Searchers(4, 2, model.RESET_CONFIG['search_seed'])
+    rows = np.arange(4)
+    wins = 0
+    for k, record in enumerate(records):
+        result = record['result']
+        start = list(range(4)) if k < 2 else records[k - 2]['result']['chosen']
+        if k >= 1:
+            assert result['pairings'] == searchers.pairings()
+            searchers.advance()
+        for index in (1, 2):
+            candidate = result['candidates'][index]
+            assert candidate == model.search(start, result['pairings'][index - 1],
+                                             record['snapshot'])
+            assert (int(record['snapshot'][rows, candidate].sum())
+                    >= int(record['snapshot'][rows, start].sum()))
+        held = list(range(4)) if k < 1 else records[k - 1]['result']['chosen']
+        assert result['candidates'][0] == held
+        assert len(result['candidates']) == 4 and len(result['sums']) == 4
+        wins += result['chosen_index'] in (1, 2)
+    assert wins > 0
+    # Computation 0 works on a zero snapshot, so every searcher keeps the identity
+    assert records[0]['result']['candidates'][1:3] == [[0, 1, 2, 3]] * 2
+
+
+def test_search_seed_load_reloads_at_slot_end():
+    base = ['--mode', 'sched', '--ports', '16', '--traffic', 'uniform', '--load', '0.9',
+            '--slots', '40', '--seed', '2']
+    run = _scheduler_records(base + ['--event', '10:4:search_seed=1234abcd',
+                                     '--event', '20:7:seed_load=1'])
+    plain = _scheduler_records(base)
+    pairings = [r['result']['pairings'] for r in run['records']]
+    reference = [r['result']['pairings'] for r in plain['records']]
+    # Computation 21 still draws from the state held in slot 20
+    assert pairings[:22] == reference[:22]
+    fresh = model.Searchers(16, 4, 0x1234ABCD)
+    for k in range(22, 40):
+        assert pairings[k] == fresh.pairings(), k
+        fresh.advance()
+    assert pairings[22] != reference[22]
+
+
+def test_no_searchers_gives_two_candidates():
+    run = _scheduler_records(['--mode', 'sched', '--ports', '16', '--traffic', 'uniform',
+                              '--load', '0.9', '--slots', '50', '--seed', '1',
+                              '--searchers', '0'])
+    assert all(len(r['result']['candidates']) == 2 for r in run['records'])
+
+# =============================================================================
 # Buffer manager class round robin
 # =============================================================================
 

@@ -33,7 +33,10 @@ def read_header(path):
     if not words or words[0] != '#':
         fail(f'{path} has no header line')
     fields = dict(zip(words[1::2], words[2::2]))
-    return int(fields['ports']), int(fields['slots']), fields['traffic'], float(fields['load'])
+    if 'candidates' not in fields:
+        fail(f'{path} names no candidate count')
+    return (int(fields['ports']), int(fields['slots']), fields['traffic'], float(fields['load']),
+            int(fields['candidates']))
 
 
 def verdict(met):
@@ -43,6 +46,8 @@ def verdict(met):
 def main():
     parser = argparse.ArgumentParser(description='scheduler quality figures')
     parser.add_argument('run', help='folder written by the quality harness')
+    parser.add_argument('--compare', metavar='DIR',
+                        help='folder of a second run of the same stimulus, compared line by line')
     args = parser.parse_args()
 
     compute_path = os.path.join(args.run, 'compute.txt')
@@ -54,14 +59,14 @@ def main():
     if linear_sum_assignment is None:
         fail('scipy is not installed (pip install scipy)')
 
-    ports, slots, traffic, load = read_header(compute_path)
+    ports, slots, traffic, load, candidates = read_header(compute_path)
     slot_table = np.loadtxt(slot_path, dtype=np.int64, ndmin=2)
     compute = np.loadtxt(compute_path, dtype=np.int64, ndmin=2)
     matrices = np.fromfile(matrix_path, dtype=np.uint8)
     if slot_table.shape != (slots, 6):
         fail(f'slots.txt holds {slot_table.shape[0]} slots, expected {slots}')
     count = compute.shape[0]
-    if count < slots - 1 or compute.shape[1] != 4 + ports:
+    if count < slots - 1 or compute.shape[1] != 2 + candidates + ports:
         fail(f'compute.txt holds {count} computations for {slots} slots')
     if matrices.size != count * ports * ports:
         fail(f'matrices.bin holds {matrices.size} bytes for {count} computations')
@@ -81,10 +86,12 @@ def main():
     growth = tail.mean() / base.mean() if trend_known and base.mean() > 0 else float('nan')
 
     # Chosen weight against maximum-weight matching
-    chosen_index = compute[:, 3]
-    sums = compute[:, 1:3]
+    chosen_index = compute[:, 1 + candidates]
+    sums = compute[:, 1:1 + candidates]
+    if (chosen_index < 0).any() or (chosen_index >= candidates).any():
+        fail('compute.txt holds a chosen index outside the candidates')
     chosen_sum = sums[np.arange(count), chosen_index]
-    chosen_perm = compute[:, 4:]
+    chosen_perm = compute[:, 2 + candidates:]
     rows = np.arange(ports)
     recomputed = matrices[np.arange(count)[:, None], rows[None, :], chosen_perm].astype(np.int64).sum(1)
     inconsistent = int((recomputed != chosen_sum).sum())
@@ -94,8 +101,8 @@ def main():
         best[k] = int(matrices[k][row, col].astype(np.int64).sum())
     weight_ratio = chosen_sum.mean() / best.mean() if best.mean() > 0 else float('nan')
 
-    print(f'run: {ports} ports, {traffic} traffic, load {load:.3f}, {slots} slots, '
-          f'{count} computations')
+    print(f'run: {ports} ports, {candidates - 2} searchers, {traffic} traffic, load {load:.3f}, '
+          f'{slots} slots, {count} computations')
     print(f'{"figure":44s} {"value":>12s} {"target":>12s}  result')
     print(f'{"served / offered cells":44s} {served_ratio:12.4f} {">= " + str(SERVED_RATIO_MIN):>12s}  '
           f'{verdict(served_ratio >= SERVED_RATIO_MIN)}')
@@ -112,12 +119,60 @@ def main():
           f'refused at full buffers {offered - accepted}')
     print(f'mean occupancy: slots 10000-15000 {base.mean() if base.size else float("nan"):.1f}, '
           f'last 5000 {tail.mean():.1f} cells')
-    print(f'mean chosen weight {chosen_sum.mean():.1f}, mean maximum weight {best.mean():.1f}, '
-          f'random candidate chosen in {int((chosen_index != 0).sum())} computations')
+    searcher_wins = int(((chosen_index >= 1) & (chosen_index <= candidates - 2)).sum())
+    print(f'mean chosen weight {chosen_sum.mean():.1f}, mean maximum weight {best.mean():.1f}')
+    print(f'computations won: held {int((chosen_index == 0).sum())}, searchers {searcher_wins}, '
+          f'random {int((chosen_index == candidates - 1).sum())}')
+    status = 0
     if inconsistent:
-        print(f'warning: {inconsistent} computations report a chosen sum that differs from the '
+        print(f'quality: {inconsistent} computations report a chosen sum that differs from the '
               f'dumped matrix')
-    return 0
+        status = 1
+    if args.compare:
+        status |= compare(args.run, args.compare)
+    return status
+
+
+def compare(run, other):
+    """First difference of two runs of one stimulus, file by file.
+
+    The harness ends before the result of its last computation appears, so
+    the computations are compared over the shorter run, which may lack one.
+    """
+    status = 0
+    lines = {}
+    for name in ('compute.txt', 'slots.txt'):
+        pair = []
+        for folder in (run, other):
+            path = os.path.join(folder, name)
+            if not os.path.exists(path):
+                fail(f'missing {path}')
+            with open(path) as handle:
+                pair.append([line.split() for line in handle])
+        lines[name] = pair
+        left, right = pair
+        allowed = 1 if name == 'compute.txt' else 0
+        if abs(len(left) - len(right)) > allowed:
+            print(f'{name}: {len(left)} lines against {len(right)}')
+            status = 1
+            continue
+        for number, (a, b) in enumerate(zip(left, right)):
+            if a != b:
+                print(f'{name}: first difference on line {number + 1}')
+                print(f'  {run}: {" ".join(a[:12])}')
+                print(f'  {other}: {" ".join(b[:12])}')
+                status = 1
+                break
+        else:
+            print(f'{name}: identical over {min(len(left), len(right))} lines')
+    count = min(len(side) for side in lines['compute.txt']) - 1
+    ports = int(lines['compute.txt'][0][0][2])
+    size = count * ports * ports
+    with open(os.path.join(run, 'matrices.bin'), 'rb') as left, \
+            open(os.path.join(other, 'matrices.bin'), 'rb') as right:
+        same = left.read(size) == right.read(size)
+    print(f'matrices.bin: {"identical" if same else "DIFFERENT"} over {count} computations')
+    return status | (0 if same else 1)
 
 
 if __name__ == '__main__':

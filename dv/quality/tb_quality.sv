@@ -10,7 +10,7 @@ module tb_quality #(
   import mps_pkg::*;
 
   localparam int PORT_W         = $clog2(NUM_PORTS);
-  localparam int NUM_CANDIDATES = 2;
+  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
   localparam int HALF_PERIOD    = 5;
   localparam int CREDIT_PHASE   = 2;
 
@@ -174,8 +174,9 @@ module tb_quality #(
         $fwrite(matrix_fd, "%u", word);
       end
     end
-    $fwrite(compute_fd, "%0d %0d %0d %0d", k, obs_if.candidate_sum[0], obs_if.candidate_sum[1],
-            obs_if.chosen_index);
+    $fwrite(compute_fd, "%0d", k);
+    for (int c = 0; c < NUM_CANDIDATES; c++) $fwrite(compute_fd, " %0d", obs_if.candidate_sum[c]);
+    $fwrite(compute_fd, " %0d", obs_if.chosen_index);
     for (int i = 0; i < NUM_PORTS; i++) $fwrite(compute_fd, " %0d", obs_if.chosen[i]);
     $fwrite(compute_fd, "\n");
   endtask
@@ -256,8 +257,8 @@ module tb_quality #(
     slot_fd    = $fopen({out_dir, "/slots.txt"}, "w");
     if (matrix_fd == 0 || compute_fd == 0 || slot_fd == 0)
       $fatal(1, "TEST FAILED: cannot write to %s", out_dir);
-    $fwrite(compute_fd, "# ports %0d slots %0d load %f traffic %s seed %0d\n", NUM_PORTS, slots,
-            load, traffic, seed);
+    $fwrite(compute_fd, "# ports %0d slots %0d load %f traffic %s seed %0d candidates %0d\n",
+            NUM_PORTS, slots, load, traffic, seed, NUM_CANDIDATES);
 
     rst_n                   = 1'b0;
     slot_if.phase           = '0;

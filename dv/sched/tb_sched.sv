@@ -11,7 +11,8 @@ module tb_sched #(
   import mps_pkg::*;
 
   localparam int PORT_W         = $clog2(NUM_PORTS);
-  localparam int NUM_CANDIDATES = 2;
+  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
+  localparam int RANDOM_INDEX   = NUM_SEARCHERS + 1;
   localparam int SUM_W          = WEIGHT_W + PORT_W;
   localparam int ROWS           = MAX_SLOTS * NUM_PORTS;
   localparam int ROW_W          = NUM_PORTS * WEIGHT_W;
@@ -85,8 +86,8 @@ module tb_sched #(
   logic [15:0]      grant_mem       [0:ROWS-1];
   logic [15:0]      xsel_mem        [0:ROWS-1];
   logic [ROW_W-1:0] snapshot_mem    [0:ROWS-1];
-  logic [63:0]      compute_mem     [0:MAX_SLOTS-1];
-  logic [47:0]      compute_row_mem [0:ROWS-1];
+  logic [255:0]     compute_mem     [0:MAX_SLOTS-1];
+  logic [127:0]     compute_row_mem [0:ROWS-1];
 
   // --------------------------------------------------------------------------
   // Buffer manager and egress state
@@ -117,6 +118,9 @@ module tb_sched #(
   int          latency_min;
   int          latency_max;
   int          latency_count;
+  int          wins [NUM_CANDIDATES];
+  int          min_searcher_wins;
+  int          searcher_wins;
   longint      cycle_total;
   longint      snap_seen [0:MAX_SLOTS-1];
   string       vector_dir;
@@ -335,8 +339,10 @@ module tb_sched #(
     int          slot;
     int          row;
     logic [15:0] expected;
-    logic [63:0] summary;
-    logic [47:0] detail;
+    logic [255:0] summary;
+    logic [127:0] detail;
+    logic [15:0]  expected_sum;
+    logic [7:0]   expected_output;
     bit          match_now;
     bit          match_next;
     bit          select_ok;
@@ -374,33 +380,38 @@ module tb_sched #(
       if (k < slots) begin
         summary = compute_mem[k];
         checked_results++;
-        if (obs_if.candidate_sum[0] != SUM_W'(summary[15:0])
-            || obs_if.candidate_sum[1] != SUM_W'(summary[31:16]))
-          fail($sformatf("computation %0d sums %0d %0d, expected %0d %0d", k,
-                         obs_if.candidate_sum[0], obs_if.candidate_sum[1],
-                         summary[15:0], summary[31:16]));
-        if (obs_if.chosen_index != summary[32])
+        for (int c = 0; c < NUM_CANDIDATES; c++) begin
+          expected_sum = summary[16*c+16 +: 16];
+          if (obs_if.candidate_sum[c] != SUM_W'(expected_sum))
+            fail($sformatf("computation %0d sum of candidate %0d: %0d, expected %0d", k, c,
+                           obs_if.candidate_sum[c], expected_sum));
+        end
+        if (obs_if.chosen_index != summary[7:0])
           fail($sformatf("computation %0d chosen index %0d, expected %0d", k,
-                         obs_if.chosen_index, summary[32]));
+                         obs_if.chosen_index, summary[7:0]));
+        if (int'(summary[7:0]) < NUM_CANDIDATES && obs_if.chosen_index == summary[7:0]) begin
+          wins[int'(summary[7:0])]++;
+          if (summary[7:0] != 0 && int'(summary[7:0]) != RANDOM_INDEX) searcher_wins++;
+        end
         for (int i = 0; i < NUM_PORTS; i++) begin
           detail = compute_row_mem[k * NUM_PORTS + i];
-          if (obs_if.candidate[0][i] != PORT_W'(detail[7:0]))
-            fail($sformatf("computation %0d held candidate input %0d: %0d, expected %0d", k, i,
-                           obs_if.candidate[0][i], detail[7:0]));
-          if (obs_if.candidate[1][i] != PORT_W'(detail[15:8]))
-            fail($sformatf("computation %0d random candidate input %0d: %0d, expected %0d", k, i,
-                           obs_if.candidate[1][i], detail[15:8]));
-          if (obs_if.chosen[i] != PORT_W'(detail[23:16]))
+          for (int c = 0; c < NUM_CANDIDATES; c++) begin
+            expected_output = detail[8*c+32 +: 8];
+            if (obs_if.candidate[c][i] != PORT_W'(expected_output))
+              fail($sformatf("computation %0d candidate %0d input %0d: %0d, expected %0d", k, c,
+                             i, obs_if.candidate[c][i], expected_output));
+          end
+          if (obs_if.chosen[i] != PORT_W'(detail[7:0]))
             fail($sformatf("computation %0d chosen input %0d: %0d, expected %0d", k, i,
-                           obs_if.chosen[i], detail[23:16]));
-          if (obs_if.corrected_valid[i] != detail[24])
+                           obs_if.chosen[i], detail[7:0]));
+          if (obs_if.corrected_valid[i] != detail[8])
             fail($sformatf("computation %0d corrected valid input %0d: %0b, expected %0b", k, i,
-                           obs_if.corrected_valid[i], detail[24]));
-          else if (detail[24] && (obs_if.corrected_output[i] != PORT_W'(detail[39:32])
-                                  || obs_if.corrected_weight[i] != detail[47:40]))
+                           obs_if.corrected_valid[i], detail[8]));
+          else if ((obs_if.corrected_output[i] != PORT_W'(detail[23:16])
+                                 || obs_if.corrected_weight[i] != detail[31:24]))
             fail($sformatf("computation %0d corrected edge input %0d: %0d weight %0d, expected %0d weight %0d",
                            k, i, obs_if.corrected_output[i], obs_if.corrected_weight[i],
-                           detail[39:32], detail[47:40]));
+                           detail[23:16], detail[31:24]));
         end
       end
     end
@@ -519,6 +530,8 @@ module tb_sched #(
     latency_min   = 1 << 30;
     latency_max   = -1;
     latency_count = 0;
+    searcher_wins = 0;
+    for (int c = 0; c < NUM_CANDIDATES; c++) wins[c] = 0;
     begin
       if (!$value$plusargs("seed=%d", tb_seed)) tb_seed = 1;
       void'($urandom(tb_seed));
@@ -528,6 +541,10 @@ module tb_sched #(
       $readmemh({vector_dir, "/meta.hex"}, meta_mem);
       if ($isunknown(meta_mem[0]) || meta_mem[0] != NUM_PORTS)
         $fatal(1, "TEST FAILED: vectors %s are not for %0d ports", vector_dir, NUM_PORTS);
+      if ($isunknown(meta_mem[2]) || meta_mem[2] != NUM_CANDIDATES)
+        $fatal(1, "TEST FAILED: vectors %s carry %0d candidates, the testbench %0d", vector_dir,
+               meta_mem[2], NUM_CANDIDATES);
+      if (!$value$plusargs("min_searcher_wins=%d", min_searcher_wins)) min_searcher_wins = 0;
       slots = int'(meta_mem[1]);
       if (slots > MAX_SLOTS || slots < 8)
         $fatal(1, "TEST FAILED: %0d slots outside the testbench range", slots);
@@ -568,6 +585,11 @@ module tb_sched #(
                checked_results, checked_grants);
       $display("snapshot to crossbar select: %0d to %0d cycles over %0d computations",
                latency_min, latency_max, latency_count);
+      $display("computations won: held %0d, searchers %0d, random %0d", wins[0], searcher_wins,
+               wins[RANDOM_INDEX]);
+      if (searcher_wins < min_searcher_wins)
+        fail($sformatf("%0d computations won by a searcher, the run needs %0d", searcher_wins,
+                       min_searcher_wins));
       if (latency_count > 0 && (latency_min != 24 || latency_max != 24))
         fail($sformatf("snapshot to select latency %0d to %0d cycles, expected 24",
                        latency_min, latency_max));
