@@ -95,7 +95,7 @@ format:
 QUALITY_DIR = build/quality_$(BUILD)
 
 quality: | build
-	@mkdir -p $(QUALITY_DIR)/obj
+	@mkdir -p $(QUALITY_DIR)/obj $(QUALITY_DIR)/run
 	python3 -c 'import scipy' 2> /dev/null || python3 -m pip install --quiet scipy
 	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 4 --top-module tb_quality \
 	  $(PARAMS_$(BUILD)) -Mdir $(QUALITY_DIR)/obj -o sim \
