@@ -102,10 +102,10 @@ def build(args, test, compile_args, build_dir):
     return (os.path.join(obj_dir, "sim") if code == 0 else None), tag
 
 
-def simulate(args, test, name, binary, plusargs, seed, build_dir):
+def simulate(args, test, name, command, plusargs, build_dir):
+    """Runs one simulation and judges it by its exit code and closing line."""
     vec_root = os.path.join(build_dir, "vec", test)
-    plusargs = [word.replace("@vec/", vec_root + "/") for word in plusargs]
-    command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % seed] + plusargs
+    command = command + [word.replace("@vec/", vec_root + "/") for word in plusargs]
     log_path = os.path.join(build_dir, "logs", test, name + ".log")
     code, seconds = run(command, log_path, args.run_timeout)
     with open(log_path) as log:
@@ -114,20 +114,13 @@ def simulate(args, test, name, binary, plusargs, seed, build_dir):
     return passed, seconds, log_path
 
 
-def simulate_once(args, test, name, compile_args, plusargs, build_dir):
-    vec_root = os.path.join(build_dir, "vec", test)
-    plusargs = [word.replace("@vec/", vec_root + "/") for word in plusargs]
+def run_command(args, test, compile_args):
+    """Command of a simulator that builds and runs in one step."""
     command = shlex.split(args.sim_run) + ["--top", "tb_" + test, "--seed", str(args.seed)]
     command += list(compile_args) + args.build_params.get(test, [])
     for file_list in args.file_lists + [os.path.join("dv", test, "tb.f")]:
         command += ["-f", file_list]
-    command += plusargs
-    log_path = os.path.join(build_dir, "logs", test, name + ".log")
-    code, seconds = run(command, log_path, args.run_timeout)
-    with open(log_path) as log:
-        text = log.read()
-    passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    return passed, seconds, log_path
+    return command
 
 
 # ----------------------------------------------------------------------------
@@ -179,14 +172,13 @@ def main():
         if missing:
             return (full, False, "could not make " + missing)
         if args.sim_run:
-            passed, seconds, log_path = simulate_once(args, test, name, compile_args, plusargs,
-                                                      build_dir)
+            command = run_command(args, test, compile_args)
         else:
             binary, tag = binaries[compile_args]
             if binary is None:
                 return (full, False, "build failed, see logs/%s/build_%s.log" % (test, tag))
-            passed, seconds, log_path = simulate(args, test, name, binary, plusargs, args.seed,
-                                                 build_dir)
+            command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed]
+        passed, seconds, log_path = simulate(args, test, name, command, plusargs, build_dir)
         return (full, passed, "%.1f s, %s" % (seconds, os.path.relpath(log_path, ROOT)))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
