@@ -70,7 +70,10 @@ def run_row(row, args):
         return ident, "not run", text
     if "wall-clock time-out" in open_logs(work):
         return ident, "time-out", text
-    if " FAIL " in text or "KNOWN FAILURE" in text:
+    # A run that is a known failure fails without the mutant too, so it kills nothing
+    if "KNOWN FAILURE" in text:
+        return ident, "not run", text
+    if " FAIL " in text:
         return ident, "killed", text
     if " PASS " in text:
         return ident, "survived", text
