@@ -33,6 +33,12 @@ package mps_pkg;
   localparam int CLASS_WEIGHT_W = 4;
   localparam int TIMEOUT_W = 16;
   localparam int SEED_W = 32;
+  localparam int NUM_GROUPS = 64;
+
+  // Statistics event widths
+  localparam int STAT_BYTES_W = 6;  // bytes of one beat, 0 to 32
+  localparam int BUF_COUNT_W = 11;  // cells held by one buffer manager, 0 to 1,024
+  localparam int FIFO_COUNT_W = 7;  // cells in one egress FIFO, 0 to 64
 
   // s_axis_tuser, sampled on the first beat of a packet
   localparam int TUSER_IN_W = 9;

@@ -5,6 +5,7 @@ rtl/if/mps_slot_if.sv
 rtl/if/mps_cell_if.sv
 rtl/if/mps_qevt_if.sv
 rtl/if/mps_grant_if.sv
+rtl/if/mps_mchead_if.sv
 rtl/if/mps_lane_if.sv
 rtl/if/mps_xsel_if.sv
 rtl/if/mps_credit_if.sv

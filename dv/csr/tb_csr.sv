@@ -125,7 +125,7 @@ module tb_csr #(
     assign stat[p].drop_dest      = events[p][EV_DEST];
     assign stat[p].drop_format    = events[p][EV_FORMAT];
     assign stat[p].drop_disabled  = events[p][EV_DISABLE];
-    assign stat[p].drop_multicast = events[p][EV_MCAST];
+    assign stat[p].drop_group = events[p][EV_MCAST];
     assign stat[p].tx_packet      = events[p][EV_TX];
     assign stat[p].tx_error       = events[p][EV_TX_ERR];
   end

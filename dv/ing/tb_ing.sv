@@ -453,7 +453,7 @@ module tb_ing
       got_dest      += int'(stat.drop_dest);
       got_format    += int'(stat.drop_format);
       got_disabled  += int'(stat.drop_disabled);
-      got_multicast += int'(stat.drop_multicast);
+      got_multicast += int'(stat.drop_group);
     end
   end
 

@@ -30,6 +30,8 @@ module tb_sched #(
   mps_qevt_if      #(.NUM_PORTS(NUM_PORTS))                           qevt_if [NUM_PORTS] ();
   mps_grant_if     #(.NUM_PORTS(NUM_PORTS))                           grant_if [NUM_PORTS] ();
   mps_credit_if                                                       credit_if [NUM_PORTS] ();
+  mps_mchead_if    #(.NUM_PORTS(NUM_PORTS))                           mchead_if [NUM_PORTS] ();
+  mps_stat_if                                                         stat_if [NUM_PORTS] ();
   mps_xsel_if      #(.NUM_PORTS(NUM_PORTS))                           xsel_if ();
   mps_sched_obs_if #(.NUM_PORTS(NUM_PORTS), .NUM_CANDIDATES(NUM_CANDIDATES)) obs_if ();
 
@@ -43,10 +45,24 @@ module tb_sched #(
     .cfg    (cfg_if),
     .qevt   (qevt_if),
     .grant  (grant_if),
+    .mchead (mchead_if),
     .credit (credit_if),
+    .stat   (stat_if),
     .xsel   (xsel_if),
     .obs    (obs_if)
   );
+
+  // No multicast heads in this harness
+  for (genvar h = 0; h < NUM_PORTS; h++) begin : g_mchead
+    assign mchead_if[h].cur_valid   = 1'b0;
+    assign mchead_if[h].cur_class   = '0;
+    assign mchead_if[h].cur_fanout  = '0;
+    assign mchead_if[h].cur_ts      = '0;
+    assign mchead_if[h].next_valid  = 1'b0;
+    assign mchead_if[h].next_class  = '0;
+    assign mchead_if[h].next_fanout = '0;
+    assign mchead_if[h].next_ts     = '0;
+  end
 
   // --------------------------------------------------------------------------
   // Per-port wiring of the interface arrays

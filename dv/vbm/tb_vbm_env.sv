@@ -29,6 +29,8 @@ module tb_vbm_env
   mps_cell_if                          cell_bus ();
   mps_qevt_if  #(.NUM_PORTS(NUM_PORTS)) qevt ();
   mps_grant_if #(.NUM_PORTS(NUM_PORTS)) grant ();
+  mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead ();
+  mps_stat_if                          stat ();
   mps_lane_if                          lane ();
 
   mps_vbm #(
@@ -43,6 +45,8 @@ module tb_vbm_env
     .cell_in  (cell_bus),
     .qevt    (qevt),
     .grant   (grant),
+    .mchead  (mchead),
+    .stat    (stat),
     .lane    (lane)
   );
 
@@ -400,6 +404,7 @@ module tb_vbm_env
 
     grant.kind        <= GRANT_NONE;
     grant.output_port <= PORT_W'($urandom_range(NUM_PORTS - 1));
+    grant.free        <= 1'($urandom_range(1));
     if (next_phase == int'(PHASE_EVENT)) begin
       if (chance(grant_percent)) begin
         int j;
@@ -439,6 +444,7 @@ module tb_vbm_env
     cell_bus.data  = '0;
     grant.kind        = GRANT_NONE;
     grant.output_port = '0;
+    grant.free        = 1'b0;
     cfg.input_enable  = '1;
     cfg.output_enable = '1;
     cfg.class_weight  = 16'h1111;

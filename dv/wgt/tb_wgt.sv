@@ -28,6 +28,8 @@ module tb_wgt;
   mps_grant_if  #(.NUM_PORTS(NUM_PORTS))   grant  [NUM_PORTS] ();
   mps_xsel_if   #(.NUM_PORTS(NUM_PORTS))   xsel ();
   mps_credit_if                            credit [NUM_PORTS] ();
+  mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead [NUM_PORTS] ();
+  mps_stat_if                            stat   [NUM_PORTS] ();
 
   mps_slot_timer u_timer (
     .clk   (clk),
@@ -59,9 +61,23 @@ module tb_wgt;
     .chosen (chosen),
     .issue  (issue),
     .grant  (grant),
+    .mchead (mchead),
     .xsel   (xsel),
-    .credit (credit)
+    .credit (credit),
+    .stat   (stat)
   );
+
+  // No multicast heads in this harness
+  for (genvar h = 0; h < NUM_PORTS; h++) begin : g_mchead
+    assign mchead[h].cur_valid   = 1'b0;
+    assign mchead[h].cur_class   = '0;
+    assign mchead[h].cur_fanout  = '0;
+    assign mchead[h].cur_ts      = '0;
+    assign mchead[h].next_valid  = 1'b0;
+    assign mchead[h].next_class  = '0;
+    assign mchead[h].next_fanout = '0;
+    assign mchead[h].next_ts     = '0;
+  end
 
   // --------------------------------------------------------------------------
   // Stimulus signals

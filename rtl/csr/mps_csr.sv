@@ -249,14 +249,14 @@ module mps_csr #(
 
     assign drop_dest[p] = stat[p].drop_dest;
     assign drop_format[p] = stat[p].drop_format;
-    assign drop_multicast[p] = stat[p].drop_multicast;
+    assign drop_multicast[p] = stat[p].drop_group;
 
     // Drop kinds are separate pulses, so one cycle can count several.
     assign increment[STAT_RX_PACKETS] = INCREMENT_W'(stat[p].rx_packet);
     assign increment[STAT_RX_DROPS]   = INCREMENT_W'(stat[p].drop_dest)
                                         + INCREMENT_W'(stat[p].drop_format)
                                         + INCREMENT_W'(stat[p].drop_disabled)
-                                        + INCREMENT_W'(stat[p].drop_multicast);
+                                        + INCREMENT_W'(stat[p].drop_group);
     assign increment[STAT_TX_PACKETS] = INCREMENT_W'(stat[p].tx_packet);
     assign increment[STAT_TX_ERRORS] = INCREMENT_W'(stat[p].tx_error);
 
@@ -375,5 +375,6 @@ module mps_csr #(
   assign cfg.rnd_seed         = rnd_seed_q;
   assign cfg.search_seed      = search_seed_q;
   assign cfg.seed_load        = seed_load_q;
+  assign cfg.group_mask       = '0;
 
 endmodule

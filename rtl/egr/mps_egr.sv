@@ -364,5 +364,9 @@ module mps_egr
 
   assign stat.tx_packet = tx_packet_q;
   assign stat.tx_error  = tx_error_q;
+  assign stat.tx_multicast = 1'b0;
+  assign stat.tx_bytes     = '0;
+  assign stat.null_cell    = 1'b0;
+  assign stat.fifo_level   = '0;
 
 endmodule

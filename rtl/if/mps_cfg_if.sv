@@ -18,6 +18,7 @@ interface mps_cfg_if #(
   logic         [     SEED_W-1:0]                     rnd_seed;
   logic         [     SEED_W-1:0]                     search_seed;
   logic                                               seed_load;
+  logic         [ NUM_GROUPS-1:0][     NUM_PORTS-1:0] group_mask;
 
   modport csr(
     output input_enable,
@@ -30,7 +31,8 @@ interface mps_cfg_if #(
     output pack_timeout,
     output rnd_seed,
     output search_seed,
-    output seed_load
+    output seed_load,
+    output group_mask
   );
   modport unit(
     input input_enable,
@@ -43,6 +45,7 @@ interface mps_cfg_if #(
     input pack_timeout,
     input rnd_seed,
     input search_seed,
-    input seed_load
+    input seed_load,
+    input group_mask
   );
 endinterface

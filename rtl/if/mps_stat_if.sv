@@ -2,31 +2,71 @@
 // mps_stat_if.sv : per-port statistics events to mps_csr
 // ============================================================================
 
-// Each signal is a one-cycle pulse that counts one event.
+// Single-bit signals are one-cycle pulses that count one event. The byte
+// fields add their value in every cycle. cells_held and fifo_level are levels
+// that the registers sample every cycle for the high-water marks.
 interface mps_stat_if;
-  logic rx_packet;
-  logic drop_dest;
-  logic drop_format;
-  logic drop_disabled;
-  logic drop_multicast;
-  logic tx_packet;
-  logic tx_error;
+  import mps_pkg::*;
+
+  // Ingress
+  logic                    rx_packet;
+  logic                    rx_multicast;
+  logic [STAT_BYTES_W-1:0] rx_bytes;
+  logic                    drop_dest;
+  logic                    drop_format;
+  logic                    drop_disabled;
+  logic                    drop_group;
+
+  // Buffer manager
+  logic                    cell_enqueued;
+  logic [ BUF_COUNT_W-1:0] cells_held;
+
+  // Fill
+  logic                    no_credit;
+
+  // Egress
+  logic                    tx_packet;
+  logic                    tx_error;
+  logic                    tx_multicast;
+  logic [STAT_BYTES_W-1:0] tx_bytes;
+  logic                    null_cell;
+  logic [FIFO_COUNT_W-1:0] fifo_level;
 
   modport ing(
     output rx_packet,
+    output rx_multicast,
+    output rx_bytes,
     output drop_dest,
     output drop_format,
     output drop_disabled,
-    output drop_multicast
+    output drop_group
   );
-  modport egr(output tx_packet, output tx_error);
+  modport vbm(output cell_enqueued, output cells_held);
+  modport fill(output no_credit);
+  modport egr(
+    output tx_packet,
+    output tx_error,
+    output tx_multicast,
+    output tx_bytes,
+    output null_cell,
+    output fifo_level
+  );
   modport csr(
     input rx_packet,
+    input rx_multicast,
+    input rx_bytes,
     input drop_dest,
     input drop_format,
     input drop_disabled,
-    input drop_multicast,
+    input drop_group,
+    input cell_enqueued,
+    input cells_held,
+    input no_credit,
     input tx_packet,
-    input tx_error
+    input tx_error,
+    input tx_multicast,
+    input tx_bytes,
+    input null_cell,
+    input fifo_level
   );
 endinterface

@@ -415,7 +415,9 @@ module mps_ing
   assign stat.drop_dest      = stat_drop_dest_q;
   assign stat.drop_format    = stat_drop_format_q;
   assign stat.drop_disabled  = stat_drop_disabled_q;
-  assign stat.drop_multicast = stat_drop_multicast_q;
+  assign stat.drop_group     = stat_drop_multicast_q;
+  assign stat.rx_multicast   = 1'b0;
+  assign stat.rx_bytes       = '0;
 
   // --------------------------------------------------------------------------
   // Cell FIFO

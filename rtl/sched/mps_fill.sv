@@ -15,8 +15,10 @@ module mps_fill
         mps_match_if.dst    chosen,
         mps_issue_if.fill   issue,
         mps_grant_if.sched  grant [NUM_PORTS],
+        mps_mchead_if.sched mchead[NUM_PORTS],
         mps_xsel_if.sched   xsel,
-        mps_credit_if.sched credit[NUM_PORTS]
+        mps_credit_if.sched credit[NUM_PORTS],
+        mps_stat_if.fill    stat  [NUM_PORTS]
 );
 
   localparam int PORT_W = $clog2(NUM_PORTS);
@@ -108,6 +110,8 @@ module mps_fill
     assign grant_kind[i]        = grant_valid_q[i] ? GRANT_UNICAST : GRANT_NONE;
     assign grant[i].kind        = grant_kind[i];
     assign grant[i].output_port = grant_output_q[i];
+    assign grant[i].free        = 1'b0;
+    assign stat[i].no_credit    = 1'b0;
   end
 
   assign issue.grant_valid    = grant_valid_q;

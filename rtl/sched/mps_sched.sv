@@ -14,7 +14,9 @@ module mps_sched #(
         mps_cfg_if.unit        cfg,
         mps_qevt_if.sched      qevt  [NUM_PORTS],
         mps_grant_if.sched     grant [NUM_PORTS],
+        mps_mchead_if.sched    mchead[NUM_PORTS],
         mps_credit_if.sched    credit[NUM_PORTS],
+        mps_stat_if.fill       stat  [NUM_PORTS],
         mps_xsel_if.sched      xsel,
         mps_sched_obs_if.sched obs
 );
@@ -106,8 +108,10 @@ module mps_sched #(
     .chosen(chosen),
     .issue (issue),
     .grant (grant),
+    .mchead(mchead),
     .xsel  (xsel),
-    .credit(credit)
+    .credit(credit),
+    .stat  (stat)
   );
 
 endmodule

@@ -79,6 +79,7 @@ module mps_top
   mps_cell_if cells[NUM_PORTS] ();
   mps_qevt_if #(.NUM_PORTS(NUM_PORTS)) qevt[NUM_PORTS] ();
   mps_grant_if #(.NUM_PORTS(NUM_PORTS)) grant[NUM_PORTS] ();
+  mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead[NUM_PORTS] ();
   mps_lane_if lane_in[NUM_PORTS] ();
   mps_lane_if lane_out[NUM_PORTS] ();
   mps_credit_if credit[NUM_PORTS] ();
@@ -149,6 +150,8 @@ module mps_top
       .cell_in(cells[port]),
       .qevt   (qevt[port]),
       .grant  (grant[port]),
+      .mchead (mchead[port]),
+      .stat   (stat[port]),
       .lane   (lane_in[port])
     );
 
@@ -185,7 +188,9 @@ module mps_top
     .cfg   (cfg),
     .qevt  (qevt),
     .grant (grant),
+    .mchead(mchead),
     .credit(credit),
+    .stat  (stat),
     .xsel  (xsel),
     .obs   (obs)
   );

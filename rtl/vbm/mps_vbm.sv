@@ -19,6 +19,8 @@ module mps_vbm
         mps_cell_if.vbm                          cell_in,
         mps_qevt_if.vbm                          qevt,
         mps_grant_if.vbm                         grant,
+        mps_mchead_if.vbm                        mchead,
+        mps_stat_if.vbm                          stat,
         mps_lane_if.src                          lane
 );
 
@@ -246,5 +248,16 @@ module mps_vbm
     .obs_even_access(obs_even_access),
     .obs_odd_access (obs_odd_access)
   );
+
+  assign mchead.cur_valid   = 1'b0;
+  assign mchead.cur_class   = '0;
+  assign mchead.cur_fanout  = '0;
+  assign mchead.cur_ts      = '0;
+  assign mchead.next_valid  = 1'b0;
+  assign mchead.next_class  = '0;
+  assign mchead.next_fanout = '0;
+  assign mchead.next_ts     = '0;
+  assign stat.cell_enqueued = 1'b0;
+  assign stat.cells_held    = '0;
 
 endmodule

@@ -57,6 +57,8 @@ module fv_fill (
   mps_grant_if  #(.NUM_PORTS(NUM_PORTS)) grant  [NUM_PORTS] ();
   mps_xsel_if   #(.NUM_PORTS(NUM_PORTS)) xsel ();
   mps_credit_if                          credit [NUM_PORTS] ();
+  mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead [NUM_PORTS] ();
+  mps_stat_if                            stat   [NUM_PORTS] ();
 
   assign cfg.input_enable     = input_enable;
   assign cfg.output_enable    = output_enable;
@@ -96,9 +98,23 @@ module fv_fill (
     .chosen (chosen),
     .issue  (issue),
     .grant  (grant),
+    .mchead (mchead),
     .xsel   (xsel),
-    .credit (credit)
+    .credit (credit),
+    .stat   (stat)
   );
+
+  // No multicast heads in this harness
+  for (genvar h = 0; h < NUM_PORTS; h++) begin : g_mchead
+    assign mchead[h].cur_valid   = 1'b0;
+    assign mchead[h].cur_class   = '0;
+    assign mchead[h].cur_fanout  = '0;
+    assign mchead[h].cur_ts      = '0;
+    assign mchead[h].next_valid  = 1'b0;
+    assign mchead[h].next_class  = '0;
+    assign mchead[h].next_fanout = '0;
+    assign mchead[h].next_ts     = '0;
+  end
 
   grant_kind_e [NUM_PORTS-1:0]      grant_kind;
   logic        [NUM_PORTS-1:0][1:0] grant_output;
