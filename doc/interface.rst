@@ -29,9 +29,8 @@ Egress FIFO per output       64 cells       64 cells
 Egress contexts per output   128            512
 ============================ ============== ===========
 
-The first release carries unicast traffic from input to output through every
-unit except the request-grant-accept round of the fill.
-Section 13 lists what is specified here but not yet built.
+Unicast and multicast traffic pass through every unit. Section 13 lists what
+is specified here but not yet built.
 
 2. Top-Level Ports
 ==================
@@ -157,7 +156,7 @@ Offset     Name                 Access Reset        Fields
 0x0020     PACK_TIMEOUT         RW     0x0040       [15:0] packing timeout in cycles
 0x0024     RND_SEED             RW     0x2545F491   Seed of the random-candidate LFSRs
 0x0028     SEARCH_SEED          RW     0x9E3779B9   Seed of the searcher LFSRs
-0x0030     INT_STATUS           W1C    0            [0] DEST, [1] FORMAT, [2] MULTICAST
+0x0030     INT_STATUS           W1C    0            [0] DEST, [1] FORMAT, [2] GROUP, [3] DISABLED
 0x0034     INT_ENABLE           RW     0            Same bits as INT_STATUS
 0x0040     INPUT_ENABLE_LO      RW     ones         [31:0] enable of inputs 0 to 31
 0x0044     INPUT_ENABLE_HI      RW     ones         [31:0] enable of inputs 32 to 63
@@ -167,11 +166,42 @@ Offset     Name                 Access Reset        Fields
 0x0104+16p RX_DROPS[p]          RC     0            Packets dropped or truncated at input p
 0x0108+16p TX_PACKETS[p]        RC     0            Packets sent without error at output p
 0x010C+16p TX_ERRORS[p]         RC     0            Packets sent with the error flag at output p
+0x0800+8g  GROUP_LO[g]          RW     0            [31:0] outputs 0 to 31 of multicast group g
+0x0804+8g  GROUP_HI[g]          RW     0            [31:0] outputs 32 to 63 of multicast group g
 ========== ==================== ====== ============ ===================================================
 
-Enable bits of ports that the build does not have read as zero and ignore
-writes, and their reset value is zero. The statistics block spans N ports, so
-offsets at and above 0x0100 + 16N are unmapped.
+Enable and group bits of ports that the build does not have read as zero and
+ignore writes, and their reset value is zero. The first statistics block spans
+N ports, so offsets from 0x0100 + 16N to 0x07FC are unmapped. The group table
+spans all 64 groups of both builds.
+
+The extended statistics of port p lie at 0x1000 + 64p, with the offsets within
+the block given below. Offsets at and above 0x1000 + 64N are unmapped. Input
+counters count at input p and output counters at output p.
+
+====== ==================== ====== =====================================================================
+Offset Name                 Access Counts
+====== ==================== ====== =====================================================================
+0x00   RX_BYTES_LO          RC     Bits [31:0] of the payload bytes placed into cells
+0x04   RX_BYTES_HI          RC     Bits [63:32] of RX_BYTES, read through the holding register
+0x08   RX_MCAST_PACKETS     RC     Multicast packets accepted whole (also counted in RX_PACKETS)
+0x0C   RX_DROP_DEST         RC     Packets dropped for a destination the build does not have
+0x10   RX_DROP_FORMAT       RC     Packets dropped or truncated for a format error
+0x14   RX_DROP_DISABLED     RC     Unicast packets dropped for a disabled output
+0x18   RX_DROP_GROUP        RC     Multicast packets dropped for an empty group
+0x1C   RX_CELLS             RC     Cells taken by the buffer manager, unicast and multicast
+0x20   BUF_CELLS            RO     Cells held by the buffer manager now
+0x24   BUF_HWM              RC     Highest BUF_CELLS since reset or the last write
+0x28   TX_BYTES_LO          RC     Bits [31:0] of the bytes of every beat accepted at the output
+0x2C   TX_BYTES_HI          RC     Bits [63:32] of TX_BYTES, read through the holding register
+0x30   TX_MCAST_PACKETS     RC     Packets of a multicast tid ended at the output, with or without error
+0x34   EGR_FIFO_HWM         RC     Highest egress FIFO occupancy in cells since reset or the last write
+0x38   TX_NO_CREDIT_SLOTS   RC     Ledger updates that leave the output's credit counter at zero
+0x3C   TX_NULL_CELLS        RC     Null cells removed from the egress FIFO
+====== ==================== ====== =====================================================================
+
+RX_DROPS is the sum of the four drop counters, each of which counts one packet
+once.
 
 3.2 Field behavior
 ------------------
@@ -183,22 +213,37 @@ searcher LFSR reloads from its seed register at the end of the current slot
 **CLASS_WEIGHT.** A weight of 0 acts as 1.
 
 **INT_STATUS.** A bit is set when any input counts a drop of its kind. DEST is a
-destination port that the build does not have. FORMAT is a format error.
-MULTICAST is a multicast packet dropped because multicast is not built in this
-release. A drop to a disabled output is counted in RX_DROPS and sets no bit.
-Writing 1 clears a bit. A set and a clear of one bit in the same cycle leave the
+destination port that the build does not have. FORMAT is a format error. GROUP
+is a multicast packet to a group whose mask holds no output of the build.
+DISABLED is a unicast packet to a disabled output. Writing 1 clears a bit. A set and a clear of one bit in the same cycle leave the
 bit set. ``irq`` is the OR over the bits of INT_STATUS AND INT_ENABLE, taken from a register,
 so it follows a change of either register by one cycle.
 
-**Statistics counters (RC).** Each is 32 bits and wraps. A write of any value
-with any strobe clears the counter. When a write and an increment meet in one
-cycle, the counter is cleared and then incremented, so it reads 1 afterwards
-and no event is lost. Reads never change a counter.
+**Statistics counters (RC).** Each is 32 bits and wraps, except RX_BYTES and
+TX_BYTES, which are 64 bits. A write of any value with any strobe clears the
+counter, and a write to either word of a 64-bit counter clears all 64 bits.
+When a write and an increment meet in one cycle, the counter is cleared and
+then incremented, so it holds the increment afterwards and no event is lost.
+A read of a LO word returns bits [31:0] and copies bits [63:32] into the
+counter's own holding register in the same access. A read of the HI word
+returns the holding register, so reading LO and then HI gives one consistent
+64-bit value. The holding register is zero after reset and after a clear.
+Reads change nothing else.
+
+**High-water marks.** BUF_HWM and EGR_FIFO_HWM take the maximum of themselves
+and their level in every cycle. A write loads the current level, so a write and
+a rise of the level in one cycle leave the new level.
+
+**GROUP_LO, GROUP_HI.** Bit j of group g is set when output j receives the
+group's packets. A write takes effect for every multicast cell that becomes a
+current head after it (section 9.1), so a packet that has started keeps the
+fanout of its first cell.
 
 **Enables.** A write takes effect on the scheduler at the next ledger update
 (section 6.2) and on the ingress drop check at the next packet start. In this
-release an enable gates scheduling and the drop of packets to disabled
-outputs only. Section 13 lists the disable sequences that are not yet built.
+release an enable gates scheduling, multicast residuals and the drop of
+packets to disabled outputs only. Section 13 lists the disable sequences that
+are not yet built.
 
 4. Cells
 ========
@@ -308,7 +353,7 @@ Cycle   Step                                                              Unit
 6       Grants of computation k - 1 presented and applied to the ledger   mps_fill
 7       Weights of ledger k computed, loaded as snapshot k + 1            mps_wgt
 7-10    Candidate sums with corrected weights and argmax                  mps_sel
-11-13   Edge drop against ledger k, credit check                          mps_fill
+11-13   Multicast residuals, edge drop, round, multicast fanout           mps_fill
 14      Grants of computation k presented and applied (slot k + 1)        mps_fill
 15-23   Class pick, head lookup, cell read                                mps_vbm
 22      Dequeue event of the grant (phase 6 of slot k + 2)                mps_vbm
@@ -511,22 +556,68 @@ tie keeps the held matching.
 8.4 Fill
 --------
 
-Fill turns C(k) into the grants of computation k with ledger k. Input i is
-granted output j = C(k)(i) when every one of the following holds:
+Fill turns C(k) into the grants of computation k. It works on ledger k (avail,
+credit counters and enables as sampled at the update) and on the multicast
+heads as presented after the update of slot k (section 9.1). T is the slot
+counter of slot k + 1. Below, input i and output j are enabled when their
+enable bits are set in ledger k, and output j has credit when its credit
+counter is above 0 in ledger k. Every input i keeps a residual R(i), a set of
+outputs, and a loaded flag, both cleared by reset. The steps run in this
+order:
 
-* input i and output j are enabled,
-* avail(i, j) > 0,
-* the credit counter of output j is above 0.
+1. **Residuals.** For every input whose current head is valid and whose loaded
+   flag is clear, R(i) becomes the head's fanout and the flag is set. Then
+   every residual drops the outputs that are disabled. A dropped output stays
+   dropped when it is enabled again.
+2. **Release.** An enabled input with a valid head and an empty R(i) gets a
+   release grant and no other grant in this computation.
+3. **Aged heads.** The age of a head is (T - ts) mod 2^16, held at 65,535 once
+   it has reached it (section 6.3). An enabled input with a valid head, a
+   nonempty R(i) and an age of at least MC_AGE_THRESHOLD is aged. When R(i)
+   holds an output with credit, the input reserves those outputs of R(i) that
+   have credit. An aged head whose outputs all lack credit reserves nothing.
+4. **Edge drop.** Input i keeps its edge to j = C(k)(i) when input i is enabled,
+   is neither released nor reserving, output j is enabled, has credit and is
+   not reserved, and avail(i, j) > 0. A kept edge is a unicast grant.
+5. **Round.** An input is free when it is enabled, keeps no edge and is
+   neither released nor reserving. An output is free when it is enabled, has
+   credit, and is neither the output of a kept edge nor reserved. Every free
+   input i requests every free output j with avail(i, j) > 0. Every output
+   with requests grants the first requesting input in the order g(j),
+   g(j) + 1, ... modulo N, and every input with grants accepts the first
+   granting output in the order a(i), a(i) + 1, ... modulo N. An accepted pair
+   (i, j) is a unicast grant and sets g(j) = i + 1 and a(i) = j + 1 modulo N.
+   Pointers of grants that are not accepted do not move. Every pointer is 0
+   after reset.
+6. **Multicast.** An output remains when it is enabled, has credit and has no
+   unicast grant. An input is a multicast candidate when it is enabled, has a
+   valid head and a nonempty R(i), is not released and has no unicast grant.
+   Every remaining output j with candidates that hold j in their residual
+   grants one of them: the first aged candidate in the order m(j), m(j) + 1,
+   ... modulo N, or, when none is aged, the first candidate in that order. The
+   grant sets m(j) to the granted input plus 1 modulo N. m(j) is 0 after
+   reset.
+7. **Residual update.** Every input granted a set G(i) of outputs by step 6
+   gets one multicast grant and R(i) loses G(i). The grant's free bit is set
+   when R(i) is then empty. A grant with free set and a release grant clear
+   the loaded flag.
 
-The other inputs get no grant in this release. Grants are presented in phase 6
-of slot k + 1 and the crossbar select of output j is input i in phase 0 of slot
-k + 3. An output that no input was granted has no select.
+Every output is therefore granted to at most one input, and every input gets
+at most one grant, which is unicast, multicast or release. A multicast grant
+can serve many outputs, and a reserved output always goes to an aged head.
+Grants are presented in phase 6 of slot k + 1, and the crossbar select of
+output j is the input granted j in phase 0 of slot k + 3. An output granted to
+no input has no select. The unicast grants of steps 4 and 5 are the grants of
+computation k for the ledger (section 6.2) and for the corrected weights of
+computation k + 1 (section 8.2). Multicast and release grants do not enter the
+ledger's occupancy and grant counts.
 
 8.5 Credits
 -----------
 
 Every output has a credit counter set to 64 by reset and never loaded again.
-A grant takes one credit when it is applied to the ledger. The egress returns one
+A unicast grant and every output of a multicast grant take one credit at that
+output when they are applied to the ledger. A release grant takes none. The egress returns one
 credit for every cell that it removes from its FIFO, null cells included. A
 granted cell therefore always finds FIFO space, and the counter equals the free
 FIFO space minus the grants whose cells have not yet arrived.
@@ -554,6 +645,31 @@ zero after reset. On a grant, when class c is nonempty and n is below its weight
 class c is served and n increments. Otherwise the first nonempty class in the
 order c + 1, c + 2, c + 3, c (mod 4) is served, c becomes that class and n
 becomes 1.
+
+Multicast cells go to the multicast queue of their class and present no queue
+events to the scheduler. The buffer manager presents two multicast heads to the
+fill, the current and the next, in fields that change only at the end of phase
+6. The current head is the oldest cell of one multicast queue and stays current
+until it leaves, by a multicast grant with free set or by a release grant. When
+it leaves, or while there is none, the oldest cell of the first nonempty
+multicast queue in the order c + 1, c + 2, c + 3, c (mod 4) becomes current,
+where c is the class of the last head that left, 3 after reset. The next head
+is the cell that this rule would make current if the current head left at this
+update. Both are taken on the queues after the update of the slot, so a
+multicast cell enqueued in slot s can be the current head from the end of
+phase 6 of slot s. Each head carries its class and its enqueue slot T.
+
+When a cell becomes the current head its fanout is latched. It is the group
+table entry of the cell's group when its cont bit is clear, and otherwise the
+fanout latched for the previous current head of the same class at this input
+(zero after reset). The fanout shown for the next head is the value that rule
+gives at this update.
+
+After a multicast grant in phase 6 of slot g the buffer manager drives the
+current head cell, as presented in slot g, on its lane in phases 0 to 7 of slot
+g + 2. With free set the cell returns to the free list once it is read. A
+release grant returns the current head to the free list and drives nothing.
+Neither presents a dequeue event.
 
 Every RAM of the buffer manager is single-port with at most eight accesses per
 slot. The access plan of every RAM is in the microarchitecture document.
@@ -600,16 +716,18 @@ packet increments RX_DROPS of its input.
 Event                                    Behavior                                          INT_STATUS
 ======================================== ================================================= ===========
 Unicast dest >= N                        Whole packet dropped                              DEST
-Multicast packet                         Whole packet dropped (not built in this release)  MULTICAST
-Unicast dest output disabled             Whole packet dropped                              none
+Multicast group mask holds no output      Whole packet dropped                              GROUP
+of the build
+Unicast dest output disabled             Whole packet dropped                              DISABLED
 Format error on the first beat           Whole packet dropped                              FORMAT
 Format error on a later beat             Packet ends after its last good beat with the     FORMAT
                                          end_error bit, rest up to tlast discarded
 ======================================== ================================================= ===========
 
 A truncated packet therefore leaves its output as the bytes of its good beats
-with tuser[0] set on the last beat. The drop decision for dest and enables is
-taken on the first beat.
+with tuser[0] set on the last beat. The drop decision for dest, group and enables
+is taken on the first beat. A multicast packet is not checked against the
+enables, because the fill drops disabled outputs from its residual.
 
 10.2 Port enables
 -----------------
@@ -656,6 +774,9 @@ INT_STATUS set and clear of one bit in one cycle           Bit stays set.
 SEED_LOAD in the same slot as the LFSR step                Load wins.
 Credit return and grant of one output in one update        Both apply.
 Enable write and packet first beat in one cycle            The packet sees the old enable.
+Group write and multicast first beat in one cycle          The ingress drop check sees the old group mask.
+Group write and a cell becoming the current head           The head latches the old fanout.
+Counter LO read and increment in one cycle                 The read and the holding register see the old value.
 ========================================================== ===============================================================
 
 12. Scheduler Harness Ports
@@ -672,8 +793,10 @@ Port                Interface and modport     Use
 ``cfg``             ``mps_cfg_if.unit``       Register fields
 ``qevt[N]``         ``mps_qevt_if.sched``     Queue events per input
 ``grant[N]``        ``mps_grant_if.sched``    Grants per input
+``mchead[N]``       ``mps_mchead_if.sched``   Multicast heads per input
 ``credit[N]``       ``mps_credit_if.sched``   Credit returns per output
 ``xsel``            ``mps_xsel_if.sched``     Crossbar selects
+``stat[N]``         ``mps_stat_if.fill``      TX_NO_CREDIT_SLOTS events per output
 ``obs``             ``mps_sched_obs_if``      Snapshot, candidates, sums, corrections, choice
 =================== ========================= ================================================
 
@@ -693,8 +816,6 @@ rules are fixed here so that the model and the tests can grow with them.
 =================================== =====================================================================================
 Feature                             Rule
 =================================== =====================================================================================
-Request-grant-accept round          Freed inputs request every freed output with avail > 0 and credit. Each output grants by a round-robin pointer, each input accepts by one. Pointers advance on an accepted grant only.
-Multicast                           Group table at 0x0800 + 8g (ports 0 to 31) and 0x0804 + 8g. The fanout is read when a packet's first cell (cont clear) becomes the head. Each input presents its current and next head. Fill owns the residual, clears granted and disabled outputs, and splits fanout. An emptied residual without a grant is closed by a release grant, and the input is taken out of the unicast matching and the round in that slot, so the release is its only dequeue. Aged heads come first and keep their credited residual outputs out of the round.
 Input disable                       Ingress holds tready high and discards up to tlast, the open cell is discarded, every queue of the input is flushed, grants in flight return null cells, and every output terminates started packets of the input. A status bit shows when the flush, the grants in flight and the terminations are all complete, and an enable is accepted only after it and then at a packet boundary.
 Output disable                      No new grants, every input flushes its queues for the output and removes it from multicast residuals, the egress terminates started packets, discards its FIFO and stops. A status bit shows completion and an enable is accepted only after it.
 =================================== =====================================================================================
