@@ -192,7 +192,7 @@ Offset Name                 Access Counts
 0x1C   RX_CELLS             RC     Cells taken by the buffer manager, unicast and multicast
 0x20   BUF_CELLS            RO     Cells held by the buffer manager now
 0x24   BUF_HWM              RC     Highest BUF_CELLS since reset or the last write
-0x28   TX_BYTES_LO          RC     Bits [31:0] of the bytes of every beat accepted at the output
+0x28   TX_BYTES_LO          RC     Bits [31:0] of the bytes with tkeep set in beats accepted at the output
 0x2C   TX_BYTES_HI          RC     Bits [63:32] of TX_BYTES, read through the holding register
 0x30   TX_MCAST_PACKETS     RC     Packets of a multicast tid ended at the output, with or without error
 0x34   EGR_FIFO_HWM         RC     Highest egress FIFO occupancy in cells since reset or the last write
@@ -200,8 +200,10 @@ Offset Name                 Access Counts
 0x3C   TX_NULL_CELLS        RC     Null cells removed from the egress FIFO
 ====== ==================== ====== =====================================================================
 
-RX_DROPS is the sum of the four drop counters, each of which counts one packet
-once.
+RX_DROPS is the sum of the four drop counters. A packet with several drop
+causes is counted once, in the first of a format error on its first beat, DEST,
+GROUP and DISABLED that applies, and the beats discarded after a drop are not
+checked.
 
 3.2 Field behavior
 ------------------
@@ -559,7 +561,8 @@ tie keeps the held matching.
 Fill turns C(k) into the grants of computation k. It works on ledger k (avail,
 credit counters and enables as sampled at the update) and on the multicast
 heads as presented after the update of slot k (section 9.1). T is the slot
-counter of slot k + 1. Below, input i and output j are enabled when their
+counter of slot k + 1, and MC_AGE_THRESHOLD is taken as sampled with ledger k.
+Below, input i and output j are enabled when their
 enable bits are set in ledger k, and output j has credit when its credit
 counter is above 0 in ledger k. Every input i keeps a residual R(i), a set of
 outputs, and a loaded flag, both cleared by reset. The steps run in this
@@ -605,7 +608,8 @@ order:
 Every output is therefore granted to at most one input, and every input gets
 at most one grant, which is unicast, multicast or release. A multicast grant
 can serve many outputs, and a reserved output always goes to an aged head.
-Grants are presented in phase 6 of slot k + 1, and the crossbar select of
+The free bit is set only on a multicast grant, and output_port is meaningful
+only on a unicast grant. Grants are presented in phase 6 of slot k + 1, and the crossbar select of
 output j is the input granted j in phase 0 of slot k + 3. An output granted to
 no input has no select. The unicast grants of steps 4 and 5 are the grants of
 computation k for the ledger (section 6.2) and for the corrected weights of
@@ -655,7 +659,10 @@ it leaves, or while there is none, the oldest cell of the first nonempty
 multicast queue in the order c + 1, c + 2, c + 3, c (mod 4) becomes current,
 where c is the class of the last head that left, 3 after reset. The next head
 is the cell that this rule would make current if the current head left at this
-update. Both are taken on the queues after the update of the slot, so a
+update. When the current head leaves at the following update, the next head
+presented in that slot becomes current, unless a multicast cell enqueued in
+that slot opens a queue that comes earlier in the class order, in which case
+that cell becomes current instead. Both are taken on the queues after the update of the slot, so a
 multicast cell enqueued in slot s can be the current head from the end of
 phase 6 of slot s. Each head carries its class and its enqueue slot T.
 

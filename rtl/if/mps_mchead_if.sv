@@ -5,8 +5,9 @@
 // The fields change only at the end of phase 6. cur is the head that the
 // next multicast or release grant applies to, and next is the head that
 // follows it. A grant with free set or a release grant moves next into cur
-// at the end of the same phase 6. cur_fanout was latched when the cell became
-// the current head; next_fanout is the group table's value as it stands.
+// at the end of the same phase 6, unless a cell enqueued in that slot opens
+// an earlier class. cur_fanout was latched when the cell became the current
+// head; next_fanout is the value that the latch rule gives at this update.
 interface mps_mchead_if #(
   parameter int NUM_PORTS = 16
 );
