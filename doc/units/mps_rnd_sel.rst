@@ -125,6 +125,57 @@ the first iteration. That estimate includes neither the placed wires of the
 snapshot, which fans out to every searcher, nor the selector and weight unit
 beside it.
 
+2.4 Search variants
+-------------------
+
+The diagonal run of the quality harness gives 0.8698 of the maximum-weight
+matching, against the 0.90 of the requirements. Alternatives to the start
+matching and the pairing were run in the reference model before any change to
+the searchers. The model gives the same figures as the RTL harness for the
+built design, on both workloads. Every other variant draws its pairings from a
+software generator seeded with the run seed, so it measures the pairing family
+and not one LFSR mapping. The pairings compared are XOR with a distance from 1
+to N - 1, XOR inside the port order rotated by a random offset, any perfect
+pairing of the N inputs, and the neighbor pairings (2p, 2p + 1) and
+(2p + 1, 2p + 2 mod N).
+
+The following table gives the mean chosen weight over the mean maximum-weight
+matching weight at 64 ports with 8 searchers, load 0.95, 20,000 slots and
+seed 7. All figures come from the model (``make quality-study``). The last
+three rows exceed the budget of three iterations per slot and show how the
+figure scales.
+
+==== ================================================ ======== =======
+Row  Variant                                          Diagonal Uniform
+==== ================================================ ======== =======
+1    C_k-2, XOR, a draw of 0 read as N - 1 (built)    0.8698   0.5512
+2    C_k-2, XOR, unbiased distance                    0.8703   0.5515
+3    C_k-2, XOR with rotation                         0.8704   0.5509
+4    C_k-2, any pairing                               0.8617   0.5503
+5    C_k-1, XOR, a draw of 0 read as N - 1            0.8690   0.5389
+6    C_k-1, XOR, unbiased distance                    0.8699   0.5381
+7    C_k-1, XOR with rotation                         0.8696   0.5384
+8    C_k-1, any pairing                               0.8664   0.5380
+9    C_k-1, both neighbor pairings, then XOR          0.8773   0.5109
+10   C_k-2, XOR, 12 iterations                        0.8706   0.6677
+11   C_k-1, XOR, 12 iterations                        0.8850   0.6213
+12   C_k-1, XOR, 48 iterations                        0.9079   0.6960
+==== ================================================ ======== =======
+
+Within the budget, no variant moves the diagonal figure by more than 0.01,
+and none reaches 0.90. On the diagonal run the chosen matching holds runs of
+shifted edges (i to i + 1), each closed by a zero-weight edge. The improving
+swaps move the end of such a run by one port, so only a few specific pairs
+improve in any slot, and a pairing of N/2 pairs holds each of them with
+probability near 1/(N - 1) whatever its family. The figure therefore follows
+the number of iterations applied in sequence. A start from C_k-1 helps only
+when many iterations run per slot (rows 10 and 11), and at three iterations it
+lowers the uniform figure. Pairing neighbors in two of the three iterations
+raises the diagonal figure by 0.0075 but lowers the uniform one by 0.04,
+because it favors the shape of the diagonal load. A start from C_k-1 would
+also need the corrected sums and the argmax in two cycles, where section 3.2
+uses three. The built design is kept.
+
 3. Selector
 ===========
 
