@@ -74,8 +74,12 @@ def partner_table(family, ports, rng):
     raise ValueError(f'unknown pairing {family}')
 
 
+SEARCH_CALLS = [0]
+
+
 def search_partners(start, partners, weights):
     """The specified swap iteration with an arbitrary partner table."""
+    SEARCH_CALLS[0] += 1
     matching = np.asarray(start, np.int64)
     rows = np.arange(len(matching))
     for partner in partners:
@@ -154,6 +158,10 @@ def run_one(job):
                         '--seed', str(args.seed), '--out', folder])
         finally:
             sys.stdout = saved
+
+    # A model that no longer calls the replaced search would run unchanged
+    if SEARCH_CALLS[0] == 0:
+        raise RuntimeError('the model never called the study search')
     ratio = weight_ratio(folder)
     os.remove(os.path.join(folder, 'matrices.bin'))
     return index, traffic, ratio
