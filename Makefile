@@ -27,7 +27,7 @@ SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-li
 
 TESTS ?= top sched vbm egr ing srch rnd wgt csr xbar ram
 
-.PHONY: lint elab model-test test test-alt formal quality mutants synth format clean
+.PHONY: lint elab model-test test test-alt formal quality quality-study mutants synth format clean
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -103,6 +103,12 @@ quality: | build
 	$(QUALITY_DIR)/obj/sim +traffic=$(TRAFFIC) +load=$(LOAD) +slots=$(SLOTS) +seed=$(SEED) \
 	  +out=$(QUALITY_DIR)/run
 	python3 dv/quality/quality.py $(QUALITY_DIR)/run
+
+# Searcher variants in the model, same figures as the harness
+quality-study: | build
+	python3 -c 'import scipy' 2> /dev/null || python3 -m pip install --quiet scipy
+	python3 dv/quality/study.py --out build/quality_study --load $(LOAD) --slots $(SLOTS) \
+	  --seed $(SEED) --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Proofs, each .sby run in its own folder under build/formal
