@@ -360,7 +360,8 @@ A cell is stamped with T of the slot in which its enqueue event is presented.
 
 The weight of edge (i, j) under ledger s is 8 bits. It is 0 when avail is 0,
 when input i or output j is disabled, or when output j has no credit.
-Otherwise, with age = (T_s - ts) mod 2^16 and T_s the slot counter of slot s:
+Otherwise, with T_s the slot counter of slot s and age the head age defined
+below:
 
 * queue-length mode: w = sat(C(avail) + B), where B is AGE_BOOST when
   age >= AGE_THRESHOLD and 0 otherwise,
@@ -377,6 +378,12 @@ x              C(x)
 448 to 959     192 + floor((x - 448) / 8)
 960 and above  255
 ============== ===========================
+
+The head age under ledger s is (T_s - ts) mod 2^16, except that it saturates.
+Once that value reaches 65,535 while occ is above 0, the age stays 65,535 and
+does not wrap, until a queue event loads a head timestamp that differs from ts
+or occ returns to 0. A cell that waits longer than 65,535 slots (1.23 ms), for
+example behind a paused or disabled output, so keeps the largest age.
 
 Snapshot k + 1 holds the weights of every edge under ledger k. Snapshot 0 is
 all zero.
