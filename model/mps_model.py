@@ -17,6 +17,7 @@ import numpy as np
 NUM_CLASSES = 4
 SLOT_CYCLES = 8
 TS_MOD = 1 << 16
+AGE_MAX = TS_MOD - 1
 WEIGHT_MAX = 255
 RESET_CREDITS = 64
 EGRESS_FIFO_CELLS = 64
@@ -209,11 +210,13 @@ def compress_array(value):
         255)
 
 
-def edge_weights(avail, ts, credit, config, slot_count):
+def edge_weights(avail, ts, credit, config, slot_count, saturated=None):
     ports = avail.shape[0]
     in_en = np.array([(config['in_en'] >> i) & 1 for i in range(ports)], bool)
     out_en = np.array([(config['out_en'] >> j) & 1 for j in range(ports)], bool)
     age = (slot_count - ts) % TS_MOD
+    if saturated is not None:
+        age = np.where(saturated, AGE_MAX, age)
     if config['weight_mode'] == 0:
         boost = np.where(age >= config['age_threshold'], config['age_boost'], 0)
         weight = np.minimum(compress_array(avail) + boost, WEIGHT_MAX)
@@ -326,6 +329,7 @@ class SchedulerModel:
         self.occ = np.zeros((ports, ports), np.int64)
         self.gif = np.zeros((ports, ports), np.int64)
         self.ts = np.zeros((ports, ports), np.int64)
+        self.age_saturated = np.zeros((ports, ports), bool)
         self.credit = np.full(ports, RESET_CREDITS, np.int64)
         self.random = RandomCandidate(ports, reset_config['rnd_seed'])
         self.searchers = Searchers(ports, searchers, reset_config['search_seed'])
@@ -338,6 +342,7 @@ class SchedulerModel:
         self.random_matching = list(self.identity)
 
     def ledger_update(self, slot, enq, deq, grants, returns, config):
+        previous_ts = self.ts.copy()
         for i, event in enumerate(enq):
             if event is not None:
                 j, head = event
@@ -359,7 +364,13 @@ class SchedulerModel:
         avail = self.occ - self.gif
         assert (avail >= 0).all(), f'negative avail in slot {slot}'
         assert (self.credit >= 0).all() and (self.credit <= RESET_CREDITS).all()
-        return edge_weights(avail, self.ts, self.credit, config, slot % TS_MOD)
+
+        # An age that reaches AGE_MAX holds until ts changes or the edge empties
+        age = (slot - self.ts) % TS_MOD
+        self.age_saturated = (((self.age_saturated & (self.ts == previous_ts)) | (age == AGE_MAX))
+                              & (self.occ > 0))
+        return edge_weights(avail, self.ts, self.credit, config, slot % TS_MOD,
+                            self.age_saturated)
 
     def compute(self, slot, next_snapshot):
         ports = self.ports

@@ -226,6 +226,38 @@ def test_weight_modes_and_zero_rules():
     w = model.edge_weights(avail, ts, credit, config, 2000)
     assert w[2, 1] == 255
 
+def test_age_saturates_until_head_changes():
+    ports = 4
+    age_mode = _config(ports, weight_mode=1)
+    queue_mode = _config(ports, age_threshold=0xFFFF, age_boost=0x40)
+    sched = model.SchedulerModel(ports, age_mode)
+    none = [None] * ports
+    enq = {0: [(0, 0), None, None, None], 100: [None, (1, 106), None, None],
+           66000: [(0, 0), None, None, None], 65642: [None, (1, 106), None, None]}
+    grants = {66005: [0, None, None, None], 110: [None, 1, None, None]}
+    deq = {66006: [(0, False, 66000 % model.TS_MOD), None, None, None],
+           111: [None, (1, False, 106), None, None]}
+    seen = {}
+    for slot in range(66100):
+        w = sched.ledger_update(slot, enq.get(slot, none), deq.get(slot, none),
+                                grants.get(slot, none), np.zeros(ports, np.int64), age_mode)
+        q = model.edge_weights(sched.occ - sched.gif, sched.ts, sched.credit, queue_mode,
+                               slot % model.TS_MOD, sched.age_saturated)
+        seen[slot] = (int(w[0, 0]), int(q[0, 0]), int(w[1, 1]), int(q[1, 1]))
+    # Edge (0, 0): boost only at 65,535, then held past the wrap and a same-ts enqueue
+    assert seen[65534][:2] == (255, 1)
+    assert seen[65535][:2] == (255, 65)
+    assert seen[65536][:2] == (255, 65)
+    assert seen[66000][:2] == (255, 66) and seen[66004][:2] == (255, 66)
+    # A new head timestamp ends the saturation: age 6 gives 1 + 6
+    assert seen[66006][:2] == (7, 1)
+    # Edge (1, 1): saturated at slot 105, cleared when it empties, so a cell that
+    # arrives with the old timestamp value starts at age 0
+    assert seen[104][2:] == (255, 1)
+    assert seen[105][2:] == (255, 65)
+    assert seen[111][2:] == (0, 0)
+    assert seen[65642][2:] == (1, 1)
+
 # =============================================================================
 # Argmax, corrections and fill
 # =============================================================================
