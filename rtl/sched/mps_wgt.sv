@@ -49,7 +49,9 @@ module mps_wgt
   // --------------------------------------------------------------------------
   // Each edge keeps avail = occ - gif instead of occ, and the head age
   // (T - ts) mod 2^16 instead of ts. Both are exact, and they keep the
-  // subtractions out of the phase 7 weight path.
+  // subtractions out of the phase 7 weight path. The age keeps wrapping under
+  // the saturation flag, so that an event that loads the same head timestamp
+  // is still seen as age_q + 1 and leaves the flag set.
   logic                                             ledger_update;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              enq_hit;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              deq_hit;
@@ -60,6 +62,8 @@ module mps_wgt
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][  GIF_W-1:0] gif_next;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   TS_W-1:0] age_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   TS_W-1:0] age_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              age_saturated_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              age_saturated_next;
 
   assign ledger_update = (slot.phase == PHASE_EVENT);
 
@@ -83,6 +87,11 @@ module mps_wgt
         end else begin
           age_next[i][j] = age_q[i][j] + 1'b1;
         end
+
+        // Saturation at the largest age
+        age_saturated_next[i][j] = ((age_saturated_q[i][j] && age_next[i][j] == age_q[i][j] + 1'b1)
+                                    || age_next[i][j] == '1)
+                                 && avail_next[i][j] != '0;
       end
     end
   end
@@ -90,11 +99,13 @@ module mps_wgt
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (!rst_n) begin
-        avail_q[i] <= '0;
-        gif_q[i]   <= '0;
+        avail_q[i]         <= '0;
+        gif_q[i]           <= '0;
+        age_saturated_q[i] <= '0;
       end else if (ledger_update) begin
-        avail_q[i] <= avail_next[i];
-        gif_q[i]   <= gif_next[i];
+        avail_q[i]         <= avail_next[i];
+        gif_q[i]           <= gif_next[i];
+        age_saturated_q[i] <= age_saturated_next[i];
       end
     end
   end
@@ -149,12 +160,15 @@ module mps_wgt
         avail_nonzero[i][j] = (avail_q[i][j] != '0);
         edge_open = avail_nonzero[i][j] && input_enable_q[i] && output_enable_q[j]
                  && issue.credit_nonzero[j];
-        boost = (age_q[i][j] >= age_threshold_q) ? age_boost_q : '0;
+
+        // A saturated age of 65,535 passes every threshold and weighs 255
+        boost = (age_saturated_q[i][j] || age_q[i][j] >= age_threshold_q) ? age_boost_q : '0;
 
         if (!edge_open) begin
           weight_next[i][j] = '0;
         end else if (weight_mode_q == WEIGHT_AGE) begin
-          weight_next[i][j] = add_saturate(WEIGHT_W'(1), compress(age_q[i][j]));
+          weight_next[i][j] = age_saturated_q[i][j] ? '1 :
+            add_saturate(WEIGHT_W'(1), compress(age_q[i][j]));
         end else begin
           weight_next[i][j] = add_saturate(compress(COMPRESS_IN_W'(avail_q[i][j])), boost);
         end

@@ -18,6 +18,7 @@ module mps_wgt_chk #(
   input logic [NUM_PORTS-1:0]                              deq_null,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ AVAIL_W-1:0] avail_q,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   GIF_W-1:0] gif_q,
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               age_saturated_q,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_q,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero
 );
@@ -57,6 +58,21 @@ module mps_wgt_chk #(
         ledger_update |-> (avail_after >= 0) && (avail_after <= AVAIL_MAX)
       )
       else $error("avail of edge (%0d, %0d) leaves its range: %0d", i, j, avail_after);
+
+      saturated_with_cells :
+      assert property (
+        @(posedge clk) disable iff (!rst_n)
+        age_saturated_q[i][j] |-> (avail_q[i][j] != '0)
+      )
+      else $error("age of edge (%0d, %0d) is saturated without avail", i, j);
+
+      saturation_holds :
+      assert property (
+        @(posedge clk) disable iff (!rst_n)
+        ledger_update && age_saturated_q[i][j] && !enq_hit[i][j] && !deq_hit[i][j]
+        && avail_after != 0 |=> age_saturated_q[i][j]
+      )
+      else $error("saturated age of edge (%0d, %0d) cleared without a queue event", i, j);
     end
   end
 
@@ -79,16 +95,17 @@ bind mps_wgt mps_wgt_chk #(
   .GIF_W    (GIF_W),
   .WEIGHT_W (mps_pkg::WEIGHT_W)
 ) u_wgt_chk (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .ledger_update(ledger_update),
-  .snapshot_load(snapshot_load),
-  .enq_hit      (enq_hit),
-  .deq_hit      (deq_hit),
-  .grant_hit    (grant_hit),
-  .deq_null     (deq_null),
-  .avail_q      (avail_q),
-  .gif_q        (gif_q),
-  .weight_q     (weight_q),
-  .avail_nonzero(avail_nonzero)
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .ledger_update  (ledger_update),
+  .snapshot_load  (snapshot_load),
+  .enq_hit        (enq_hit),
+  .deq_hit        (deq_hit),
+  .grant_hit      (grant_hit),
+  .deq_null       (deq_null),
+  .avail_q        (avail_q),
+  .gif_q          (gif_q),
+  .age_saturated_q(age_saturated_q),
+  .weight_q       (weight_q),
+  .avail_nonzero  (avail_nonzero)
 );
