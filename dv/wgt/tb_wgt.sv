@@ -96,6 +96,8 @@ module tb_wgt;
   int                   occ      [NUM_PORTS][NUM_PORTS];
   int                   gif      [NUM_PORTS][NUM_PORTS];
   logic [TS_W-1:0]      ts       [NUM_PORTS][NUM_PORTS];
+  logic [TS_W-1:0]      ts_before[NUM_PORTS][NUM_PORTS];
+  bit                   saturated[NUM_PORTS][NUM_PORTS];
   int                   credits  [NUM_PORTS];
   int                   returned [NUM_PORTS];
   int                   owed     [NUM_PORTS];
@@ -118,6 +120,7 @@ module tb_wgt;
 
   int                   phase;
   int                   slot_count;
+  int                   slot_total;
   int                   errors;
   int                   cycles;
   longint               grants_seen;
@@ -125,6 +128,8 @@ module tb_wgt;
   longint               boosted_weights;
   longint               age_mode_weights;
   longint               saturated_weights;
+  longint               held_ages;
+  longint               saturations_cleared;
 
   function automatic int compress_ref(int x);
     if (x < 64) return x;
@@ -146,6 +151,10 @@ module tb_wgt;
     if (avail == 0 || !input_enable_s[i] || !output_enable_s[j] || credits[j] == 0) begin
       return '0;
     end
+    if (saturated[i][j]) begin
+      if (age != 32'hFFFF) held_ages++;
+      age = 32'hFFFF;
+    end
     if (weight_mode_s == WEIGHT_AGE) begin
       age_mode_weights++;
       return WEIGHT_W'(saturate_ref(1 + compress_ref(age)));
@@ -161,6 +170,7 @@ module tb_wgt;
         occ[i][j]           = 0;
         gif[i][j]           = 0;
         ts[i][j]            = '0;
+        saturated[i][j]     = 1'b0;
         snapshot[i][j]      = '0;
         snapshot_next[i][j] = '0;
       end
@@ -184,6 +194,7 @@ module tb_wgt;
     age_boost_s     = '0;
     phase           = 0;
     slot_count      = 0;
+    slot_total      = 0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -194,6 +205,7 @@ module tb_wgt;
       model_reset();
     end else begin
       if (phase == int'(PHASE_EVENT)) begin
+        ts_before = ts;
         for (int i = 0; i < NUM_PORTS; i++) begin
           if (enq_valid[i]) begin
             occ[i][enq_output[i]]++;
@@ -234,6 +246,19 @@ module tb_wgt;
         weight_mode_s   = cfg.weight_mode;
         age_threshold_s = cfg.age_threshold;
         age_boost_s     = cfg.age_boost;
+
+        // Age saturation: held until ts changes or avail is 0
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          for (int j = 0; j < NUM_PORTS; j++) begin
+            bit reached;
+            bit held;
+            reached = ((slot_count - int'(ts[i][j])) & 32'hFFFF) == 32'hFFFF;
+            held    = saturated[i][j] && ts[i][j] == ts_before[i][j];
+            if (saturated[i][j] && !held && occ[i][j] > gif[i][j]) saturations_cleared++;
+            saturated[i][j] = (held || reached) && occ[i][j] > gif[i][j];
+          end
+        end
+
         for (int i = 0; i < NUM_PORTS; i++) begin
           for (int j = 0; j < NUM_PORTS; j++) begin
             snapshot_next[i][j] = weight_ref(i, j);
@@ -251,7 +276,10 @@ module tb_wgt;
       end
 
       phase = (phase + 1) % SLOT_CYCLES;
-      if (phase == 0) slot_count = (slot_count + 1) & 32'hFFFF;
+      if (phase == 0) begin
+        slot_count = (slot_count + 1) & 32'hFFFF;
+        slot_total++;
+      end
     end
   end
 
@@ -342,14 +370,20 @@ module tb_wgt;
   int          run_slots;
   int unsigned seed;
   int          reset_slot;
+  bit          park;
+  bit          parked;
+  int          release_slot;
   int          return_percent [NUM_PORTS];
 
+  // Timestamps: random, close below the wrap of the age, fresh, kept or moved
   function automatic logic [TS_W-1:0] head_ts(int i, int j, bit was_empty);
     int pick;
     pick = $urandom_range(0, 9);
-    if (pick < 3) return TS_W'($urandom());
+    if (pick < 2) return TS_W'($urandom());
+    if (pick == 2) return TS_W'(slot_count + 1 + $urandom_range(0, 15));
     if (was_empty) return TS_W'(slot_count);
-    return TS_W'(int'(ts[i][j]) + $urandom_range(0, 3));
+    if (pick < 7) return ts[i][j];
+    return TS_W'(int'(ts[i][j]) + $urandom_range(1, 3));
   endfunction
 
   task automatic drive_events();
@@ -359,9 +393,11 @@ module tb_wgt;
       cells = 0;
       for (int k = 0; k < NUM_PORTS; k++) cells += occ[i][k];
 
-      // Enqueue, with input 0 filling edge (0, 0) while output 0 is off
-      j = (slot_count < FILL_SLOTS && i == 0) ? 0 : $urandom_range(0, NUM_PORTS - 1);
-      enq_valid[i]   = (cells < NUM_CELLS) && ((slot_count < FILL_SLOTS && i == 0)
+      // Enqueue, with input 0 filling edge (0, 0) while output 0 is off, then
+      // leaving it alone while parked
+      j = (slot_total < FILL_SLOTS && i == 0) ? 0 : $urandom_range(0, NUM_PORTS - 1);
+      if (parked && i == 0 && j == 0) j = $urandom_range(1, NUM_PORTS - 1);
+      enq_valid[i]   = (cells < NUM_CELLS) && ((slot_total < FILL_SLOTS && i == 0)
                                                || ($urandom_range(0, 99) < 45));
       enq_output[i]  = PORT_W'(j);
       enq_head_ts[i] = head_ts(i, j, occ[i][j] == 0);
@@ -392,7 +428,7 @@ module tb_wgt;
     pick = $urandom_range(0, 5);
     case (pick)
       0: cfg.input_enable  = ($urandom_range(0, 2) == 0) ? NUM_PORTS'($urandom()) : '1;
-      1: cfg.output_enable = (slot_count < FILL_SLOTS) ? NUM_PORTS'({$urandom()} & ~1)
+      1: cfg.output_enable = (slot_total < FILL_SLOTS || parked) ? NUM_PORTS'({$urandom()} & ~1)
                            : ($urandom_range(0, 2) == 0) ? NUM_PORTS'($urandom()) : '1;
       2: cfg.weight_mode   = weight_mode_e'($urandom_range(0, 1));
       3: cfg.age_threshold = ($urandom_range(0, 1) == 0) ? TS_W'($urandom_range(0, 40))
@@ -424,7 +460,14 @@ module tb_wgt;
     end
   endtask
 
+  // The stimulus process draws from its own generator, seeded here
+  bit stimulus_seeded = 1'b0;
+
   always @(negedge clk) begin
+    if (!stimulus_seeded) begin
+      process::self().srandom(seed);
+      stimulus_seeded = 1'b1;
+    end
     if (cycles > 0) begin
       if (phase == int'(PHASE_EVENT)) drive_events();
       else drive_noise();
@@ -445,9 +488,13 @@ module tb_wgt;
     boosted_weights = 0;
     age_mode_weights = 0;
     saturated_weights = 0;
+    held_ages = 0;
+    saturations_cleared = 0;
+    parked = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", run_slots)) run_slots = 3000;
     if (!$value$plusargs("reset_slot=%d", reset_slot)) reset_slot = -1;
+    park = $test$plusargs("park");
     process::self().srandom(seed);
 
     // Spec table values of the compression
@@ -479,36 +526,54 @@ module tb_wgt;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // Output 0 comes back once edge (0, 0) has filled past the last range
-    wait (slot_count == FILL_SLOTS);
+    // Output 0 comes back once edge (0, 0) has filled past the last range. In
+    // a park it stays off until the age of the edge has saturated and its
+    // timestamp difference has wrapped to 100, and comes back in age mode,
+    // where the edge must weigh 255 and not 1 + C(100).
+    wait (slot_total == FILL_SLOTS);
+    release_slot = FILL_SLOTS;
+    if (park) begin
+      parked = 1'b1;
+      wait (slot_total == FILL_SLOTS + 200);
+      wait (saturated[0][0] && ((slot_count - int'(ts[0][0])) & 32'hFFFF) == 100);
+      @(negedge clk);
+      cfg.weight_mode  = WEIGHT_AGE;
+      cfg.input_enable = '1;
+      parked           = 1'b0;
+      release_slot     = slot_total;
+      $display("edge (0, 0) released in slot %0d", release_slot);
+    end
     @(negedge clk);
     cfg.output_enable = '1;
 
     if (reset_slot > 0) begin
-      wait (slot_count == reset_slot && phase == 3);
+      wait (slot_total == reset_slot && phase == 3);
       @(negedge clk);
       rst_n = 1'b0;
       for (int j = 0; j < NUM_PORTS; j++) owed[j] = 0;
       repeat (5) @(negedge clk);
       rst_n = 1'b1;
-      wait (slot_count == FILL_SLOTS);
+      wait (slot_total == FILL_SLOTS);
       @(negedge clk);
       cfg.output_enable = '1;
     end
 
     // Credits of output 3 stall, then recover
-    wait (slot_count == FILL_SLOTS + 200);
+    wait (slot_total == release_slot + 200);
     return_percent[3] = 0;
-    wait (slot_count == FILL_SLOTS + 400);
+    wait (slot_total == release_slot + 400);
     return_percent[3] = 40;
 
-    wait (slot_count == run_slots);
+    wait (slot_total == run_slots + release_slot - FILL_SLOTS);
     $display("grants %0d, cycles with an output out of credit %0d, saturated weights %0d",
              grants_seen, zero_credit_cycles, saturated_weights);
     $display("boosted weights %0d, weights in age mode %0d", boosted_weights, age_mode_weights);
+    $display("weights with a held age %0d, saturations cleared %0d", held_ages,
+             saturations_cleared);
     if (grants_seen == 0 || zero_credit_cycles == 0 || saturated_weights == 0
-        || boosted_weights == 0 || age_mode_weights == 0) begin
-      $error("stimulus missed a case: grants, credit, saturation, boost or age mode");
+        || boosted_weights == 0 || age_mode_weights == 0 || held_ages == 0
+        || saturations_cleared == 0) begin
+      $error("stimulus missed a case: grants, credit, saturation, boost, age mode or held age");
       errors++;
     end
     if (errors == 0) begin
