@@ -380,9 +380,9 @@ x              C(x)
 ============== ===========================
 
 The head age under ledger s is (T_s - ts) mod 2^16, except that it saturates.
-Once that value reaches 65,535 while occ is above 0, the age stays 65,535 and
+Once that value reaches 65,535 while avail is above 0, the age stays 65,535 and
 does not wrap, until a queue event loads a head timestamp that differs from ts
-or occ returns to 0. A cell that waits longer than 65,535 slots (1.23 ms), for
+or avail returns to 0. A cell that waits longer than 65,535 slots (1.23 ms), for
 example behind a paused or disabled output, so keeps the largest age.
 
 Snapshot k + 1 holds the weights of every edge under ledger k. Snapshot 0 is

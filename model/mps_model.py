@@ -365,10 +365,10 @@ class SchedulerModel:
         assert (avail >= 0).all(), f'negative avail in slot {slot}'
         assert (self.credit >= 0).all() and (self.credit <= RESET_CREDITS).all()
 
-        # An age that reaches AGE_MAX holds until ts changes or the edge empties
+        # An age that reaches AGE_MAX holds until ts changes or avail is 0
         age = (slot - self.ts) % TS_MOD
         self.age_saturated = (((self.age_saturated & (self.ts == previous_ts)) | (age == AGE_MAX))
-                              & (self.occ > 0))
+                              & (avail > 0))
         return edge_weights(avail, self.ts, self.credit, config, slot % TS_MOD,
                             self.age_saturated)
 

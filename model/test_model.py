@@ -251,8 +251,8 @@ def test_age_saturates_until_head_changes():
     assert seen[66000][:2] == (255, 66) and seen[66004][:2] == (255, 66)
     # A new head timestamp ends the saturation: age 6 gives 1 + 6
     assert seen[66006][:2] == (7, 1)
-    # Edge (1, 1): saturated at slot 105, cleared when it empties, so a cell that
-    # arrives with the old timestamp value starts at age 0
+    # Edge (1, 1): saturated at slot 105, cleared when its one cell is granted,
+    # so a cell that arrives with the old timestamp value starts at age 0
     assert seen[104][2:] == (255, 1)
     assert seen[105][2:] == (255, 65)
     assert seen[111][2:] == (0, 0)
