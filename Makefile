@@ -129,13 +129,22 @@ mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS) --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS)
 
 # ----------------------------------------------------------------------------
-# Synthesis and timing of one build at the slow corner (outside CI)
+# Synthesis and timing at the slow corner (outside CI), of the whole build or
+# of one unit at the build's parameters (UNIT=mps_sched). A unit is taken
+# through its wrapper under syn/wrap, which sizes its interfaces and gives it
+# flat ports.
 # ----------------------------------------------------------------------------
-MACRO_NAMES = $(basename $(notdir $(MACRO_MODELS)))
+MACRO_NAMES  = $(basename $(notdir $(MACRO_MODELS)))
+UNIT        ?= mps_top
+SYNTH_TOP    = $(if $(filter mps_top,$(UNIT)),mps_top,$(patsubst mps_%,mps_syn_%,$(UNIT)))
+SYNTH_LISTS  = rtl/mps_rtl.f $(if $(filter mps_top,$(UNIT)),,syn/mps_syn.f)
+SYNTH_DIR    = build/synth_$(BUILD)/$(UNIT)
+SYNTH_PARAMS = $(patsubst -G%,%,$(PARAMS_$(BUILD)))
 
 synth: | build
-	@mkdir -p build/synth_$(BUILD)
-	$(SYNTH) --top mps_top --sdc syn/mps_top.sdc -f rtl/mps_rtl.f $(PARAMS_$(BUILD)) \
-	  --stat build/synth_$(BUILD)/cells.txt -o build/synth_$(BUILD)/mps_top.v \
-	  2>&1 | tee build/synth_$(BUILD)/synth.log
-	@grep -q 'FLOW-040' build/synth_$(BUILD)/synth.log
+	@mkdir -p $(SYNTH_DIR)
+	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_LISTS),syn/mps_top.sdc,$(SYNTH_DIR),$(SYNTH_PARAMS)) \
+	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+	@$(call synth_figures,$(SYNTH_DIR)/synth.log)
+	@if $(call synth_met,$(SYNTH_DIR)/synth.log); then echo "synth $(BUILD) $(UNIT) PASS"; \
+	 else echo "synth $(BUILD) $(UNIT) FAIL"; exit 1; fi

@@ -1,0 +1,15 @@
+// ============================================================================
+// mps_syn_pkg.sv : widths of the flat ports of unit wrappers
+// ============================================================================
+
+package mps_syn_pkg;
+  import mps_pkg::*;
+
+  function automatic int cfg_width(int num_ports);
+    return 2 * num_ports + NUM_CLASSES * CLASS_WEIGHT_W + 1 + 2 * TS_W + WEIGHT_W + TIMEOUT_W
+         + 2 * SEED_W + 1;
+  endfunction
+
+  localparam int STAT_W = 7;
+
+endpackage
