@@ -265,7 +265,7 @@ Bits        Field           Meaning
 [7:5]       reserved        Zero
 [15:8]      source          Input port
 [23:16]     dest            Output port (unicast) or group (multicast)
-[31:24]     byte_count      Payload bytes, 1 to 240
+[31:24]     byte_count      Payload bytes, 1 to 240 (0 in an error end cell, section 10.1)
 [34:32]     end_count       Packet ends in the cell, 0 to 4
 [35]        reserved        Zero
 [39:36]     end_error       Bit e set when packet end e closes a truncated packet
@@ -721,8 +721,20 @@ of the build
 Unicast dest output disabled             Whole packet dropped                              DISABLED
 Format error on the first beat           Whole packet dropped                              FORMAT
 Format error on a later beat             Packet ends after its last good beat with the     FORMAT
-                                         end_error bit, rest up to tlast discarded
+                                         end_error bit, rest up to tlast discarded. When
+                                         that beat finds the open cell empty, the end is
+                                         an error end cell.
 ======================================== ================================================= ===========
+
+The end of a truncated packet is normally marked in the open cell, which holds
+its last good byte. When the timeout has already closed that cell and no later
+byte of the packet was placed, the open cell is empty at the format error, and
+the ingress closes an error end cell in the cycle in which it takes the beat.
+This is a cell of the packet's flow key with cont set, byte_count 0, end_count
+1, end_error bit 0 set and end_offset 0, and it is the only cell whose
+byte_count is 0. Its end follows the last byte of the earlier cells of its
+context, so the egress ends the open packet with the residue it holds, tlast
+and tuser[0] = 1, and with tkeep all zero when the residue is empty.
 
 A truncated packet therefore leaves its output as the bytes of its good beats
 with tuser[0] set on the last beat. The drop decision for dest, group and enables
