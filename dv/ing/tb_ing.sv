@@ -13,7 +13,8 @@ module tb_ing
   // --------------------------------------------------------------------------
   localparam int                PORT_W    = $clog2(NUM_PORTS);
   localparam logic [PORT_W-1:0] PORT_ID   = PORT_W'(5);
-  localparam int                NUM_KEYS  = MAX_PORTS * NUM_CLASSES;
+  localparam int                UNICAST_KEYS = MAX_PORTS * NUM_CLASSES;
+  localparam int                NUM_KEYS     = 2 * UNICAST_KEYS;
 
   // --------------------------------------------------------------------------
   // Run settings
@@ -25,6 +26,11 @@ module tb_ing
   int          long_percent;
   int          error_percent;
   int          reset_at;
+  int          mcast_percent;
+  int          error_gap_percent;
+  int          group_write_percent;
+  bit          expect_error_ends;
+  bit          expect_seals;
   bit          verbose;
   longint      max_cycles;
 
@@ -74,6 +80,9 @@ module tb_ing
   assign cfg.search_seed      = '0;
   assign cfg.seed_load        = 1'b0;
 
+  logic [NUM_GROUPS-1:0][NUM_PORTS-1:0] group_table;
+  assign cfg.group_mask = group_table;
+
   mps_ing #(
     .NUM_PORTS (NUM_PORTS)
   ) u_dut (
@@ -110,7 +119,7 @@ module tb_ing
   ref_byte_t   expected [NUM_KEYS][$];
   longint      pushed [NUM_KEYS];
   longint      consumed [NUM_KEYS];
-  int          last_cell_count [NUM_KEYS];
+  int          pending_error_ends [NUM_KEYS];
   int          packet_key [$];
   int          errors;
   int          cells_checked;
@@ -120,25 +129,37 @@ module tb_ing
   int          end_closes;
   int          unmarked_truncations;
   int          truncations;
+  int          error_end_cells;
+  int          seal_closes;
+  int          multicast_cells;
 
   // Counts of the reference and of the unit
   int          exp_rx;
   int          exp_dest;
   int          exp_format;
   int          exp_disabled;
+  int          exp_group;
   int          exp_multicast;
+  longint      exp_bytes;
   int          got_rx;
   int          got_dest;
   int          got_format;
   int          got_disabled;
+  int          got_group;
   int          got_multicast;
+  longint      got_bytes;
 
   // Input packet state of the reference
   bit          ref_in_packet;
   bit          ref_discard;
+  bit          ref_mcast;
   int          ref_key;
   int          ref_packet;
   longint      ref_last_global;
+
+  function automatic int flow_key(input bit mcast, input int dest, input int cls);
+    return (mcast ? UNICAST_KEYS : 0) + dest * NUM_CLASSES + cls;
+  endfunction
 
   function automatic int effective_timeout();
     return (cfg.pack_timeout == '0) ? 1 : int'(cfg.pack_timeout);
@@ -184,20 +205,22 @@ module tb_ing
       ref_discard = 1'b1;
       if (bad) begin
         exp_format++;
-      end else if (user[8]) begin
-        exp_multicast++;
-      end else if (dest >= NUM_PORTS) begin
+      end else if (user[8] && group_table[dest] == '0) begin
+        exp_group++;
+      end else if (!user[8] && dest >= NUM_PORTS) begin
         exp_dest++;
-      end else if (!cfg.output_enable[dest]) begin
+      end else if (!user[8] && !cfg.output_enable[dest]) begin
         exp_disabled++;
       end else begin
         ref_discard = 1'b0;
-        ref_key     = dest * NUM_CLASSES + int'(user[7:6]);
+        ref_mcast   = user[8];
+        ref_key     = flow_key(user[8], dest, int'(user[7:6]));
         ref_packet  = packet_key.size();
         packet_key.push_back(ref_key);
       end
       if (!ref_discard) begin
         count = keep_count(keep);
+        exp_bytes += count;
         for (int lane = 0; lane < count; lane++) begin
           entry.data         = data[8*lane+:8];
           entry.start        = (lane == 0);
@@ -212,6 +235,7 @@ module tb_ing
         ref_last_global = pushed[ref_key] - 1;
         if (last) begin
           exp_rx++;
+          exp_multicast += int'(ref_mcast);
         end
       end
     end else if (!ref_discard) begin
@@ -224,14 +248,17 @@ module tb_ing
           expected[ref_key][index].last        = 1'b1;
           expected[ref_key][index].error       = 1'b1;
           expected[ref_key][index].error_cycle = cycle;
-        end else if (index != -1 || last_cell_count[ref_key] >= PAYLOAD_BYTES) begin
+        end else if (index != -1) begin
           $error("truncated packet end lies before the last cell of its key");
           errors++;
         end else begin
+          // The last good byte has left in a cell closed before the error beat
           unmarked_truncations++;
+          pending_error_ends[ref_key]++;
         end
       end else begin
         count = keep_count(keep);
+        exp_bytes += count;
         for (int lane = 0; lane < count; lane++) begin
           entry.data         = data[8*lane+:8];
           entry.start        = 1'b0;
@@ -246,6 +273,7 @@ module tb_ing
         ref_last_global = pushed[ref_key] - 1;
         if (last) begin
           exp_rx++;
+          exp_multicast += int'(ref_mcast);
         end
       end
     end
@@ -268,6 +296,7 @@ module tb_ing
     int ends;
     int end_index;
     bit justified;
+    bit mcast;
     ref_byte_t last_byte;
     ref_byte_t first_byte;
 
@@ -278,13 +307,41 @@ module tb_ing
     cells_checked++;
 
     // Header format
-    if (header.cell_type != CELL_UNICAST || header.source != PORT_FIELD_W'(PORT_ID) ||
+    mcast = header.cell_type == CELL_MULTICAST;
+    if ((header.cell_type != CELL_UNICAST && !mcast) || header.source != PORT_FIELD_W'(PORT_ID) ||
         header.reserved_low != '0 || header.reserved_end != 1'b0 || header.reserved_high != '0) begin
       $error("cell %0d: bad type, source or reserved field %h", cells_checked, beats[0][HEADER_W-1:0]);
       errors++;
     end
-    if (count < 1 || count > PAYLOAD_BYTES || ends > MAX_ENDS || header.dest >= NUM_PORTS) begin
+    if (count > PAYLOAD_BYTES || ends > MAX_ENDS || header.dest >= (mcast ? NUM_GROUPS : NUM_PORTS)) begin
       $error("cell %0d: byte count %0d, end count %0d, dest %0d", cells_checked, count, ends, header.dest);
+      errors++;
+      return;
+    end
+    key = flow_key(mcast, int'(header.dest), int'(header.cls));
+    multicast_cells += int'(mcast);
+
+    // Error end cell of a packet whose last good byte left before the error
+    if (pending_error_ends[key] > 0) begin
+      if (count != 0 || !header.cont || ends != 1 || header.end_error != 4'b0001 ||
+          header.end_offset != '0) begin
+        $error("cell %0d: key %0d expected an error end cell, header %h", cells_checked, key,
+               beats[0][HEADER_W-1:0]);
+        errors++;
+      end
+      for (int p = 0; p < PAYLOAD_BYTES; p++) begin
+        if (bytes[HEADER_BYTES+p] != 8'h00) begin
+          $error("cell %0d: error end cell payload byte %0d is %h", cells_checked, p, bytes[HEADER_BYTES+p]);
+          errors++;
+          break;
+        end
+      end
+      pending_error_ends[key]--;
+      error_end_cells++;
+      return;
+    end
+    if (count == 0) begin
+      $error("cell %0d: key %0d has byte count 0 with no error end due", cells_checked, key);
       errors++;
       return;
     end
@@ -307,7 +364,6 @@ module tb_ing
       end
     end
 
-    key = int'(header.dest) * NUM_CLASSES + int'(header.cls);
     if (verbose) begin
       $display("[%0d] cell %0d key %0d cont %0d count %0d ends %0d off %h err %b queue %0d", transfer_cycle,
                cells_checked, key, header.cont, count, ends, header.end_offset, header.end_error,
@@ -343,10 +399,12 @@ module tb_ing
             errors++;
           end
           end_index++;
-        end else if (item.error && p == count - 1 && count < PAYLOAD_BYTES &&
+        end else if (item.error && p == count - 1 &&
                      item.error_cycle > first_byte.accept_cycle + effective_timeout()) begin
-          // Closed by the timeout before the error beat came
+          // Closed by the timeout before the error beat came, so an error end
+          // cell must follow
           unmarked_truncations++;
+          pending_error_ends[key]++;
         end else begin
           $error("cell %0d: packet end at payload byte %0d missing", cells_checked, p);
           errors++;
@@ -362,10 +420,20 @@ module tb_ing
       errors++;
     end
 
+    // A multicast cell that continues a packet ends at that packet's end
+    if (mcast && header.cont && ends > 0 && (ends != 1 || int'(header.end_offset[0]) != count - 1)) begin
+      $error("cell %0d: multicast cell with cont holds %0d ends, first at %0d of %0d bytes", cells_checked, ends,
+             header.end_offset[0], count);
+      errors++;
+    end
+
     // Close rule
     last_byte = expected[key][count-1];
     justified = 1'b0;
-    if (count == PAYLOAD_BYTES) begin
+    if (mcast && header.cont && ends == 1 && int'(header.end_offset[0]) == count - 1) begin
+      justified = 1'b1;
+      seal_closes++;
+    end else if (count == PAYLOAD_BYTES) begin
       justified = 1'b1;
       full_closes++;
     end else if (ends == MAX_ENDS) begin
@@ -389,7 +457,6 @@ module tb_ing
       void'(expected[key].pop_front());
     end
     consumed[key] += count;
-    last_cell_count[key] = count;
   endtask
 
   // --------------------------------------------------------------------------
@@ -453,7 +520,13 @@ module tb_ing
       got_dest      += int'(stat.drop_dest);
       got_format    += int'(stat.drop_format);
       got_disabled  += int'(stat.drop_disabled);
-      got_multicast += int'(stat.drop_group);
+      got_group     += int'(stat.drop_group);
+      got_multicast += int'(stat.rx_multicast);
+      got_bytes     += longint'(stat.rx_bytes);
+      if (stat.rx_bytes > STAT_BYTES_W'(BEAT_BYTES)) begin
+        $error("rx_bytes of %0d in one cycle", stat.rx_bytes);
+        errors++;
+      end
     end
   end
 
@@ -462,6 +535,7 @@ module tb_ing
   // --------------------------------------------------------------------------
   int key_pool_dest [6];
   int key_pool_cls [6];
+  bit key_pool_mcast [6];
 
   task automatic idle_input();
     s_axis_tvalid = 1'b0;
@@ -510,6 +584,10 @@ module tb_ing
       end else begin
         keep = KEEP_W'((64'd1 << bytes_left) - 1);
       end
+      if (b == error_beat && b > 0 && $urandom_range(99) < error_gap_percent) begin
+        // Let the timeout close the cell ahead of the error beat
+        repeat (2 * effective_timeout() + 24) @(negedge clk);
+      end
       if (b == error_beat) begin
         case ($urandom_range(2))
           0: keep = keep & ~(KEEP_W'(1) << $urandom_range(KEEP_W - 1));
@@ -529,6 +607,22 @@ module tb_ing
     end
   endtask
 
+  function automatic logic [NUM_PORTS-1:0] random_group();
+    logic [NUM_PORTS-1:0] members;
+    case ($urandom_range(3))
+      0:       members = '0;
+      1:       members = NUM_PORTS'(1) << $urandom_range(NUM_PORTS - 1);
+      default: members = NUM_PORTS'({$urandom(), $urandom()});
+    endcase
+    return members;
+  endfunction
+
+  task automatic wait_input_drained();
+    while (u_dut.in_valid) begin
+      @(negedge clk);
+    end
+  endtask
+
   task automatic run_traffic();
     int key_slot;
     int length;
@@ -537,8 +631,9 @@ module tb_ing
     logic [TUSER_IN_W-1:0] user;
 
     for (int k = 0; k < 6; k++) begin
-      key_pool_dest[k] = $urandom_range(NUM_PORTS - 1);
-      key_pool_cls[k]  = $urandom_range(NUM_CLASSES - 1);
+      key_pool_mcast[k] = $urandom_range(99) < mcast_percent;
+      key_pool_dest[k]  = key_pool_mcast[k] ? $urandom_range(NUM_GROUPS - 1) : $urandom_range(NUM_PORTS - 1);
+      key_pool_cls[k]   = $urandom_range(NUM_CLASSES - 1);
     end
     key_slot = 0;
 
@@ -548,10 +643,13 @@ module tb_ing
         key_slot = $urandom_range(5);
       end
       dest = key_pool_dest[key_slot];
-      user = {1'b0, 2'(key_pool_cls[key_slot]), 6'(dest)};
+      user = {key_pool_mcast[key_slot], 2'(key_pool_cls[key_slot]), 6'(dest)};
       case ($urandom_range(99))
         0, 1:    user[8] = 1'b1;
-        2, 3:    user[5:0] = 6'($urandom_range(63, NUM_PORTS));
+        2, 3: begin
+          user[8]   = 1'b0;
+          user[5:0] = 6'($urandom_range(63, NUM_PORTS));
+        end
         default: ;
       endcase
 
@@ -577,9 +675,15 @@ module tb_ing
         default: repeat ($urandom_range(2 * effective_timeout() + 4, 1)) @(negedge clk);
       endcase
 
-      // Occasional enable change
+      // Occasional enable change and group write, once the segmenter has taken
+      // every beat so that the next first beat is the first to see them
       if ($urandom_range(99) < 2) begin
+        wait_input_drained();
         cfg.output_enable = ~(NUM_PORTS'($urandom_range(1)) << $urandom_range(NUM_PORTS - 1));
+      end
+      if ($urandom_range(99) < group_write_percent) begin
+        wait_input_drained();
+        group_table[$urandom_range(NUM_GROUPS - 1)] = random_group();
       end
     end
   endtask
@@ -596,6 +700,11 @@ module tb_ing
     if (!$value$plusargs("errors=%d", error_percent)) error_percent = 4;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4_000_000;
+    if (!$value$plusargs("mcast=%d", mcast_percent)) mcast_percent = 0;
+    if (!$value$plusargs("error_gap=%d", error_gap_percent)) error_gap_percent = 0;
+    if (!$value$plusargs("group_writes=%d", group_write_percent)) group_write_percent = 0;
+    expect_error_ends = $test$plusargs("expect_error_ends");
+    expect_seals      = $test$plusargs("expect_seals");
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
 
@@ -607,9 +716,12 @@ module tb_ing
     cfg.output_enable  = ~NUM_PORTS'(1 << $urandom_range(NUM_PORTS - 1));
     cfg.pack_timeout   = (timeout_setting >= 0) ? TIMEOUT_W'(timeout_setting) : TIMEOUT_W'($urandom_range(300, 1));
     for (int k = 0; k < NUM_KEYS; k++) begin
-      pushed[k]          = 0;
-      consumed[k]        = 0;
-      last_cell_count[k] = 0;
+      pushed[k]             = 0;
+      consumed[k]           = 0;
+      pending_error_ends[k] = 0;
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_table[g] = random_group();
     end
     $display("tb_ing: seed %0d, %0d packets, ready mode %0d, PACK_TIMEOUT %0d", seed, num_packets,
              ready_mode, cfg.pack_timeout);
@@ -644,19 +756,34 @@ module tb_ing
         $error("key %0d: %0d bytes never left the unit", k, expected[k].size());
         errors++;
       end
+      if (pending_error_ends[k] != 0) begin
+        $error("key %0d: %0d error end cells never left the unit", k, pending_error_ends[k]);
+        errors++;
+      end
     end
     if (got_rx != exp_rx || got_dest != exp_dest || got_format != exp_format ||
-        got_disabled != exp_disabled || got_multicast != exp_multicast) begin
-      $error("counts rx %0d/%0d dest %0d/%0d format %0d/%0d disabled %0d/%0d multicast %0d/%0d (unit/reference)",
+        got_disabled != exp_disabled || got_group != exp_group || got_multicast != exp_multicast ||
+        got_bytes != exp_bytes) begin
+      $error("counts rx %0d/%0d dest %0d/%0d format %0d/%0d disabled %0d/%0d group %0d/%0d multicast %0d/%0d bytes %0d/%0d (unit/reference)",
              got_rx, exp_rx, got_dest, exp_dest, got_format, exp_format, got_disabled, exp_disabled,
-             got_multicast, exp_multicast);
+             got_group, exp_group, got_multicast, exp_multicast, got_bytes, exp_bytes);
+      errors++;
+    end
+    if (expect_error_ends && error_end_cells == 0) begin
+      $error("no error end cell was produced");
+      errors++;
+    end
+    if (expect_seals && seal_closes == 0) begin
+      $error("no multicast cell was closed at its first packet end");
       errors++;
     end
     $display("tb_ing: %0d cells, closes full %0d, four ends %0d, key %0d, timeout %0d; %0d truncations, %0d unmarked",
              cells_checked, full_closes, end_closes, key_closes, timeout_closes, truncations,
              unmarked_truncations);
-    $display("tb_ing: rx %0d, drops dest %0d format %0d disabled %0d multicast %0d", got_rx, got_dest,
-             got_format, got_disabled, got_multicast);
+    $display("tb_ing: %0d multicast cells, %0d sealed at their first end, %0d error end cells", multicast_cells,
+             seal_closes, error_end_cells);
+    $display("tb_ing: rx %0d (multicast %0d), %0d bytes, drops dest %0d format %0d disabled %0d group %0d", got_rx,
+             got_multicast, got_bytes, got_dest, got_format, got_disabled, got_group);
     if (cells_checked == 0) begin
       $error("no cell left the unit");
       errors++;
@@ -671,7 +798,7 @@ module tb_ing
 
   function automatic bit all_drained();
     for (int k = 0; k < NUM_KEYS; k++) begin
-      if (expected[k].size() != 0) begin
+      if (expected[k].size() != 0 || pending_error_ends[k] != 0) begin
         return 1'b0;
       end
     end
@@ -687,11 +814,16 @@ module tb_ing
     for (int k = 0; k < NUM_KEYS; k++) begin
       consumed[k] += expected[k].size();
       expected[k].delete();
-      last_cell_count[k] = PAYLOAD_BYTES;
+      pending_error_ends[k] = 0;
     end
     ref_in_packet = 1'b0;
     ref_discard   = 1'b0;
     rst_n         = 1'b1;
+
+    // Beats held in the input slice are lost without a trace, so byte counts
+    // are compared from here on only.
+    exp_bytes = 0;
+    got_bytes = 0;
   endtask
 
   // --------------------------------------------------------------------------

@@ -32,7 +32,7 @@ module mps_ing
   localparam int DEST_W = GROUP_W;
   localparam int FIFO_CELLS = 4;
   localparam int FIFO_PTR_W = $clog2(FIFO_CELLS);
-  localparam int FIFO_COUNT_W = FIFO_PTR_W + 1;
+  localparam int ENTRY_COUNT_W = FIFO_PTR_W + 1;
   localparam int END_IDX_W = $clog2(MAX_ENDS);
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(PAYLOAD_BYTES);
   localparam logic [PHASE_W-1:0] PHASE_LATCH = 3'd5;
@@ -47,6 +47,7 @@ module mps_ing
   logic                          ready_q;
   logic                          in_packet_q;
   logic                          discard_q;
+  logic                          packet_mcast_q;
   logic [       DEST_W-1:0]      packet_dest_q;
   logic [      CLASS_W-1:0]      packet_cls_q;
 
@@ -56,6 +57,8 @@ module mps_ing
   logic [     MAX_ENDS-1:0][7:0] open_offset_q;
   logic [     MAX_ENDS-1:0]      open_error_q;
   logic                          open_cont_q;
+  logic                          open_mcast_q;
+  logic                          seal_q;
   logic [       DEST_W-1:0]      open_dest_q;
   logic [      CLASS_W-1:0]      open_cls_q;
   logic [    TIMEOUT_W-1:0]      elapsed_q;
@@ -64,18 +67,20 @@ module mps_ing
   logic [   FIFO_PTR_W-1:0]      tail_q;
   logic [   FIFO_PTR_W-1:0]      head_q;
   logic [   FIFO_PTR_W-1:0]      read_entry_q;
-  logic [ FIFO_COUNT_W-1:0]      closed_count_q;
-  logic [ FIFO_COUNT_W-1:0]      used_count_q;
+  logic [ ENTRY_COUNT_W-1:0]      closed_count_q;
+  logic [ ENTRY_COUNT_W-1:0]      used_count_q;
   logic                          sent_q;
   logic                          offer_q;
   logic                          valid_q;
   logic [       BEAT_W-1:0]      data_q;
 
   logic                          stat_rx_packet_q;
+  logic                          stat_rx_multicast_q;
+  logic [ STAT_BYTES_W-1:0]      stat_rx_bytes_q;
   logic                          stat_drop_dest_q;
   logic                          stat_drop_format_q;
   logic                          stat_drop_disabled_q;
-  logic                          stat_drop_multicast_q;
+  logic                          stat_drop_group_q;
 
   // --------------------------------------------------------------------------
   // Input slice
@@ -124,10 +129,13 @@ module mps_ing
   logic                 user_mcast;
   logic                 dest_missing;
   logic                 dest_disabled;
+  logic                 group_empty;
   logic [MAX_PORTS-1:0] enable_all;
   logic                 drop_first;
   logic                 take;
   logic                 truncate;
+  logic                 error_end;
+  logic                 key_mcast;
   logic [   DEST_W-1:0] key_dest;
   logic [  CLASS_W-1:0] key_cls;
 
@@ -150,10 +158,12 @@ module mps_ing
   assign dest_missing  = {1'b0, user_dest} >= (DEST_W + 1)'(NUM_PORTS);
   assign enable_all    = MAX_PORTS'(cfg.output_enable);
   assign dest_disabled = !enable_all[user_dest];
-  assign drop_first    = format_error || user_mcast || dest_missing || dest_disabled;
+  assign group_empty   = cfg.group_mask[user_dest] == '0;
+  assign drop_first    = format_error || (user_mcast ? group_empty : (dest_missing || dest_disabled));
 
   assign take          = beat && !discard_q && (first ? !drop_first : !format_error);
   assign truncate      = beat && !discard_q && !first && format_error;
+  assign key_mcast     = first ? user_mcast : packet_mcast_q;
   assign key_dest      = first ? user_dest : packet_dest_q;
   assign key_cls       = first ? user_cls : packet_cls_q;
 
@@ -162,7 +172,9 @@ module mps_ing
   // --------------------------------------------------------------------------
   // A full cell whose last byte is not a packet end stays open until the next
   // beat of its packet, so a format error on that beat can still mark the end.
-  // That beat then overflows the cell with no byte left for it.
+  // That beat then overflows the cell with no byte left for it. A multicast
+  // cell that continues a packet is sealed at that packet's end and closes in
+  // the next cycle with a free FIFO entry, like an expired cell.
   logic                open_busy;
   logic                fifo_space;
   logic                key_change;
@@ -177,13 +189,18 @@ module mps_ing
   logic [  FILL_W-1:0] old_end;
   logic                mark_old;
   logic [         7:0] mark_position;
+  logic                cell_cont;
+  logic                new_cont;
+  logic                seal_end;
+  logic                seal_next;
   logic                close_now;
 
   assign open_busy = open_fill_q != '0;
-  assign fifo_space = used_count_q != FIFO_COUNT_W'(FIFO_CELLS);
+  assign fifo_space = used_count_q != ENTRY_COUNT_W'(FIFO_CELLS);
   assign key_change   = take && first && open_busy &&
-                        ((user_dest != open_dest_q) || (user_cls != open_cls_q));
-  assign close_before = open_busy && ((expire_q && fifo_space) || key_change);
+                        ((user_mcast != open_mcast_q) || (user_dest != open_dest_q) ||
+                         (user_cls != open_cls_q));
+  assign close_before = open_busy && (((expire_q || seal_q) && fifo_space) || key_change);
 
   assign fill_sum = {1'b0, open_fill_q} + (FILL_W + 1)'(beat_bytes);
   assign append = take && !close_before;
@@ -197,8 +214,15 @@ module mps_ing
   assign mark_old = (append && !straddle && in_last) || (truncate && open_busy);
   assign mark_position = truncate ? open_fill_q - 1'b1 : fill_sum[7:0] - 1'b1;
 
+  assign error_end = truncate && !open_busy;
+  assign cell_cont = start_open ? !first : open_cont_q;
+  assign new_cont  = close_before ? !first : 1'b1;
+  assign seal_end  = key_mcast && ((append && in_last && cell_cont) || (truncate && open_busy && open_cont_q));
+  assign seal_next = new_bytes && in_last && key_mcast && new_cont;
+
   assign close_now = close_before ||
                      straddle ||
+                     error_end ||
                      (append && in_last && (exact_full || (open_ends_q == 2'd3))) ||
                      (truncate && open_busy && ((open_ends_q == 2'd3) || (open_fill_q == FULL_FILL)));
 
@@ -281,17 +305,28 @@ module mps_ing
     end
   end
 
+  // The error end cell takes its key from the packet, because the open cell
+  // is empty when it closes.
   always_comb begin
-    header            = '0;
-    header.cell_type  = CELL_UNICAST;
-    header.cls        = open_cls_q;
-    header.cont       = open_cont_q;
-    header.source     = PORT_FIELD_W'(port_id);
-    header.dest       = PORT_FIELD_W'(open_dest_q);
-    header.byte_count = append ? old_end : open_fill_q;
-    header.end_count  = END_COUNT_W'(open_ends_q) + END_COUNT_W'(mark_old);
-    header.end_error  = close_error;
-    header.end_offset = close_offset;
+    header        = '0;
+    header.source = PORT_FIELD_W'(port_id);
+    if (error_end) begin
+      header.cell_type  = packet_mcast_q ? CELL_MULTICAST : CELL_UNICAST;
+      header.cls        = packet_cls_q;
+      header.cont       = 1'b1;
+      header.dest       = PORT_FIELD_W'(packet_dest_q);
+      header.end_count  = END_COUNT_W'(1);
+      header.end_error  = MAX_ENDS'(1);
+    end else begin
+      header.cell_type  = open_mcast_q ? CELL_MULTICAST : CELL_UNICAST;
+      header.cls        = open_cls_q;
+      header.cont       = open_cont_q;
+      header.dest       = PORT_FIELD_W'(open_dest_q);
+      header.byte_count = append ? old_end : open_fill_q;
+      header.end_count  = END_COUNT_W'(open_ends_q) + END_COUNT_W'(mark_old);
+      header.end_error  = close_error;
+      header.end_offset = close_offset;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -312,6 +347,8 @@ module mps_ing
       open_offset_q <= '0;
       open_error_q  <= '0;
       open_cont_q   <= 1'b0;
+      open_mcast_q  <= 1'b0;
+      seal_q        <= 1'b0;
       open_dest_q   <= '0;
       open_cls_q    <= '0;
       elapsed_q     <= '0;
@@ -322,27 +359,32 @@ module mps_ing
         open_ends_q   <= '0;
         open_offset_q <= '0;
         open_error_q  <= '0;
+        seal_q        <= seal_next;
         if (new_bytes) begin
-          open_cont_q <= close_before ? !first : 1'b1;
-          open_dest_q <= key_dest;
-          open_cls_q  <= key_cls;
+          open_cont_q  <= new_cont;
+          open_mcast_q <= key_mcast;
+          open_dest_q  <= key_dest;
+          open_cls_q   <= key_cls;
           if (in_last) begin
             open_ends_q      <= 2'd1;
             open_offset_q[0] <= 8'(new_count) - 1'b1;
           end
         end
       end else if (append) begin
+        seal_q      <= seal_end;
         open_fill_q <= fill_sum[FILL_W-1:0];
         if (start_open) begin
-          open_cont_q <= !first;
-          open_dest_q <= key_dest;
-          open_cls_q  <= key_cls;
+          open_cont_q  <= !first;
+          open_mcast_q <= key_mcast;
+          open_dest_q  <= key_dest;
+          open_cls_q   <= key_cls;
         end
         if (in_last) begin
           open_ends_q                <= open_ends_q + 1'b1;
           open_offset_q[open_ends_q] <= mark_position;
         end
       end else if (truncate && open_busy) begin
+        seal_q                     <= seal_end;
         open_ends_q                <= open_ends_q + 1'b1;
         open_offset_q[open_ends_q] <= mark_position;
         open_error_q[open_ends_q]  <= 1'b1;
@@ -369,9 +411,10 @@ module mps_ing
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_packet_q   <= 1'b0;
-      discard_q     <= 1'b0;
-      packet_dest_q <= '0;
+      in_packet_q    <= 1'b0;
+      discard_q      <= 1'b0;
+      packet_mcast_q <= 1'b0;
+      packet_dest_q  <= '0;
       packet_cls_q  <= '0;
     end else if (beat) begin
       in_packet_q <= !in_last;
@@ -381,8 +424,9 @@ module mps_ing
         discard_q <= 1'b1;
       end
       if (first) begin
-        packet_dest_q <= user_dest;
-        packet_cls_q  <= user_cls;
+        packet_mcast_q <= user_mcast;
+        packet_dest_q  <= user_dest;
+        packet_cls_q   <= user_cls;
       end
     end
   end
@@ -397,27 +441,31 @@ module mps_ing
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stat_rx_packet_q      <= 1'b0;
-      stat_drop_dest_q      <= 1'b0;
-      stat_drop_format_q    <= 1'b0;
-      stat_drop_disabled_q  <= 1'b0;
-      stat_drop_multicast_q <= 1'b0;
+      stat_rx_packet_q     <= 1'b0;
+      stat_rx_multicast_q  <= 1'b0;
+      stat_rx_bytes_q      <= '0;
+      stat_drop_dest_q     <= 1'b0;
+      stat_drop_format_q   <= 1'b0;
+      stat_drop_disabled_q <= 1'b0;
+      stat_drop_group_q    <= 1'b0;
     end else begin
-      stat_rx_packet_q      <= take && in_last;
-      stat_drop_format_q    <= (drop_now && format_error) || truncate;
-      stat_drop_multicast_q <= drop_now && !format_error && user_mcast;
-      stat_drop_dest_q      <= drop_now && !format_error && !user_mcast && dest_missing;
-      stat_drop_disabled_q  <= drop_now && !format_error && !user_mcast && !dest_missing;
+      stat_rx_packet_q     <= take && in_last;
+      stat_rx_multicast_q  <= take && in_last && key_mcast;
+      stat_rx_bytes_q      <= take ? STAT_BYTES_W'(beat_bytes) : '0;
+      stat_drop_format_q   <= (drop_now && format_error) || truncate;
+      stat_drop_group_q    <= drop_now && !format_error && user_mcast;
+      stat_drop_dest_q     <= drop_now && !format_error && !user_mcast && dest_missing;
+      stat_drop_disabled_q <= drop_now && !format_error && !user_mcast && !dest_missing;
     end
   end
 
-  assign stat.rx_packet      = stat_rx_packet_q;
-  assign stat.drop_dest      = stat_drop_dest_q;
-  assign stat.drop_format    = stat_drop_format_q;
-  assign stat.drop_disabled  = stat_drop_disabled_q;
-  assign stat.drop_group     = stat_drop_multicast_q;
-  assign stat.rx_multicast   = 1'b0;
-  assign stat.rx_bytes       = '0;
+  assign stat.rx_packet     = stat_rx_packet_q;
+  assign stat.rx_multicast  = stat_rx_multicast_q;
+  assign stat.rx_bytes      = stat_rx_bytes_q;
+  assign stat.drop_dest     = stat_drop_dest_q;
+  assign stat.drop_format   = stat_drop_format_q;
+  assign stat.drop_disabled = stat_drop_disabled_q;
+  assign stat.drop_group    = stat_drop_group_q;
 
   // --------------------------------------------------------------------------
   // Cell FIFO
@@ -427,13 +475,13 @@ module mps_ing
   // meets that read and the read returns the old word.
   logic                                  transfer;
   logic                                  release_entry;
-  logic [  FIFO_COUNT_W-1:0]             used_next;
+  logic [  ENTRY_COUNT_W-1:0]             used_next;
   logic [BEATS_PER_CELL-1:0][BEAT_W-1:0] close_word;
   logic [BEATS_PER_CELL-1:0][BEAT_W-1:0] read_word;
 
   assign transfer      = valid_q && cell_out.ready && (slot.phase == PHASE_CELL_START);
   assign release_entry = sent_q && (slot.phase == PHASE_FREE);
-  assign used_next     = used_count_q + FIFO_COUNT_W'(close_now) - FIFO_COUNT_W'(release_entry);
+  assign used_next     = used_count_q + ENTRY_COUNT_W'(close_now) - ENTRY_COUNT_W'(release_entry);
 
   always_comb begin
     close_word[0] = {merged[HEADER_BYTES-1:0], HEADER_W'(header)};
@@ -469,9 +517,9 @@ module mps_ing
       offer_q        <= 1'b0;
       valid_q        <= 1'b0;
     end else begin
-      ready_q        <= used_next != FIFO_COUNT_W'(FIFO_CELLS);
+      ready_q        <= used_next != ENTRY_COUNT_W'(FIFO_CELLS);
       used_count_q   <= used_next;
-      closed_count_q <= closed_count_q + FIFO_COUNT_W'(close_now) - FIFO_COUNT_W'(transfer);
+      closed_count_q <= closed_count_q + ENTRY_COUNT_W'(close_now) - ENTRY_COUNT_W'(transfer);
       if (close_now) begin
         tail_q <= tail_q + 1'b1;
       end

@@ -42,13 +42,15 @@ module mps_ing_chk
 
   logic         transfer;
   logic         rst_q;
-  // The class and cont fields carry no rule of their own.
+  // The class field carries no rule of its own.
   /* verilator lint_off UNUSEDSIGNAL */
   cell_header_t header;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         error_end;
 
-  assign transfer = cell_valid && cell_ready && (phase == PHASE_CELL_START);
-  assign header   = cell_header_t'(cell_header);
+  assign transfer  = cell_valid && cell_ready && (phase == PHASE_CELL_START);
+  assign header    = cell_header_t'(cell_header);
+  assign error_end = header.byte_count == '0;
 
   always_ff @(posedge clk) begin
     rst_q <= rst_n;
@@ -101,20 +103,31 @@ module mps_ing_chk
   // --------------------------------------------------------------------------
   a_header_type :
   assert property (@(posedge clk) disable iff (!rst_n)
-    transfer |-> header.cell_type == CELL_UNICAST && header.source == PORT_FIELD_W'(port_id) &&
-                 header.reserved_low == '0 && header.reserved_end == 1'b0 &&
-                 header.reserved_high == '0 && header.dest < PORT_FIELD_W'(NUM_PORTS));
+    transfer |-> header.source == PORT_FIELD_W'(port_id) &&
+                 header.reserved_low == '0 && header.reserved_end == 1'b0 && header.reserved_high == '0 &&
+                 ((header.cell_type == CELL_UNICAST && header.dest < PORT_FIELD_W'(NUM_PORTS)) ||
+                  (header.cell_type == CELL_MULTICAST && header.dest < PORT_FIELD_W'(NUM_GROUPS))));
 
   a_header_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    transfer |-> header.byte_count >= 8'd1 && header.byte_count <= 8'(PAYLOAD_BYTES) &&
-                 header.end_count <= 3'(MAX_ENDS));
+    transfer |-> header.byte_count <= 8'(PAYLOAD_BYTES) && header.end_count <= 3'(MAX_ENDS));
+
+  a_error_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    transfer && error_end |-> header.cont && header.end_count == 3'd1 && header.end_error == 4'b0001 &&
+                              header.end_offset == '0);
+
+  // A multicast cell that continues a packet holds exactly one end, at its last byte.
+  a_multicast_seal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    transfer && !error_end && header.cell_type == CELL_MULTICAST && header.cont && header.end_count != '0
+      |-> header.end_count == 3'd1 && header.end_offset[0] == header.byte_count - 8'd1);
 
   for (genvar index = 0; index < MAX_ENDS; index++) begin : g_end
     a_end_offset :
     assert property (@(posedge clk) disable iff (!rst_n)
       transfer |-> (3'(index) < header.end_count)
-                   ? (header.end_offset[index] < header.byte_count &&
+                   ? ((error_end || header.end_offset[index] < header.byte_count) &&
                       (index == 0 || header.end_offset[index] > header.end_offset[(index + MAX_ENDS - 1) % MAX_ENDS]))
                    : (header.end_offset[index] == '0 && header.end_error[index] == 1'b0));
   end

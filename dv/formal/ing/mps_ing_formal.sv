@@ -12,6 +12,7 @@ module mps_ing_formal
   input logic                  rst_n,
   input logic [TIMEOUT_W-1:0]  pack_timeout,
   input logic [NUM_PORTS-1:0]  output_enable,
+  input logic [NUM_GROUPS-1:0][NUM_PORTS-1:0] group_mask,
   input logic                  cell_ready,
   input logic                  s_axis_tvalid,
   input logic [KEEP_W-1:0]     s_axis_tkeep,
@@ -57,6 +58,7 @@ module mps_ing_formal
   assign cfg.rnd_seed         = '0;
   assign cfg.search_seed      = '0;
   assign cfg.seed_load        = 1'b0;
+  assign cfg.group_mask       = group_mask;
   assign cell_bus.ready       = cell_ready;
 
   // Reset in the first cycle, ready in every phase 0, and a constant timeout
