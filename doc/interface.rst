@@ -726,15 +726,17 @@ Format error on a later beat             Packet ends after its last good beat wi
                                          an error end cell.
 ======================================== ================================================= ===========
 
-The end of a truncated packet is normally marked in the open cell, which holds
-its last good byte. When the timeout has already closed that cell and no later
-byte of the packet was placed, the open cell is empty at the format error, and
-the ingress closes an error end cell in the cycle in which it takes the beat.
-This is a cell of the packet's flow key with cont set, byte_count 0, end_count
-1, end_error bit 0 set and end_offset 0, and it is the only cell whose
+The end of a truncated packet is marked in the cell that holds its last good
+byte while that cell is open. A full cell whose last byte ends no packet stays
+open until the next beat of its packet is taken, so a format error on that beat
+still marks the end there. When the timeout has closed the cell before the
+format error and no later byte of the packet was placed, the open cell is empty,
+and the ingress closes an error end cell in the cycle in which it takes the
+beat. This is a cell of the packet's flow key with cont set, byte_count 0,
+end_count 1, end_error bit 0 set and end_offset 0, and it is the only cell whose
 byte_count is 0. Its end follows the last byte of the earlier cells of its
-context, so the egress ends the open packet with the residue it holds, tlast
-and tuser[0] = 1, and with tkeep all zero when the residue is empty.
+context, so the egress ends the open packet with the residue it holds, tlast and
+tuser[0] = 1, and with tkeep all zero when the residue is empty.
 
 A truncated packet therefore leaves its output as the bytes of its good beats
 with tuser[0] set on the last beat. The drop decision for dest, group and enables
