@@ -33,6 +33,10 @@ module mps_ing
   localparam int FIFO_CELLS = 4;
   localparam int FIFO_PTR_W = $clog2(FIFO_CELLS);
   localparam int ENTRY_COUNT_W = FIFO_PTR_W + 1;
+  localparam int SLOT_W = FIFO_PTR_W + 1;
+  localparam int ROW_SLOTS = 2 * FIFO_CELLS;
+  localparam int ROW_W = BEAT_IDX_W;
+  localparam int POS_W = FILL_W + 1;
   localparam int END_IDX_W = $clog2(MAX_ENDS);
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(PAYLOAD_BYTES);
   localparam logic [PHASE_W-1:0] PHASE_LATCH = 3'd5;
@@ -51,9 +55,10 @@ module mps_ing
   logic [       DEST_W-1:0]      packet_dest_q;
   logic [      CLASS_W-1:0]      packet_cls_q;
 
-  logic [PAYLOAD_BYTES-1:0][7:0] open_payload_q;
+  logic [HEADER_BYTES-1:0][7:0]  open_head_q;
+  logic [  BEAT_BYTES-1:0][7:0]  open_row_q;
   logic [       FILL_W-1:0]      open_fill_q;
-  logic [    END_IDX_W-1:0]      open_ends_q;
+  logic [  END_COUNT_W-1:0]      open_ends_q;
   logic [     MAX_ENDS-1:0][7:0] open_offset_q;
   logic [     MAX_ENDS-1:0]      open_error_q;
   logic                          open_cont_q;
@@ -64,9 +69,10 @@ module mps_ing
   logic [    TIMEOUT_W-1:0]      elapsed_q;
   logic                          expire_q;
 
-  logic [   FIFO_PTR_W-1:0]      tail_q;
-  logic [   FIFO_PTR_W-1:0]      head_q;
-  logic [   FIFO_PTR_W-1:0]      read_entry_q;
+  logic [       SLOT_W-1:0]      tail_q;
+  logic [       SLOT_W-1:0]      head_q;
+  logic [       SLOT_W-1:0]      read_entry_q;
+  logic [       FILL_W-1:0]      read_count_q;
   logic [ ENTRY_COUNT_W-1:0]      closed_count_q;
   logic [ ENTRY_COUNT_W-1:0]      used_count_q;
   logic                          sent_q;
@@ -170,6 +176,10 @@ module mps_ing
   // --------------------------------------------------------------------------
   // Close decision
   // --------------------------------------------------------------------------
+  // A fourth end placed by a beat seals the cell rather than closing it,
+  // because that beat can complete one row and start the next, and the row
+  // RAM takes one write per cycle.
+  //
   // A full cell whose last byte is not a packet end stays open until the next
   // beat of its packet, so a format error on that beat can still mark the end.
   // That beat then overflows the cell with no byte left for it. A multicast
@@ -189,6 +199,7 @@ module mps_ing
   logic [  FILL_W-1:0] old_end;
   logic                mark_old;
   logic [         7:0] mark_position;
+  logic [END_IDX_W-1:0] end_slot;
   logic                cell_cont;
   logic                new_cont;
   logic                seal_end;
@@ -213,18 +224,20 @@ module mps_ing
 
   assign mark_old = (append && !straddle && in_last) || (truncate && open_busy);
   assign mark_position = truncate ? open_fill_q - 1'b1 : fill_sum[7:0] - 1'b1;
+  assign end_slot = open_ends_q[END_IDX_W-1:0];
 
   assign error_end = truncate && !open_busy;
   assign cell_cont = start_open ? !first : open_cont_q;
   assign new_cont  = close_before ? !first : 1'b1;
-  assign seal_end  = key_mcast && ((append && in_last && cell_cont) || (truncate && open_busy && open_cont_q));
+  assign seal_end  = (key_mcast && ((append && in_last && cell_cont) || (truncate && open_busy && open_cont_q))) ||
+                     (append && in_last && (open_ends_q == 3'd3));
   assign seal_next = new_bytes && in_last && key_mcast && new_cont;
 
   assign close_now = close_before ||
                      straddle ||
                      error_end ||
-                     (append && in_last && (exact_full || (open_ends_q == 2'd3))) ||
-                     (truncate && open_busy && ((open_ends_q == 2'd3) || (open_fill_q == FULL_FILL)));
+                     (append && in_last && exact_full) ||
+                     (truncate && open_busy && ((open_ends_q == 3'd3) || (open_fill_q == FULL_FILL)));
 
   // --------------------------------------------------------------------------
   // Byte realignment
@@ -236,7 +249,7 @@ module mps_ing
   logic [BEAT_BYTES-1:0][7:0] beat_in;
   logic [BEAT_BYTES-1:0][7:0] rotated;
   logic [    LANE_W-1:0]      rotate;
-  logic [BEAT_BYTES-1:0][7:0] new_source;
+  logic [BEAT_BYTES-1:0][7:0] new_lanes;
 
   assign beat_in = in_data;
   assign rotate  = close_before ? LANE_W'(HEADER_BYTES) : open_fill_q[LANE_W-1:0] + LANE_W'(HEADER_BYTES);
@@ -247,47 +260,103 @@ module mps_ing
     end
   end
 
-  always_comb begin
-    for (int index = 0; index < BEAT_BYTES; index++) begin
-      new_source[index] = close_before ? rotated[(index+HEADER_BYTES)%BEAT_BYTES] : rotated[index];
-    end
-  end
-
   // --------------------------------------------------------------------------
-  // Open cell payload
+  // Open cell rows
   // --------------------------------------------------------------------------
-  // Bytes past the fill are held at zero, so a closed cell needs no mask. The
-  // first byte of a cell clears the rest, which covers the state after reset.
-  logic [PAYLOAD_BYTES-1:0][7:0] merged;
-  logic [PAYLOAD_BYTES-1:0][7:0] open_payload_next;
+  // Row r of a cell is its beat r, payload bytes 32r - 16 to 32r + 15. The
+  // open cell keeps payload bytes 0 to 15 and the row being filled in flops,
+  // and writes every other row to the row RAM, a completed row when it
+  // completes and a partial last row when the cell closes. At most one row is
+  // written per cycle. Bytes past the fill are held at zero, and the first
+  // byte of a cell starts from an empty row.
+  logic [     POS_W-1:0]      fill_pos;
+  logic [     POS_W-1:0]      end_pos;
+  logic [   ROW_W:0]          fill_row;
+  logic [   ROW_W:0]          end_row;
+  logic [    LANE_W-1:0]      fill_lane;
+  logic [    LANE_W-1:0]      end_lane;
+  logic                       row_done;
+  logic [BEAT_BYTES-1:0][7:0] row_base;
+  logic [BEAT_BYTES-1:0][7:0] row_merged;
+  logic [BEAT_BYTES-1:0][7:0] row_next;
+  logic [    LANE_W-1:0]      new_end_lane;
+  logic                       new_head_done;
+  logic [BEAT_BYTES-1:0][7:0] new_row;
+
+  assign fill_pos = POS_W'(open_fill_q) + POS_W'(HEADER_BYTES);
+  assign end_pos = POS_W'(old_end) + POS_W'(HEADER_BYTES);
+  assign fill_row = fill_pos[POS_W-1:LANE_W];
+  assign end_row = end_pos[POS_W-1:LANE_W];
+  assign fill_lane = fill_pos[LANE_W-1:0];
+  assign end_lane = end_pos[LANE_W-1:0];
+  assign row_done = append && (end_row != fill_row);
+  assign row_base = start_open ? '0 : open_row_q;
 
   always_comb begin
-    for (int index = 0; index < PAYLOAD_BYTES; index++) begin
-      if (append && (FILL_W'(index) >= open_fill_q) && (FILL_W'(index) < old_end)) begin
-        merged[index] = rotated[(index+HEADER_BYTES)%BEAT_BYTES];
-      end else if (start_open) begin
-        merged[index] = '0;
+    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+      if (append && (LANE_W'(lane) >= fill_lane) && (row_done || (LANE_W'(lane) < end_lane))) begin
+        row_merged[lane] = rotated[lane];
       end else begin
-        merged[index] = open_payload_q[index];
+        row_merged[lane] = row_base[lane];
       end
+      row_next[lane] = (LANE_W'(lane) < end_lane) ? rotated[lane] : '0;
     end
   end
 
+  // Bytes of a new cell, from payload byte 0 in lane 16
+  assign new_end_lane = LANE_W'(new_count) + LANE_W'(HEADER_BYTES);
+  assign new_head_done = new_count >= NBYTES_W'(HEADER_BYTES);
+
   always_comb begin
-    for (int index = 0; index < PAYLOAD_BYTES; index++) begin
-      if (!close_now) begin
-        open_payload_next[index] = merged[index];
-      end else if ((index < BEAT_BYTES) && new_bytes && (NBYTES_W'(index) < new_count)) begin
-        open_payload_next[index] = new_source[index%BEAT_BYTES];
+    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+      new_lanes[lane] = close_before ? rotated[lane] : rotated[(lane+HEADER_BYTES)%BEAT_BYTES];
+      if ((LANE_W'(lane) < new_end_lane) && (new_head_done || (lane >= HEADER_BYTES))) begin
+        new_row[lane] = new_lanes[lane];
       end else begin
-        open_payload_next[index] = '0;
+        new_row[lane] = '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    open_payload_q <= open_payload_next;
+    if (close_now) begin
+      if (new_bytes) begin
+        open_row_q <= new_row;
+        if (new_head_done) begin
+          open_head_q <= new_lanes[BEAT_BYTES-1:HEADER_BYTES];
+        end
+      end
+    end else if (append) begin
+      if (row_done) begin
+        open_row_q <= row_next;
+        if (fill_row == '0) begin
+          open_head_q <= row_merged[BEAT_BYTES-1:HEADER_BYTES];
+        end
+      end else begin
+        open_row_q <= row_merged;
+      end
+    end
   end
+
+  // Row writes
+  logic                       complete_write;
+  logic                       partial_write;
+  logic [   ROW_W:0]          last_row;
+  logic [BEAT_BYTES-1:0][7:0] last_row_data;
+  logic                       last_row_used;
+  logic                       row_wen;
+  logic [ SLOT_W+ROW_W-1:0]   row_waddr;
+  logic [    BEAT_W-1:0]      row_wdata;
+
+  assign last_row      = row_done ? end_row : fill_row;
+  assign last_row_data = append ? (row_done ? row_next : row_merged) : open_row_q;
+  assign last_row_used = row_done ? (end_lane != '0) : (append || (open_busy && (fill_lane != '0)));
+
+  assign complete_write = row_done && (fill_row != '0);
+  assign partial_write  = close_now && last_row_used && (last_row != '0) && !last_row[ROW_W];
+  assign row_wen        = complete_write || partial_write;
+  assign row_waddr      = {tail_q, complete_write ? fill_row[ROW_W-1:0] : last_row[ROW_W-1:0]};
+  assign row_wdata      = complete_write ? row_merged : last_row_data;
 
   // --------------------------------------------------------------------------
   // Closed cell header
@@ -300,8 +369,8 @@ module mps_ing
     close_offset = open_offset_q;
     close_error  = open_error_q;
     if (mark_old) begin
-      close_offset[open_ends_q] = mark_position;
-      close_error[open_ends_q]  = truncate;
+      close_offset[end_slot] = mark_position;
+      close_error[end_slot]  = truncate;
     end
   end
 
@@ -366,7 +435,7 @@ module mps_ing
           open_dest_q  <= key_dest;
           open_cls_q   <= key_cls;
           if (in_last) begin
-            open_ends_q      <= 2'd1;
+            open_ends_q      <= 3'd1;
             open_offset_q[0] <= 8'(new_count) - 1'b1;
           end
         end
@@ -380,14 +449,14 @@ module mps_ing
           open_cls_q   <= key_cls;
         end
         if (in_last) begin
-          open_ends_q                <= open_ends_q + 1'b1;
-          open_offset_q[open_ends_q] <= mark_position;
+          open_ends_q             <= open_ends_q + 1'b1;
+          open_offset_q[end_slot] <= mark_position;
         end
       end else if (truncate && open_busy) begin
         seal_q                     <= seal_end;
-        open_ends_q                <= open_ends_q + 1'b1;
-        open_offset_q[open_ends_q] <= mark_position;
-        open_error_q[open_ends_q]  <= 1'b1;
+        open_ends_q             <= open_ends_q + 1'b1;
+        open_offset_q[end_slot] <= mark_position;
+        open_error_q[end_slot]  <= 1'b1;
       end
 
       // Timeout count, in cycles since the first byte
@@ -471,39 +540,75 @@ module mps_ing
   // Cell FIFO
   // --------------------------------------------------------------------------
   // An entry stays in use after its handshake until beat 7 has been read in
-  // phase 5. It is released at the end of phase 4, because a write in phase 5
-  // meets that read and the read returns the old word.
-  logic                                  transfer;
-  logic                                  release_entry;
-  logic [  ENTRY_COUNT_W-1:0]             used_next;
-  logic [BEATS_PER_CELL-1:0][BEAT_W-1:0] close_word;
-  logic [BEATS_PER_CELL-1:0][BEAT_W-1:0] read_word;
+  // phase 5. It is released at the end of phase 4, because a cell closed in
+  // phase 5 writes only its beat 0 and the rows of its own slot, and the
+  // next cell writes no row of the released slot before phase 6.
+  //
+  // Beat 0 of the closed cells is held in four entries indexed by the low
+  // bits of the slot. The rows of the open cell and of the closed cells are
+  // held in eight slots of the row RAM, so the open cell always has a slot
+  // apart from the four closed cells.
+  logic                            transfer;
+  logic                            release_entry;
+  logic [ENTRY_COUNT_W-1:0]        used_next;
+  logic [ HEADER_BYTES-1:0][7:0]   close_head;
+  logic [       BEAT_W-1:0]        close_word;
+  logic [       BEAT_W-1:0]        head_word;
+  logic [       BEAT_W-1:0]        row_word;
+  logic [        ROW_W-1:0]        read_row;
+  logic [        POS_W-1:0]        read_row_start;
+  // Only the byte count is read back from the header.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cell_header_t                    read_header;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign transfer      = valid_q && cell_out.ready && (slot.phase == PHASE_CELL_START);
   assign release_entry = sent_q && (slot.phase == PHASE_FREE);
   assign used_next     = used_count_q + ENTRY_COUNT_W'(close_now) - ENTRY_COUNT_W'(release_entry);
 
+  // Beat 0 of the closing cell, from the flops of the open cell
   always_comb begin
-    close_word[0] = {merged[HEADER_BYTES-1:0], HEADER_W'(header)};
-    for (int word = 1; word < BEATS_PER_CELL; word++) begin
-      close_word[word] = merged[word*BEAT_BYTES-HEADER_BYTES+:BEAT_BYTES];
+    if (error_end) begin
+      close_head = '0;
+    end else if (last_row == '0) begin
+      close_head = last_row_data[BEAT_BYTES-1:HEADER_BYTES];
+    end else if (row_done && (fill_row == '0)) begin
+      close_head = row_merged[BEAT_BYTES-1:HEADER_BYTES];
+    end else begin
+      close_head = open_head_q;
     end
   end
 
-  for (genvar word = 0; word < BEATS_PER_CELL; word++) begin : g_word
-    mps_ram_1r1w #(
-      .WIDTH(BEAT_W),
-      .DEPTH(FIFO_CELLS)
-    ) u_ram (
-      .clk  (clk),
-      .wen  (close_now),
-      .waddr(tail_q),
-      .wdata(close_word[word]),
-      .ren  (slot.phase == PHASE_W'(word + PHASE_OFFER)),
-      .raddr(read_entry_q),
-      .rdata(read_word[word])
-    );
-  end
+  assign close_word = {close_head, HEADER_W'(header)};
+
+  mps_ram_1r1w #(
+    .WIDTH(BEAT_W),
+    .DEPTH(FIFO_CELLS)
+  ) u_head_ram (
+    .clk  (clk),
+    .wen  (close_now),
+    .waddr(tail_q[FIFO_PTR_W-1:0]),
+    .wdata(close_word),
+    .ren  (slot.phase == PHASE_OFFER),
+    .raddr(read_entry_q[FIFO_PTR_W-1:0]),
+    .rdata(head_word)
+  );
+
+  // Row r is read in phase r + 6
+  assign read_row = ROW_W'(slot.phase + 3'd2);
+
+  mps_ram_1r1w #(
+    .WIDTH(BEAT_W),
+    .DEPTH(ROW_SLOTS * BEATS_PER_CELL)
+  ) u_row_ram (
+    .clk  (clk),
+    .wen  (row_wen),
+    .waddr(row_waddr),
+    .wdata(row_wdata),
+    .ren  (slot.phase != PHASE_OFFER),
+    .raddr({read_entry_q, read_row}),
+    .rdata(row_word)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -539,9 +644,20 @@ module mps_ing
     end
   end
 
-  // Beat b is read in phase b + 6 and registered for phase b
+  // Beat b is read in phase b + 6 and registered for phase b. Rows past the
+  // byte count of the cell were not written for it and are sent as zeros.
+  assign read_header    = cell_header_t'(head_word[HEADER_W-1:0]);
+  assign read_row_start = {ROW_W'(slot.phase + 3'd1), LANE_W'(0)} - POS_W'(HEADER_BYTES);
+
   always_ff @(posedge clk) begin
-    data_q <= read_word[PHASE_W'(slot.phase+1'b1)];
+    if (slot.phase == PHASE_VALID) begin
+      data_q       <= head_word;
+      read_count_q <= read_header.byte_count;
+    end else if (read_row_start < POS_W'(read_count_q)) begin
+      data_q <= row_word;
+    end else begin
+      data_q <= '0;
+    end
   end
 
   assign in_ready = ready_q && rst_n;

@@ -27,6 +27,8 @@ module mps_ing_chk
   input logic                  close_now,
   input logic                  new_bytes,
   input logic                  start_open,
+  input logic                  complete_write,
+  input logic                  partial_write,
   input logic [           2:0] closed_count,
   input logic [           2:0] used_count
 );
@@ -94,6 +96,10 @@ module mps_ing_chk
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) transfer |-> closed_count != '0);
+
+  // The row RAM has one write port.
+  a_one_row_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(complete_write && partial_write));
 
   a_valid_phase :
   assert property (@(posedge clk) disable iff (!rst_n) cell_valid |-> phase == PHASE_CELL_START);
@@ -207,27 +213,29 @@ module mps_ing_chk
 endmodule
 
 bind mps_ing mps_ing_chk #(
-  .NUM_PORTS(NUM_PORTS)
+  .NUM_PORTS     (NUM_PORTS)
 ) u_mps_ing_chk (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .phase        (slot.phase),
-  .pack_timeout (cfg.pack_timeout),
-  .port_id      (port_id),
-  .s_axis_tvalid(s_axis_tvalid),
-  .s_axis_tready(s_axis_tready),
-  .s_axis_tdata (s_axis_tdata),
-  .s_axis_tkeep (s_axis_tkeep),
-  .s_axis_tlast (s_axis_tlast),
-  .s_axis_tuser (s_axis_tuser),
-  .beat_ready   (in_ready),
-  .cell_valid   (cell_out.valid),
-  .cell_ready   (cell_out.ready),
-  .cell_header  (cell_out.data[HEADER_W-1:0]),
-  .expire       (expire_q),
-  .close_now    (close_now),
-  .new_bytes    (new_bytes),
-  .start_open   (start_open),
-  .closed_count (closed_count_q),
-  .used_count   (used_count_q)
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .phase         (slot.phase),
+  .pack_timeout  (cfg.pack_timeout),
+  .port_id       (port_id),
+  .s_axis_tvalid (s_axis_tvalid),
+  .s_axis_tready (s_axis_tready),
+  .s_axis_tdata  (s_axis_tdata),
+  .s_axis_tkeep  (s_axis_tkeep),
+  .s_axis_tlast  (s_axis_tlast),
+  .s_axis_tuser  (s_axis_tuser),
+  .beat_ready    (in_ready),
+  .cell_valid    (cell_out.valid),
+  .cell_ready    (cell_out.ready),
+  .cell_header   (cell_out.data[HEADER_W-1:0]),
+  .expire        (expire_q),
+  .close_now     (close_now),
+  .new_bytes     (new_bytes),
+  .start_open    (start_open),
+  .complete_write(complete_write),
+  .partial_write (partial_write),
+  .closed_count  (closed_count_q),
+  .used_count    (used_count_q)
 );
