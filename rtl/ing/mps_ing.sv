@@ -151,10 +151,15 @@ module mps_ing
   assign keep_last_ok = in_keep[0] && ((in_keep & (in_keep + 1'b1)) == '0);
   assign format_error = in_last ? !keep_last_ok : !keep_full;
 
+  // A beat that is placed has tkeep of the form 2^m - 1, so its byte count is
+  // decoded as a thermometer code: bit j is the parity of the lanes
+  // 2^j (i + 1) - 1. The count of a beat with a format error is never used.
   always_comb begin
     beat_bytes = '0;
-    for (int lane = 0; lane < KEEP_W; lane++) begin
-      beat_bytes = beat_bytes + NBYTES_W'(in_keep[lane]);
+    for (int bit_index = 0; bit_index < NBYTES_W; bit_index++) begin
+      for (int lane = (1 << bit_index) - 1; lane < KEEP_W; lane += 1 << bit_index) begin
+        beat_bytes[bit_index] ^= in_keep[lane];
+      end
     end
   end
 
@@ -187,7 +192,9 @@ module mps_ing
   // the next cycle with a free FIFO entry, like an expired cell.
   logic                open_busy;
   logic                fifo_space;
+  logic                key_differs;
   logic                key_change;
+  logic                close_ahead;
   logic                close_before;
   logic [    FILL_W:0] fill_sum;
   logic                straddle;
@@ -208,10 +215,13 @@ module mps_ing
 
   assign open_busy = open_fill_q != '0;
   assign fifo_space = used_count_q != ENTRY_COUNT_W'(FIFO_CELLS);
-  assign key_change   = take && first && open_busy &&
-                        ((user_mcast != open_mcast_q) || (user_dest != open_dest_q) ||
-                         (user_cls != open_cls_q));
+  assign key_differs  = (user_mcast != open_mcast_q) || (user_dest != open_dest_q) || (user_cls != open_cls_q);
+  assign key_change   = take && first && open_busy && key_differs;
   assign close_before = open_busy && (((expire_q || seal_q) && fifo_space) || key_change);
+
+  // Equal to close_before whenever a beat is taken, and free of tkeep, so the
+  // rotator does not wait for the format check.
+  assign close_ahead  = open_busy && (((expire_q || seal_q) && fifo_space) || (first && key_differs));
 
   assign fill_sum = {1'b0, open_fill_q} + (FILL_W + 1)'(beat_bytes);
   assign append = take && !close_before;
@@ -252,7 +262,7 @@ module mps_ing
   logic [BEAT_BYTES-1:0][7:0] new_lanes;
 
   assign beat_in = in_data;
-  assign rotate  = close_before ? LANE_W'(HEADER_BYTES) : open_fill_q[LANE_W-1:0] + LANE_W'(HEADER_BYTES);
+  assign rotate  = close_ahead ? LANE_W'(HEADER_BYTES) : open_fill_q[LANE_W-1:0] + LANE_W'(HEADER_BYTES);
 
   always_comb begin
     for (int lane = 0; lane < BEAT_BYTES; lane++) begin
@@ -270,9 +280,8 @@ module mps_ing
   // written per cycle. Bytes past the fill are held at zero, and the first
   // byte of a cell starts from an empty row.
   logic [     POS_W-1:0]      fill_pos;
-  logic [     POS_W-1:0]      end_pos;
+  logic [   LANE_W:0]         lane_sum;
   logic [   ROW_W:0]          fill_row;
-  logic [   ROW_W:0]          end_row;
   logic [    LANE_W-1:0]      fill_lane;
   logic [    LANE_W-1:0]      end_lane;
   logic                       row_done;
@@ -284,12 +293,11 @@ module mps_ing
   logic [BEAT_BYTES-1:0][7:0] new_row;
 
   assign fill_pos = POS_W'(open_fill_q) + POS_W'(HEADER_BYTES);
-  assign end_pos = POS_W'(old_end) + POS_W'(HEADER_BYTES);
   assign fill_row = fill_pos[POS_W-1:LANE_W];
-  assign end_row = end_pos[POS_W-1:LANE_W];
   assign fill_lane = fill_pos[LANE_W-1:0];
-  assign end_lane = end_pos[LANE_W-1:0];
-  assign row_done = append && (end_row != fill_row);
+  assign lane_sum = {1'b0, fill_lane} + (LANE_W + 1)'(beat_bytes);
+  assign end_lane = straddle ? '0 : lane_sum[LANE_W-1:0];
+  assign row_done = append && (straddle ? (open_fill_q != FULL_FILL) : lane_sum[LANE_W]);
   assign row_base = start_open ? '0 : open_row_q;
 
   always_comb begin
@@ -309,7 +317,7 @@ module mps_ing
 
   always_comb begin
     for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-      new_lanes[lane] = close_before ? rotated[lane] : rotated[(lane+HEADER_BYTES)%BEAT_BYTES];
+      new_lanes[lane] = close_ahead ? rotated[lane] : rotated[(lane+HEADER_BYTES)%BEAT_BYTES];
       if ((LANE_W'(lane) < new_end_lane) && (new_head_done || (lane >= HEADER_BYTES))) begin
         new_row[lane] = new_lanes[lane];
       end else begin
@@ -348,7 +356,7 @@ module mps_ing
   logic [ SLOT_W+ROW_W-1:0]   row_waddr;
   logic [    BEAT_W-1:0]      row_wdata;
 
-  assign last_row      = row_done ? end_row : fill_row;
+  assign last_row      = fill_row + (ROW_W + 1)'(row_done);
   assign last_row_data = append ? (row_done ? row_next : row_merged) : open_row_q;
   assign last_row_used = row_done ? (end_lane != '0) : (append || (open_busy && (fill_lane != '0)));
 
