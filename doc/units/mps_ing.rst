@@ -7,9 +7,11 @@ mps_ing Ingress Segmenter
 
 Each input has one ingress segmenter. It takes the AXI4-Stream input of its
 port, drops the packets that the Interface Specification (section 10.1) rejects,
-packs the bytes of the accepted packets into one open cell per input and hands
-closed cells to the buffer manager in phase 0 of a slot. The open cell is held
-in flops. Closed cells wait in a cell FIFO of four entries. The input passes
+packs the bytes of the accepted unicast and multicast packets into one open cell
+per input and hands closed cells to the buffer manager in phase 0 of a slot.
+Closed cells wait in a cell FIFO of four entries. The rows of the open and
+closed cells are held in a row RAM, and only beat 0 and the row being filled
+are held in flops (section 3). The input passes
 through a registered slice of two entries (``mps_axis_slice``) before any
 decision is taken on it, and the unit accepts one beat per cycle whenever a FIFO
 entry is free, whatever the alignment of the beat to the cell.
@@ -25,7 +27,7 @@ Port                Type                  Use
 ``port_id``         [log2 N - 1:0]        Number of the input, written to the header source
 ``s_axis_*``        flat                  Input stream of the port (tuser flat, 9 bits)
 ``cell``            ``mps_cell_if.ing``   Closed cells to the buffer manager
-``stat``            ``mps_stat_if.ing``   One-cycle pulses of accepted and dropped packets
+``stat``            ``mps_stat_if.ing``   Pulses of accepted and dropped packets, bytes per cycle
 =================== ===================== ==================================================
 
 The port ``cell`` is declared with the escaped name ``\cell`` because ``cell``
@@ -60,27 +62,40 @@ the current cycle.
 
 The beat is rotated by (16 + fill) mod 32 byte lanes, where fill is the payload
 byte count of the open cell, so that its byte k lands in the lane of payload
-byte fill + k. Every payload byte of the open cell then selects between its old
-value and one fixed lane of the rotated beat, under a compare against the fill
-and the new fill. A beat that straddles two cells continues at payload byte 0 of
-the next cell, which is 240 bytes later and so uses the same rotation with its
-two 16-byte halves exchanged. A beat that starts a cell uses the rotation of an
-empty cell. One rotator therefore serves every case. The longest path runs
-from the tkeep register of the slice through its byte count, the close
-decision, the rotator and an 8-bit compare to the byte multiplexer of the open
-cell and the FIFO write data.
+byte fill + k. Row r of a cell is its beat r, so the rotated beat fills the
+lanes of the current row from the lane of the fill upwards and the lanes of the
+next row below the lane of the new fill. Every lane of the row register selects
+between its old value and the same lane of the rotated beat under two 5-bit
+compares. A beat that straddles two cells continues at payload byte 0 of the
+next cell, which is 240 bytes later and so uses the same rotation with its two
+16-byte halves exchanged. A beat that starts a cell uses the rotation of an
+empty cell. One rotator therefore serves every case. Its amount is taken from
+the registered state and the tuser field alone, so the format check does not
+delay it. The byte count of a placed beat is decoded from tkeep as a
+thermometer code, because a beat with any other tkeep is never placed. The
+longest path runs from the tkeep register of the slice through the byte count,
+the fill sum and the close decision to the row register.
 
 2.3 Close decision
 ------------------
 
 The open cell closes in one of two ways. A close before the beat takes the
 open cell as it stands and places the beat, if any, in the next cell. It is
-taken on a key change at a first beat and on an expired timeout (when a FIFO
-entry is free). A close after the beat places the beat first. It is taken when
-the beat overflows the cell, when the beat ends a packet at payload byte 239 or
-ends the fourth packet of the cell, and when a format error marks the fourth end
-or the end of a full cell. At most one cell closes in a cycle, so one free FIFO entry is all that any
-beat needs.
+taken on a key change at a first beat, and on an expired timeout or a sealed
+cell when a FIFO entry is free. A close after the beat places the beat first.
+It is taken when the beat overflows the cell, when the beat ends a packet at
+payload byte 239, when a format error marks the fourth end or the end of a full
+cell, and for an error end cell. At most one cell closes in a cycle, so one
+free FIFO entry is all that any beat needs.
+
+The flow key is (multicast, dest or group, class), so unicast and multicast
+packets with equal numbers never share a cell. A cell is sealed when a beat
+places its fourth packet end, and a multicast cell with cont set is sealed at
+its first packet end, also when that end lands in a cell started by the same
+beat. A sealed cell takes no further byte and closes in the next cycle with a
+free FIFO entry, before any beat of that cycle is placed. The fourth end seals
+rather than closes because its beat can complete one row and start the next,
+and the row RAM takes one write per cycle.
 
 A cell that becomes full in the middle of a packet, with its last byte not a
 packet end, stays open until the next beat of that packet arrives. A format
@@ -88,6 +103,11 @@ error on that beat then marks the end in the cell that holds the last good
 byte. A good beat instead overflows the full cell with none of its bytes placed
 there. The close is later than the moment the cell became full, never earlier,
 and the timeout still applies.
+
+When a format error on a later beat finds the open cell empty, the timeout has
+closed the cell with the last good byte. The unit then closes an error end cell
+in the same cycle, with the key of the packet, cont set, byte count 0, one end
+at offset 0 and end error bit 0 set.
 
 2.4 Timeout count
 -----------------
@@ -103,7 +123,9 @@ next cell. A PACK_TIMEOUT of 0 acts as 1. The count saturates at 65,535.
 
 A closed cell is written whole into the FIFO in the cycle in which it closes.
 The FIFO is read one beat per cycle, two cycles ahead of the interface, from an
-entry pointer latched in phase 5. The following table gives the schedule of one
+entry pointer latched in phase 5. Beat 0 comes from the beat 0 entries and
+beats 1 to 7 from the row RAM. A row that starts at or past the byte count of
+the cell was not written for it and is sent as zeros. The following table gives the schedule of one
 slot.
 
 ========= =============================================================
@@ -119,35 +141,73 @@ Phase     Step
 
 A cell that closes in phase 6 or later waits for the next slot. The entry of a
 handed-over cell stays in use until beat 7 has been read in phase 5. It is
-released at the end of phase 4, because a new cell written in phase 5 meets that
-read and the RAM returns the old word.
+released at the end of phase 4. A cell that closes in phase 5 writes only its
+own slot, and the next cell placed in the released slot writes its first row
+in phase 6 at the earliest, so no write meets the read of row 7.
 
 2.6 Drops and statistics
 ------------------------
 
-A first beat is dropped with the rest of its packet for a format error, a
-multicast flag, a destination at or above N or a disabled output, checked in
-that order, and one statistics pulse of the first kind found is given. A format
-error on a later beat gives a ``drop_format`` pulse, marks the end of the packet
-at its last good byte with the end error bit, and discards the beats up to
-tlast. ``rx_packet`` pulses at the last beat of every packet accepted whole.
-The output enable is read in the cycle in which the segmenter takes the first
-beat.
+A first beat is dropped with the rest of its packet for a format error, then
+for a multicast packet whose group mask is zero, and for a unicast packet with
+a destination at or above N or a disabled output, in that order. One statistics
+pulse of the first kind found is given. A multicast packet is not checked
+against the output enables. A format error on a later beat gives a
+``drop_format`` pulse, marks the end of the packet at its last good byte with
+the end error bit (or closes an error end cell), and discards the beats up to
+tlast. The output enables and the group mask are read in the cycle in which the
+segmenter takes the first beat.
+
+The following table lists the statistics events. Each is registered once, so it
+follows its beat by one cycle.
+
+================== ==================================================================
+Event              Given for
+================== ==================================================================
+``rx_packet``      Last beat of a packet accepted whole
+``rx_multicast``   Last beat of a multicast packet accepted whole
+``rx_bytes``       Bytes of every beat placed into a cell, 0 to 32 per cycle
+``drop_format``    Format error on a first beat, or truncation on a later beat
+``drop_group``     Multicast first beat whose group mask is zero
+``drop_dest``      Unicast first beat with a destination at or above N
+``drop_disabled``  Unicast first beat to a disabled output
+================== ==================================================================
 
 3. Storage
 ==========
 
-The open cell holds 240 payload bytes in flops with its fill, end count, end
-offsets, end error bits, cont bit and key. Payload bytes past the fill are kept
-at zero, because the first byte of every cell clears the rest of the cell, so a
-closed cell needs no mask and no state relies on its reset value.
+Payload byte p of a cell lies in row (p + 16) div 32, in lane (p + 16) mod 32.
+The open cell holds payload bytes 0 to 15 and the row being filled in flops.
+Every other row goes to the row RAM, one ``mps_ram_1r1w`` of 64 words by 256
+bits, addressed by a slot of three bits and the row. A row is written in the
+cycle in which it completes, and a partial last row in the cycle in which the
+cell closes. Row 0 is never written to the RAM, because it shares beat 0 with
+the header, which is known only at the close. When a cell closes, its beat 0
+(the header and payload bytes 0 to 15) is written into one of four beat 0
+entries, a second ``mps_ram_1r1w`` of four words, indexed by the low two bits of
+the slot. The open cell takes the slot after the last closed cell, and eight
+slots leave it apart from the four closed cells, so a cell never moves when it
+closes. Bytes past the fill are held at zero in the row register, because the
+first byte of every cell starts from an empty row, so no state relies on its
+reset value. Rows past the byte count are masked on the read.
 
-The cell FIFO is eight ``mps_ram_1r1w`` instances of 256 bits by four entries,
-one per beat of the cell, so that every beat is written in the close cycle and
-read in its own phase. Each instance holds 1,024 bits and is kept in flops by
-the wrapper. Word 0 carries the header in bytes 0 to 15. The open cell is kept
-apart from the FIFO, so four closed cells can wait while the open cell still
-fills, as section 4.2 of the specification states.
+The following table gives the storage of one input. The row RAM holds more than
+4,096 bits, so the wrapper maps it to four register file macros of 64 x 64.
+
+========================== ============ ============ ==============================
+Item                       Before       After        Kind
+========================== ============ ============ ==============================
+Open cell payload          1,920        384          Flops (bytes 0 to 15, one row)
+Closed cell FIFO           8,192        1,024        Flops (four beat 0 entries)
+Total in flops             10,112       1,408        Per input
+Row RAM                    0            16,384       Four 64 x 64 macros
+Total in flops, large      647,168      90,112       64 inputs
+========================== ============ ============ ==============================
+
+The control state (fill, ends, key, timer, pointers, output register) and the
+input slice are not counted. They grow by seven flops for the multicast key,
+the seal, the fourth end and the wider pointers, by seven for the new statistics
+events, and by eight for the byte count read back.
 
 4. Timeout Bound
 ================
@@ -177,45 +237,44 @@ constant at any value from 0 to 4, reset in the first cycle only, ready assumed
 high in phase 0, and every other input free except the beat data, which is tied
 to zero because no control decision reads it. Independent counters in the
 harness time the open cell from its first byte and each closed cell from its
-close. The four properties are proved unbounded by PDR in about a minute. With
+close. The four properties are proved unbounded by PDR in under two minutes. With
 either bound lowered by one cycle the prover returns a counterexample, so both
 are exact at these sizes, and a timeout that fires one cycle early or late
 fails the timer properties. The checker carries the same properties as concurrent
 assertions. The two bounds are enabled there while ready has been high in every
 phase 0 since reset.
 
-5. Limits
-=========
-
-A packet can be truncated after its open cell was closed by the timeout in the
-middle of the packet. Its last good byte then lies in a cell already queued, and
-no end is marked. The next cell of the same key starts a packet, and the egress
-terminates the open packet with the error flag at that point (section 10.3 of
-the specification), so the packet still ends in error, later. The testbench
-accepts this case only when the timeout could have fired before the error beat.
-
-6. Verification
+5. Verification
 ===============
 
 The unit testbench (``dv/ing``) drives random packets of 1 to 600 bytes, with a
 share up to 9,216 bytes, in runs of equal flow keys, with random gaps inside and
-between packets, random tkeep errors on any beat, multicast flags, missing and
-disabled destinations, and random ready from the buffer manager side. Its
-reference is written from sections 4 and 10.1 of the specification. It queues
-every accepted byte under its flow key and matches each cell that leaves
-against the front of that queue: bytes, cont bit, packet ends and their error
-bits, header fields, zero bytes past the count, and the close rule that
-justifies a cell that is neither full nor at its fourth end (a key change at the
-next accepted packet, or a handshake later than PACK_TIMEOUT after its first
-byte). At the end every queue must be empty and the five statistics counts must
-equal those of the reference. Runs cover ready always high, random and with long
-stalls, PACK_TIMEOUT of 0, 1, random and 2,000, a heavy error mix, a reset in
-mid-traffic, and the 64-port build.
+between packets, random tkeep errors on any beat, unicast and multicast keys,
+missing and disabled destinations, empty and written group masks, and random
+ready from the buffer manager side. Its reference is written from sections 4 and
+10.1 of the specification. It queues every accepted byte under its flow key and
+matches each cell that leaves against the front of that queue: bytes, cont bit,
+packet ends and their error bits, header fields, zero bytes past the count, and
+the close rule that justifies a cell that is neither full nor at its fourth end
+(a key change at the next accepted packet, a multicast cell with cont set that
+ends at its first packet end, or a handshake later than PACK_TIMEOUT after its
+first byte). A truncated packet whose last good byte has left without its end,
+in a cell that the timeout closed, must be followed by an error end cell of its
+key. At the end every queue must be empty, and the seven event counts and the
+byte count must equal those of the reference. Runs cover ready always high,
+random and with long stalls, PACK_TIMEOUT of 0, 1, random and 2,000, a heavy
+error mix, a reset in mid-traffic, the 64-port build, multicast keys with group
+writes, and error beats held back past the timeout. The multicast and error end
+runs fail when no cell was sealed or no error end cell was produced. Byte counts
+are compared from the end of the reset in the reset run, because beats held in
+the input slice are lost at the reset.
 
 The checker of the slice keeps a reference queue of the beats it has accepted.
 Every beat must leave in order, unchanged and once, at most two may be held,
 the output must hold its beat while stalled, and ``s_axis_tready`` must be high
 outside reset whenever fewer than two beats are held.
 
-Synthesis of the unit alone at the slow corner (ASAP7 RVT) with input and
-output delays of 588 ps meets the 2,353 ps clock by the estimate of the layout.
+Synthesis of the unit alone at the slow corner (ASAP7 RVT, 16-port build) with
+input and output delays of 588 ps meets the 2,353 ps clock by the estimate of
+the layout, with 11,696 cells of which 2,310 are registers. The unit with the
+cell FIFO in flops had 36,785 cells and 12,769 registers.
