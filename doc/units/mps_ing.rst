@@ -10,25 +10,25 @@ port, drops the packets that the Interface Specification (section 10.1) rejects,
 packs the bytes of the accepted unicast and multicast packets into one open cell
 per input and hands closed cells to the buffer manager in phase 0 of a slot.
 Closed cells wait in a cell FIFO of four entries. The rows of the open and
-closed cells are held in a row RAM, and only beat 0 and the row being filled
-are held in flops (section 3). The input passes
-through a registered slice of two entries (``mps_axis_slice``) before any
-decision is taken on it, and the unit accepts one beat per cycle whenever a FIFO
-entry is free, whatever the alignment of the beat to the cell.
+closed cells are held in a row RAM, and only beat 0 and the row being filled are
+held in flops (section 3). The input passes through a registered slice of two
+entries (``mps_axis_slice``) before any decision is taken on it, and the unit
+accepts one beat per cycle whenever a FIFO entry is free, whatever the alignment
+of the beat to the cell.
 
 The unit has the following ports.
 
-=================== ===================== ==================================================
+=================== ===================== ======================================================
 Port                Type                  Use
-=================== ===================== ==================================================
+=================== ===================== ======================================================
 ``clk``, ``rst_n``  wires                 Clock and synchronous reset
 ``slot``            ``mps_slot_if.unit``  Slot phase
-``cfg``             ``mps_cfg_if.unit``   ``output_enable`` and ``pack_timeout``
+``cfg``             ``mps_cfg_if.unit``   ``output_enable``, ``group_mask``, ``pack_timeout``
 ``port_id``         [log2 N - 1:0]        Number of the input, written to the header source
 ``s_axis_*``        flat                  Input stream of the port (tuser flat, 9 bits)
 ``cell``            ``mps_cell_if.ing``   Closed cells to the buffer manager
 ``stat``            ``mps_stat_if.ing``   Pulses of accepted and dropped packets, bytes per cycle
-=================== ===================== ==================================================
+=================== ===================== ======================================================
 
 The port ``cell`` is declared with the escaped name ``\cell`` because ``cell``
 is a keyword of SystemVerilog.
@@ -113,20 +113,21 @@ at offset 0 and end error bit 0 set.
 -----------------
 
 A counter holds the number of cycles since the first byte of the open cell was
-taken from the slice into the cell, counting 1 in the cycle after. A registered flag is set when the count
-reaches PACK_TIMEOUT, and the cell closes before the beat in that cycle, so a
-beat taken in the cycle in which the count reaches PACK_TIMEOUT starts the
-next cell. A PACK_TIMEOUT of 0 acts as 1. The count saturates at 65,535.
+taken from the slice into the cell, counting 1 in the cycle after. A registered
+flag is set when the count reaches PACK_TIMEOUT, and the cell closes before the
+beat in that cycle, so a beat taken in the cycle in which the count reaches
+PACK_TIMEOUT starts the next cell. A PACK_TIMEOUT of 0 acts as 1. The count
+saturates at 65,535.
 
 2.5 Cell output
 ---------------
 
-A closed cell is written whole into the FIFO in the cycle in which it closes.
-The FIFO is read one beat per cycle, two cycles ahead of the interface, from an
-entry pointer latched in phase 5. Beat 0 comes from the beat 0 entries and
-beats 1 to 7 from the row RAM. A row that starts at or past the byte count of
-the cell was not written for it and is sent as zeros. The following table gives the schedule of one
-slot.
+A cell is not copied when it closes. Its beat 0 is written in the close cycle,
+and its rows are already in its slot of the row RAM. The FIFO is read one beat
+per cycle, two cycles ahead of the interface, from an entry pointer latched in
+phase 5. Beat 0 comes from the beat 0 entries and beats 1 to 7 from the row RAM.
+A row that starts at or past the byte count of the cell was not written for it
+and is sent as zeros. The following table gives the schedule of one slot.
 
 ========= =============================================================
 Phase     Step
