@@ -238,12 +238,13 @@ constant at any value from 0 to 4, reset in the first cycle only, ready assumed
 high in phase 0, and every other input free except the beat data, which is tied
 to zero because no control decision reads it. Independent counters in the
 harness time the open cell from its first byte and each closed cell from its
-close. The four properties are proved unbounded by PDR in under two minutes. With
-either bound lowered by one cycle the prover returns a counterexample, so both
-are exact at these sizes, and a timeout that fires one cycle early or late
-fails the timer properties. The checker carries the same properties as concurrent
-assertions. The two bounds are enabled there while ready has been high in every
-phase 0 since reset.
+close. The four properties, and a fifth that the row RAM gets at most one write
+per cycle, are proved unbounded by PDR in under two minutes. Without the seal of
+the fourth end the fifth fails. With either bound lowered by one cycle the
+prover returns a counterexample, so both are exact at these sizes, and a timeout
+that fires one cycle early or late fails the timer properties. The checker
+carries the same properties as concurrent assertions. The two bounds are enabled
+there while ready has been high in every phase 0 since reset.
 
 5. Verification
 ===============

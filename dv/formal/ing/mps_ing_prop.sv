@@ -15,7 +15,9 @@ module mps_ing_prop
   input logic                 expire,
   input logic                 close_now,
   input logic                 new_bytes,
-  input logic                 start_open
+  input logic                 start_open,
+  input logic                 complete_write,
+  input logic                 partial_write
 );
 
   // --------------------------------------------------------------------------
@@ -83,21 +85,24 @@ module mps_ing_prop
       p_timer_exact : assert (expire == (open_active && open_age >= limit));
       p_open_exact : assert (!open_active || open_age <= limit || !ready_before);
       p_queue_count : assert (queue_count <= 3'(FIFO_CELLS));
+      p_one_row_write : assert (!(complete_write && partial_write));
     end
   end
 
 endmodule
 
 bind mps_ing mps_ing_prop u_mps_ing_prop (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .phase        (slot.phase),
-  .pack_timeout (cfg.pack_timeout),
-  .cell_valid   (cell_out.valid),
-  .cell_ready   (cell_out.ready),
-  .beat_ready   (in_ready),
-  .expire       (expire_q),
-  .close_now    (close_now),
-  .new_bytes    (new_bytes),
-  .start_open   (start_open)
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .phase         (slot.phase),
+  .pack_timeout  (cfg.pack_timeout),
+  .cell_valid    (cell_out.valid),
+  .cell_ready    (cell_out.ready),
+  .beat_ready    (in_ready),
+  .expire        (expire_q),
+  .close_now     (close_now),
+  .new_bytes     (new_bytes),
+  .start_open    (start_open),
+  .complete_write(complete_write),
+  .partial_write (partial_write)
 );
