@@ -205,8 +205,8 @@ module mps_ing
   logic [NBYTES_W-1:0] new_count;
   logic [  FILL_W-1:0] old_end;
   logic                mark_old;
-  logic [         7:0] mark_position;
-  logic [END_IDX_W-1:0] end_slot;
+  logic [          7:0] mark_position;
+  logic [ END_IDX_W-1:0] end_slot;
   logic                cell_cont;
   logic                new_cont;
   logic                seal_end;
