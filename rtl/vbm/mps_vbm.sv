@@ -32,7 +32,45 @@ module mps_vbm
   localparam int CELL_W = $clog2(NUM_CELLS);
   localparam int COUNT_W = CELL_W + 1;
 
+  localparam int WINDOW = 3;
+
   localparam logic [PHASE_W-1:0] PHASE_EVENT_LOAD = 3'd5;
+  localparam logic [PHASE_W-1:0] PHASE_CHOICE = 3'd5;
+  localparam logic [PHASE_W-1:0] PHASE_RETIRE = 3'd5;
+  localparam logic [PHASE_W-1:0] PHASE_PICK = 3'd7;
+
+  typedef struct packed {
+    logic [CELL_W-1:0]  pointer;
+    logic [TS_W-1:0]    ts;
+    logic [GROUP_W-1:0] group;
+    logic               cont;
+  } mc_entry_t;
+
+  typedef struct packed {
+    logic               cur_valid;
+    logic               cur_new;
+    logic [CLASS_W-1:0] cur_class;
+    mc_entry_t          cur_entry;
+    logic               next_valid;
+    logic [CLASS_W-1:0] next_class;
+    mc_entry_t          next_entry;
+  } head_choice_t;
+
+  // First nonempty class in the order base + 1, base + 2, base + 3 and, when
+  // with_base is set, base itself, returned as {found, class}
+  function automatic logic [CLASS_W:0] pick_after(input logic [NUM_CLASSES-1:0] nonempty_classes,
+                                                  input logic [CLASS_W-1:0] base,
+                                                  input logic with_base);
+    logic [CLASS_W:0] result;
+    result = {1'b0, base};
+    for (int step = NUM_CLASSES; step >= 1; step--) begin
+      if (((step < NUM_CLASSES) || with_base)
+          && nonempty_classes[CLASS_W'(base + CLASS_W'(step))]) begin
+        result = {1'b1, CLASS_W'(base + CLASS_W'(step))};
+      end
+    end
+    return result;
+  endfunction
 
   logic [PHASE_W-1:0] phase;
   logic [TS_W-1:0]    stamp;
@@ -45,21 +83,26 @@ module mps_vbm
   // --------------------------------------------------------------------------
   // Only the routing fields of the header are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  cell_header_t               header;
+  cell_header_t                 header;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       alloc_ready;
-  logic         [ CELL_W-1:0] alloc_cell;
-  logic                       accept;
-  logic         [QUEUE_W-1:0] arrival_queue;
+  logic                         alloc_ready;
+  logic         [   CELL_W-1:0] alloc_cell;
+  logic                         accept;
+  logic                         arrival_multicast;
+  logic         [  QUEUE_W-1:0] arrival_queue;
+  logic         [GROUP_W-1:0]   arrival_group;
+  logic         [GROUP_W:0]     arrival_info;
 
-  assign header        = cell_header_t'(cell_in.data[HEADER_W-1:0]);
-  assign cell_in.ready = (phase == PHASE_CELL_START) && alloc_ready;
-  assign accept        = cell_in.valid && cell_in.ready;
+  assign header            = cell_header_t'(cell_in.data[HEADER_W-1:0]);
+  assign cell_in.ready     = (phase == PHASE_CELL_START) && alloc_ready;
+  assign accept            = cell_in.valid && cell_in.ready;
+  assign arrival_multicast = (header.cell_type == CELL_MULTICAST);
+  assign arrival_group     = header.dest[GROUP_W-1:0];
+  assign arrival_info      = {header.cont, arrival_group};
 
-  // Multicast cells map to the class queues above the unicast range. The
-  // ingress sends none in this release.
+  // Multicast cells map to the class queues above the unicast range.
   always_comb begin
-    if (header.cell_type == CELL_MULTICAST) begin
+    if (arrival_multicast) begin
       arrival_queue = QUEUE_W'(NUM_UC_QUEUES) + QUEUE_W'(header.cls);
     end else begin
       arrival_queue = QUEUE_W'({header.dest[PORT_W-1:0], header.cls});
@@ -68,15 +111,24 @@ module mps_vbm
 
   logic              enq_slot;
   logic [PORT_W-1:0] enq_edge;
+  mc_entry_t         mc_arrival;
+  logic              mc_arrival_valid;
+  logic [CLASS_W-1:0] mc_arrival_class;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      enq_slot <= 1'b0;
-      enq_edge <= '0;
+      enq_slot         <= 1'b0;
+      enq_edge         <= '0;
+      mc_arrival_valid <= 1'b0;
+      mc_arrival_class <= '0;
+      mc_arrival       <= '0;
     end else if (phase == PHASE_CELL_START) begin
-      enq_slot <= accept;
+      enq_slot         <= accept && !arrival_multicast;
+      mc_arrival_valid <= accept && arrival_multicast;
       if (accept) begin
-        enq_edge <= header.dest[PORT_W-1:0];
+        enq_edge         <= header.dest[PORT_W-1:0];
+        mc_arrival_class <= header.cls;
+        mc_arrival       <= '{pointer: alloc_cell, ts: stamp, group: arrival_group, cont: header.cont};
       end
     end
   end
@@ -84,8 +136,8 @@ module mps_vbm
   // --------------------------------------------------------------------------
   // Class pick
   // --------------------------------------------------------------------------
-  // The multicast queues take no grant in this release, so their flags and
-  // stamps have no reader yet.
+  // Multicast flags and stamps of the list are not read, the window below
+  // keeps its own copy of the multicast queue fronts.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_QUEUES-1:0]                  nonempty;
   logic [NUM_QUEUES-1:0][       TS_W-1:0] head_ts;
@@ -117,11 +169,63 @@ module mps_vbm
   );
 
   // --------------------------------------------------------------------------
+  // Multicast grant
+  // --------------------------------------------------------------------------
+  // The grant names the current head as presented in its slot, which the head
+  // update at the end of the same phase may replace, so its cell and class
+  // are taken in phase 6 and handed on with the class pick in phase 7.
+  logic                mc_leave;
+  logic                mc_grant_read;
+  logic                mc_grant_dequeue;
+  logic [ CLASS_W-1:0] mc_grant_class;
+  logic [  CELL_W-1:0] mc_grant_cell;
+  logic                mc_read;
+  logic                mc_dequeue;
+  logic [ CLASS_W-1:0] mc_class;
+  logic [  CELL_W-1:0] mc_cell;
+  logic [  CELL_W-1:0] cur_cell;
+
+  assign mc_leave = (phase == PHASE_EVENT)
+                    && ((grant.kind == GRANT_RELEASE)
+                        || ((grant.kind == GRANT_MULTICAST) && grant.free));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mc_grant_read    <= 1'b0;
+      mc_grant_dequeue <= 1'b0;
+      mc_grant_class   <= '0;
+      mc_grant_cell    <= '0;
+      mc_read          <= 1'b0;
+      mc_dequeue       <= 1'b0;
+      mc_class         <= '0;
+      mc_cell          <= '0;
+    end else begin
+      if (phase == PHASE_EVENT) begin
+        mc_grant_read    <= (grant.kind == GRANT_MULTICAST);
+        mc_grant_dequeue <= mc_leave;
+        mc_grant_class   <= mchead.cur_class;
+        mc_grant_cell    <= cur_cell;
+      end
+      if (phase == PHASE_PICK) begin
+        mc_read    <= mc_grant_read;
+        mc_dequeue <= mc_grant_dequeue;
+        mc_class   <= mc_grant_class;
+        mc_cell    <= mc_grant_cell;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Queue lists
   // --------------------------------------------------------------------------
   logic               deq_valid;
   logic [QUEUE_W-1:0] deq_queue;
   logic [ CELL_W-1:0] deq_cell;
+  logic               peek_valid;
+  logic [ CELL_W-1:0] peek_cell;
+  logic [ CELL_W-1:0] peek_next;
+  logic [   TS_W-1:0] peek_ts;
+  logic [  GROUP_W:0] peek_info;
 
   // List and store observation, read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -137,17 +241,21 @@ module mps_vbm
   logic               obs_pop_list;
   logic [        2:0] obs_head_access;
   logic [        2:0] obs_tail_access;
-  logic [        3:0] obs_link_access;
+  logic [        4:0] obs_link_access;
   logic [        1:0] obs_even_access;
   logic [        1:0] obs_odd_access;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign deq_valid = pick_valid && !pick_null;
-  assign deq_queue = QUEUE_W'({pick_output, pick_class});
+  // A grant is unicast, multicast or release, never two at once, so the
+  // dequeue step of the list is shared.
+  assign deq_valid = (pick_valid && !pick_null) || mc_dequeue;
+  assign deq_queue = mc_dequeue ? QUEUE_W'(NUM_UC_QUEUES) + QUEUE_W'(mc_class)
+                                : QUEUE_W'({pick_output, pick_class});
 
   mps_vbm_list #(
     .NUM_QUEUES(NUM_QUEUES),
-    .NUM_CELLS (NUM_CELLS)
+    .NUM_CELLS (NUM_CELLS),
+    .INFO_W    (GROUP_W + 1)
   ) u_list (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -157,11 +265,17 @@ module mps_vbm
     .alloc_cell      (alloc_cell),
     .alloc_take      (accept),
     .alloc_queue     (arrival_queue),
+    .alloc_info      (arrival_info),
     .deq_valid       (deq_valid),
     .deq_queue       (deq_queue),
     .deq_cell        (deq_cell),
     .nonempty        (nonempty),
     .head_ts         (head_ts),
+    .peek_valid      (peek_valid),
+    .peek_cell       (peek_cell),
+    .peek_next       (peek_next),
+    .peek_ts         (peek_ts),
+    .peek_info       (peek_info),
     .obs_enq_active  (obs_enq_active),
     .obs_enq_queue   (obs_enq_queue),
     .obs_enq_cell    (obs_enq_cell),
@@ -176,6 +290,226 @@ module mps_vbm
     .obs_tail_access (obs_tail_access),
     .obs_link_access (obs_link_access)
   );
+
+  // --------------------------------------------------------------------------
+  // Multicast window
+  // --------------------------------------------------------------------------
+  // The first three cells of every multicast queue are kept in flops, so the
+  // heads can advance at every update. After the front cell of a class
+  // leaves, its third entry is refilled from the link word of the second,
+  // peeked in phase 7 and taken in phase 0.
+  mc_entry_t [NUM_CLASSES-1:0][WINDOW-1:0] window;
+  logic      [NUM_CLASSES-1:0][COUNT_W-1:0] mc_length;
+  logic                                     refill_valid;
+  logic      [     CLASS_W-1:0]             refill_class;
+  logic      [     CLASS_W-1:0]             last_class;
+
+  mc_entry_t [NUM_CLASSES-1:0][WINDOW-1:0] stay_window;
+  logic      [NUM_CLASSES-1:0][COUNT_W-1:0] stay_length;
+  logic      [NUM_CLASSES-1:0]              stay_nonempty;
+  mc_entry_t [NUM_CLASSES-1:0][WINDOW-1:0] leave_window;
+  logic      [NUM_CLASSES-1:0][COUNT_W-1:0] leave_length;
+  logic      [NUM_CLASSES-1:0]              leave_nonempty;
+
+  assign peek_valid = refill_valid;
+  assign peek_cell  = window[refill_class][1].pointer;
+
+  // Queues after the enqueue of the slot, then after the current head leaves
+  always_comb begin
+    stay_window = window;
+    stay_length = mc_length;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (mc_arrival_valid && (mc_arrival_class == CLASS_W'(c))) begin
+        stay_length[c] = mc_length[c] + COUNT_W'(1);
+        for (int e = 0; e < WINDOW; e++) begin
+          if (mc_length[c] == COUNT_W'(e)) begin
+            stay_window[c][e] = mc_arrival;
+          end
+        end
+      end
+      stay_nonempty[c] = (stay_length[c] != '0);
+    end
+
+    leave_window = stay_window;
+    leave_length = stay_length;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (mchead.cur_class == CLASS_W'(c)) begin
+        leave_length[c] = stay_length[c] - COUNT_W'(1);
+        for (int e = 0; e < WINDOW - 1; e++) begin
+          leave_window[c][e] = stay_window[c][e+1];
+        end
+      end
+      leave_nonempty[c] = (leave_length[c] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mc_length    <= '0;
+      refill_valid <= 1'b0;
+      refill_class <= '0;
+      last_class   <= CLASS_W'(NUM_CLASSES - 1);
+    end else begin
+      if ((phase == PHASE_CELL_START) && refill_valid) begin
+        refill_valid <= 1'b0;
+      end
+      if (phase == PHASE_EVENT) begin
+        mc_length    <= mc_leave ? leave_length : stay_length;
+        refill_valid <= mc_leave && (leave_length[mchead.cur_class] >= COUNT_W'(WINDOW));
+        refill_class <= mchead.cur_class;
+        if (mc_leave) begin
+          last_class <= mchead.cur_class;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((phase == PHASE_CELL_START) && refill_valid) begin
+      window[refill_class][WINDOW-1] <= '{
+        pointer: peek_next,
+        ts: peek_ts,
+        group: peek_info[GROUP_W-1:0],
+        cont: peek_info[GROUP_W]
+      };
+    end
+    if (phase == PHASE_EVENT) begin
+      window <= mc_leave ? leave_window : stay_window;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Head choice
+  // --------------------------------------------------------------------------
+  // Both outcomes of the grant are chosen in phase 5 from state that is
+  // stable from phase 1 on. Phase 6 only selects one and reads the group
+  // table, so a group write up to phase 5 is seen by the head update.
+  head_choice_t stay_choice;
+  head_choice_t leave_choice;
+  head_choice_t stay_choice_q;
+  head_choice_t leave_choice_q;
+
+  always_comb begin
+    logic               found;
+    logic [CLASS_W-1:0] chosen;
+
+    // Current head kept, or the first queue after the last class that left
+    stay_choice = '0;
+    if (mchead.cur_valid) begin
+      stay_choice.cur_valid = 1'b1;
+      stay_choice.cur_class = mchead.cur_class;
+    end else begin
+      {found, chosen} = pick_after(stay_nonempty, last_class, 1'b1);
+      stay_choice.cur_valid = found;
+      stay_choice.cur_new   = found;
+      stay_choice.cur_class = chosen;
+      stay_choice.cur_entry = stay_window[chosen][0];
+    end
+    {found, chosen} = pick_after(stay_nonempty, stay_choice.cur_class, 1'b0);
+    if (found) begin
+      stay_choice.next_valid = stay_choice.cur_valid;
+      stay_choice.next_class = chosen;
+      stay_choice.next_entry = stay_window[chosen][0];
+    end else begin
+      stay_choice.next_valid = stay_choice.cur_valid
+                               && (stay_length[stay_choice.cur_class] >= COUNT_W'(2));
+      stay_choice.next_class = stay_choice.cur_class;
+      stay_choice.next_entry = stay_window[stay_choice.cur_class][1];
+    end
+
+    // Current head gone, the rule applied from its class
+    leave_choice = '0;
+    {found, chosen} = pick_after(leave_nonempty, mchead.cur_class, 1'b1);
+    leave_choice.cur_valid = found;
+    leave_choice.cur_new   = found;
+    leave_choice.cur_class = chosen;
+    leave_choice.cur_entry = leave_window[chosen][0];
+    {found, chosen} = pick_after(leave_nonempty, leave_choice.cur_class, 1'b0);
+    if (found) begin
+      leave_choice.next_valid = leave_choice.cur_valid;
+      leave_choice.next_class = chosen;
+      leave_choice.next_entry = leave_window[chosen][0];
+    end else begin
+      leave_choice.next_valid = leave_choice.cur_valid
+                                && (leave_length[leave_choice.cur_class] >= COUNT_W'(2));
+      leave_choice.next_class = leave_choice.cur_class;
+      leave_choice.next_entry = leave_window[leave_choice.cur_class][1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stay_choice_q  <= '0;
+      leave_choice_q <= '0;
+    end else if (phase == PHASE_CHOICE) begin
+      stay_choice_q  <= stay_choice;
+      leave_choice_q <= leave_choice;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Head update and fanout latch
+  // --------------------------------------------------------------------------
+  head_choice_t                                  choice;
+  logic         [NUM_CLASSES-1:0][NUM_PORTS-1:0] last_fanout;
+  logic         [  NUM_PORTS-1:0]                cur_fanout;
+  logic         [  NUM_PORTS-1:0]                next_fanout;
+
+  assign choice = mc_leave ? leave_choice_q : stay_choice_q;
+
+  // A cell with cont set takes the fanout of the previous current head of
+  // its class, which is the new current head when both share the class.
+  always_comb begin
+    cur_fanout = mchead.cur_fanout;
+    if (choice.cur_new) begin
+      if (choice.cur_entry.cont) begin
+        cur_fanout = last_fanout[choice.cur_class];
+      end else begin
+        cur_fanout = cfg.group_mask[choice.cur_entry.group];
+      end
+    end
+    if (!choice.next_entry.cont) begin
+      next_fanout = cfg.group_mask[choice.next_entry.group];
+    end else if (choice.next_class == choice.cur_class) begin
+      next_fanout = cur_fanout;
+    end else begin
+      next_fanout = last_fanout[choice.next_class];
+    end
+    if (!choice.next_valid) begin
+      next_fanout = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_fanout        <= '0;
+      cur_cell           <= '0;
+      mchead.cur_valid   <= 1'b0;
+      mchead.cur_class   <= '0;
+      mchead.cur_fanout  <= '0;
+      mchead.cur_ts      <= '0;
+      mchead.next_valid  <= 1'b0;
+      mchead.next_class  <= '0;
+      mchead.next_fanout <= '0;
+      mchead.next_ts     <= '0;
+    end else if (phase == PHASE_EVENT) begin
+      if (choice.cur_new) begin
+        last_fanout[choice.cur_class] <= cur_fanout;
+        cur_cell                      <= choice.cur_entry.pointer;
+        mchead.cur_ts                 <= choice.cur_entry.ts;
+      end
+      if (!choice.cur_valid) begin
+        mchead.cur_ts <= '0;
+      end
+      mchead.cur_valid   <= choice.cur_valid;
+      mchead.cur_class   <= choice.cur_valid ? choice.cur_class : '0;
+      mchead.cur_fanout  <= choice.cur_valid ? cur_fanout : '0;
+      mchead.next_valid  <= choice.next_valid;
+      mchead.next_class  <= choice.next_valid ? choice.next_class : '0;
+      mchead.next_fanout <= next_fanout;
+      mchead.next_ts     <= choice.next_valid ? choice.next_entry.ts : '0;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Queue events
@@ -239,9 +573,9 @@ module mps_vbm
     .write_start    (accept),
     .write_cell     (alloc_cell),
     .write_data     (cell_in.data),
-    .read_start     (pick_valid),
-    .read_null      (pick_null),
-    .read_cell      (deq_cell),
+    .read_start     (pick_valid || mc_read),
+    .read_null      (pick_null && !mc_read),
+    .read_cell      (mc_read ? mc_cell : deq_cell),
     .lane_valid     (lane.valid),
     .lane_sop       (lane.sop),
     .lane_data      (lane.data),
@@ -249,15 +583,19 @@ module mps_vbm
     .obs_odd_access (obs_odd_access)
   );
 
-  assign mchead.cur_valid   = 1'b0;
-  assign mchead.cur_class   = '0;
-  assign mchead.cur_fanout  = '0;
-  assign mchead.cur_ts      = '0;
-  assign mchead.next_valid  = 1'b0;
-  assign mchead.next_class  = '0;
-  assign mchead.next_fanout = '0;
-  assign mchead.next_ts     = '0;
-  assign stat.cell_enqueued = 1'b0;
-  assign stat.cells_held    = '0;
+  // --------------------------------------------------------------------------
+  // Statistics
+  // --------------------------------------------------------------------------
+  // A cell is held from its transfer until it is back on the free list.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.cell_enqueued <= 1'b0;
+      stat.cells_held    <= '0;
+    end else begin
+      stat.cell_enqueued <= accept;
+      stat.cells_held    <= stat.cells_held + BUF_COUNT_W'(accept)
+                            - BUF_COUNT_W'((phase == PHASE_RETIRE) && obs_retire_valid);
+    end
+  end
 
 endmodule

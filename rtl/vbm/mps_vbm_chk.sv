@@ -11,7 +11,8 @@ module mps_vbm_chk
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES + NUM_CLASSES,
   localparam int QUEUE_W    = $clog2(NUM_QUEUES),
   localparam int CELL_W     = $clog2(NUM_CELLS),
-  localparam int COUNT_W    = CELL_W + 1
+  localparam int COUNT_W    = CELL_W + 1,
+  localparam int HEAD_FIELDS_W = 2 * (1 + CLASS_W + NUM_PORTS + TS_W)
 ) (
   input logic               clk,
   input logic               rst_n,
@@ -23,6 +24,7 @@ module mps_vbm_chk
   input logic        [HEADER_W-1:0] cell_header,
   input logic                       accept,
   input grant_kind_e                grant_kind,
+  input logic                       grant_free,
 
   input logic enq_event,
   input logic deq_event,
@@ -47,9 +49,18 @@ module mps_vbm_chk
   input logic               pop_list,
   input logic [        2:0] head_access,
   input logic [        2:0] tail_access,
-  input logic [        3:0] link_access,
+  input logic [        4:0] link_access,
   input logic [        1:0] even_access,
-  input logic [        1:0] odd_access
+  input logic [        1:0] odd_access,
+
+  input logic                   pick_valid,
+  input logic                   mc_read,
+  input logic                   mc_dequeue,
+  input logic [     CELL_W-1:0] mc_cell,
+  input logic [HEAD_FIELDS_W-1:0] head_fields,
+  input logic                   cur_valid,
+  input logic                   next_valid,
+  input logic [BUF_COUNT_W-1:0] cells_held
 );
 
   localparam logic [COUNT_W-1:0] CELL_COUNT = COUNT_W'(NUM_CELLS);
@@ -203,6 +214,57 @@ module mps_vbm_chk
   end
 
   // --------------------------------------------------------------------------
+  // Multicast cells as the heads see them
+  // --------------------------------------------------------------------------
+  // Enqueues and leaving heads both count at the head update of phase 6.
+  logic               mc_arrival;
+  logic               mc_leave;
+  logic [COUNT_W-1:0] mc_cells;
+
+  assign mc_leave = (phase == PHASE_EVENT)
+                    && ((grant_kind == GRANT_RELEASE)
+                        || ((grant_kind == GRANT_MULTICAST) && grant_free));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mc_arrival <= 1'b0;
+      mc_cells   <= '0;
+    end else begin
+      if (phase == PHASE_CELL_START) begin
+        mc_arrival <= accept && (header.cell_type == CELL_MULTICAST);
+      end
+      if (phase == PHASE_EVENT) begin
+        mc_cells <= mc_cells + COUNT_W'(mc_arrival) - COUNT_W'(mc_leave);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // RAM accesses per slot
+  // --------------------------------------------------------------------------
+  logic [3:0] head_slot;
+  logic [3:0] tail_slot;
+  logic [3:0] link_slot;
+  logic [3:0] even_slot;
+  logic [3:0] odd_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (phase == 3'd7)) begin
+      head_slot <= '0;
+      tail_slot <= '0;
+      link_slot <= '0;
+      even_slot <= '0;
+      odd_slot  <= '0;
+    end else begin
+      head_slot <= head_slot + 4'($countones(head_access));
+      tail_slot <= tail_slot + 4'($countones(tail_access));
+      link_slot <= link_slot + 4'($countones(link_access));
+      even_slot <= even_slot + 4'($countones(even_access));
+      odd_slot  <= odd_slot + 4'($countones(odd_access));
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Lane beat count
   // --------------------------------------------------------------------------
   logic [3:0] beats;
@@ -234,6 +296,16 @@ module mps_vbm_chk
   a_odd_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(odd_access));
 
+  // Eight accesses per RAM and slot, counted over phases 0 to 7
+  a_slot_accesses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  (phase == 3'd7)
+                                  |-> (head_slot + 4'($countones(head_access)) <= 4'd8)
+                                      && (tail_slot + 4'($countones(tail_access)) <= 4'd8)
+                                      && (link_slot + 4'($countones(link_access)) <= 4'd8)
+                                      && (even_slot + 4'($countones(even_access)) <= 4'd8)
+                                      && (odd_slot + 4'($countones(odd_access)) <= 4'd8));
+
   // Cell conservation, ownership and queue order
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) total == (COUNT_W + 3)'(NUM_CELLS));
@@ -262,19 +334,45 @@ module mps_vbm_chk
                                    |=> !enq_active);
   a_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                   accept |-> (header.cell_type == CELL_UNICAST)
-                                              && (header.dest < PORT_FIELD_W'(NUM_PORTS))
-                                              && (header.source == PORT_FIELD_W'(port_id)));
+                                   accept
+                                   |-> (((header.cell_type == CELL_UNICAST)
+                                         && (header.dest < PORT_FIELD_W'(NUM_PORTS)))
+                                        || ((header.cell_type == CELL_MULTICAST)
+                                            && (header.dest < PORT_FIELD_W'(NUM_GROUPS))))
+                                       && (header.source == PORT_FIELD_W'(port_id)));
 
   // Grants and events
-  a_grant_kind :
+  a_mc_grant_head :
   assert property (@(posedge clk) disable iff (!rst_n)
                                   (phase == PHASE_EVENT)
-                                  |-> (grant_kind == GRANT_NONE) || (grant_kind == GRANT_UNICAST));
+                                  && ((grant_kind == GRANT_MULTICAST)
+                                      || (grant_kind == GRANT_RELEASE))
+                                  |-> cur_valid);
+  a_one_dequeue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  !(pick_valid && (mc_read || mc_dequeue)));
+  a_mc_head_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  (phase == 3'd2) && mc_dequeue |-> (deq_cell == mc_cell));
   a_enq_phase :
   assert property (@(posedge clk) disable iff (!rst_n) enq_event |-> (phase == PHASE_EVENT));
   a_deq_phase :
   assert property (@(posedge clk) disable iff (!rst_n) deq_event |-> (phase == PHASE_EVENT));
+
+  // Multicast heads
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  (phase != PHASE_EVENT) |=> $stable(head_fields));
+  a_cur_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_valid == (mc_cells != '0));
+  a_next_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) next_valid == (mc_cells > COUNT_W'(1)));
+
+  // Held cells are those taken and not yet back on the free list
+  a_cells_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  COUNT_W'(cells_held)
+                                  == high_water - free_length - COUNT_W'(alloc_ready));
 
   // Lane cells of exactly eight beats
   a_lane_start :
@@ -302,6 +400,7 @@ bind mps_vbm mps_vbm_chk #(
   .cell_header (cell_in.data[HEADER_W-1:0]),
   .accept      (accept),
   .grant_kind  (grant.kind),
+  .grant_free  (grant.free),
   .enq_event   (qevt.enq_valid),
   .deq_event   (qevt.deq_valid),
   .lane_valid  (lane.valid),
@@ -325,5 +424,22 @@ bind mps_vbm mps_vbm_chk #(
   .tail_access (obs_tail_access),
   .link_access (obs_link_access),
   .even_access (obs_even_access),
-  .odd_access  (obs_odd_access)
+  .odd_access  (obs_odd_access),
+  .pick_valid  (pick_valid),
+  .mc_read     (mc_read),
+  .mc_dequeue  (mc_dequeue),
+  .mc_cell     (mc_cell),
+  .head_fields ({
+    mchead.cur_valid,
+    mchead.cur_class,
+    mchead.cur_fanout,
+    mchead.cur_ts,
+    mchead.next_valid,
+    mchead.next_class,
+    mchead.next_fanout,
+    mchead.next_ts
+  }),
+  .cur_valid   (mchead.cur_valid),
+  .next_valid  (mchead.next_valid),
+  .cells_held  (stat.cells_held)
 );

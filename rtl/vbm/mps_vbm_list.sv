@@ -7,6 +7,7 @@ module mps_vbm_list
 #(
   parameter  int NUM_QUEUES = 68,
   parameter  int NUM_CELLS  = 512,
+  parameter  int INFO_W     = GROUP_W + 1,
   localparam int QUEUE_W    = $clog2(NUM_QUEUES),
   localparam int CELL_W     = $clog2(NUM_CELLS),
   localparam int COUNT_W    = CELL_W + 1
@@ -20,6 +21,7 @@ module mps_vbm_list
   output logic [ CELL_W-1:0] alloc_cell,
   input  logic               alloc_take,
   input  logic [QUEUE_W-1:0] alloc_queue,
+  input  logic [ INFO_W-1:0] alloc_info,
 
   input  logic               deq_valid,
   input  logic [QUEUE_W-1:0] deq_queue,
@@ -27,6 +29,12 @@ module mps_vbm_list
 
   output logic [NUM_QUEUES-1:0]           nonempty,
   output logic [NUM_QUEUES-1:0][TS_W-1:0] head_ts,
+
+  input  logic              peek_valid,
+  input  logic [CELL_W-1:0] peek_cell,
+  output logic [CELL_W-1:0] peek_next,
+  output logic [  TS_W-1:0] peek_ts,
+  output logic [INFO_W-1:0] peek_info,
 
   output logic               obs_enq_active,
   output logic [QUEUE_W-1:0] obs_enq_queue,
@@ -40,10 +48,10 @@ module mps_vbm_list
   output logic               obs_pop_list,
   output logic [        2:0] obs_head_access,
   output logic [        2:0] obs_tail_access,
-  output logic [        3:0] obs_link_access
+  output logic [        4:0] obs_link_access
 );
 
-  localparam int LINK_W = CELL_W + TS_W;
+  localparam int LINK_W = CELL_W + TS_W + INFO_W;
 
   localparam logic [PHASE_W-1:0] PHASE_HEAD_READ = 3'd0;
   localparam logic [PHASE_W-1:0] PHASE_LINK_READ = 3'd1;
@@ -59,6 +67,7 @@ module mps_vbm_list
   typedef struct packed {
     logic [CELL_W-1:0] next;
     logic [TS_W-1:0]   ts;
+    logic [INFO_W-1:0] info;
   } link_t;
 
   // --------------------------------------------------------------------------
@@ -74,6 +83,7 @@ module mps_vbm_list
   logic                enq_active;
   logic  [QUEUE_W-1:0] enq_queue;
   logic  [ CELL_W-1:0] enq_cell;
+  logic  [ INFO_W-1:0] enq_info;
   logic                enq_empty;
   logic  [ CELL_W-1:0] enq_tail;
 
@@ -101,6 +111,7 @@ module mps_vbm_list
   logic                link_write_enq;
   logic                link_write_retire;
   logic                link_read_pop;
+  logic                link_read_peek;
 
   assign head_read_deq = (phase == PHASE_HEAD_READ) && deq_valid;
   assign head_write_deq = (phase == PHASE_APPEND) && deq_valid && !deq_single;
@@ -113,10 +124,13 @@ module mps_vbm_list
   assign link_write_retire = (phase == PHASE_RETIRE) && retire_valid;
   assign link_read_pop     = (phase == PHASE_REFILL) && !next_valid && (high_water == CELL_COUNT)
                              && (free_length != '0);
+  assign link_read_peek = (phase == PHASE_POP) && peek_valid;
 
   assign obs_head_access = {head_write_enq, head_write_deq, head_read_deq};
   assign obs_tail_access = {tail_write_enq, tail_read_enq, tail_read_deq};
-  assign obs_link_access = {link_read_pop, link_write_retire, link_write_enq, link_read_deq};
+  assign obs_link_access = {
+    link_read_peek, link_read_pop, link_write_retire, link_write_enq, link_read_deq
+  };
 
   // --------------------------------------------------------------------------
   // Head RAM
@@ -174,19 +188,22 @@ module mps_vbm_list
   logic  [CELL_W-1:0] link_addr;
   link_t              link_wdata;
 
-  assign link_en = link_read_deq || link_write_enq || link_write_retire || link_read_pop;
+  assign link_en = link_read_deq || link_write_enq || link_write_retire || link_read_pop
+                 || link_read_peek;
   assign link_we = link_write_enq || link_write_retire;
 
   always_comb begin
     link_addr  = free_head;
-    link_wdata = '{next: enq_cell, ts: stamp};
+    link_wdata = '{next: enq_cell, ts: stamp, info: enq_info};
     if (link_read_deq) begin
       link_addr = head_rdata;
     end else if (link_write_enq) begin
       link_addr = enq_tail;
     end else if (link_write_retire) begin
       link_addr  = retire_cell;
-      link_wdata = '{next: free_head, ts: '0};
+      link_wdata = '{next: free_head, ts: '0, info: '0};
+    end else if (link_read_peek) begin
+      link_addr = peek_cell;
     end
   end
 
@@ -215,6 +232,7 @@ module mps_vbm_list
       enq_active <= 1'b0;
       enq_queue  <= '0;
       enq_cell   <= '0;
+      enq_info   <= '0;
       enq_empty  <= 1'b0;
       enq_tail   <= '0;
     end else begin
@@ -223,6 +241,7 @@ module mps_vbm_list
         if (alloc_take) begin
           enq_queue <= alloc_queue;
           enq_cell  <= next_cell;
+          enq_info  <= alloc_info;
         end
       end
       if (phase == PHASE_UPDATE) begin
@@ -328,6 +347,11 @@ module mps_vbm_list
       end
     end
   end
+
+  // Successor of a peeked cell, valid in the cycle after the peek
+  assign peek_next        = link_rdata.next;
+  assign peek_ts          = link_rdata.ts;
+  assign peek_info        = link_rdata.info;
 
   assign alloc_ready      = next_valid;
   assign alloc_cell       = next_cell;
