@@ -56,9 +56,19 @@ module tb_vbm_env
   typedef struct {
     int unsigned tag;
     int unsigned stamp;
+    bit          multicast;
     int          dest;
     int          cls;
+    int          group;
+    bit          cont;
   } ref_cell_t;
+
+  typedef struct {
+    bit                   valid;
+    int                   cls;
+    logic [NUM_PORTS-1:0] fanout;
+    int unsigned          stamp;
+  } ref_head_t;
 
   typedef struct {
     bit          valid;
@@ -67,6 +77,11 @@ module tb_vbm_env
   } lane_expect_t;
 
   ref_cell_t    queues [NUM_PORTS][NUM_CLASSES][$];
+  ref_cell_t    mc_queues [NUM_CLASSES][$];
+  ref_head_t    cur_head;
+  ref_head_t    next_head;
+  int           last_class;
+  logic [NUM_PORTS-1:0] last_fanout [NUM_CLASSES];
   int           rr_pointer [NUM_PORTS];
   int           rr_count [NUM_PORTS];
   lane_expect_t lane_plan [int];
@@ -85,6 +100,14 @@ module tb_vbm_env
   int           grant_percent;
   int           empty_grant_percent;
   int           hot_percent;
+  int           mc_percent;
+  int           mc_grant_percent;
+  int           free_percent;
+  int           release_percent;
+  int           cont_percent;
+  int           group_write_percent;
+  int           group_span;
+  int           class_span;
   string        mode;
   int           seed;
 
@@ -100,6 +123,16 @@ module tb_vbm_env
   int           full_slots;
   int           both_slots;
   int           refused;
+  int           mc_enqueued;
+  int           mc_reads;
+  int           mc_frees;
+  int           mc_releases;
+  int           head_changes;
+  int           inherited_stale;
+  int           group_writes;
+  int           head_bubbles;
+  int           enqueue_pulses;
+  bit           accepted_slot;
 
   // --------------------------------------------------------------------------
   // Cell content
@@ -123,11 +156,11 @@ module tb_vbm_env
     end
     if (beat == 0) begin
       header            = '0;
-      header.cell_type  = CELL_UNICAST;
+      header.cell_type  = c.multicast ? CELL_MULTICAST : CELL_UNICAST;
       header.cls        = CLASS_W'(c.cls);
-      header.cont       = data[4];
+      header.cont       = c.multicast ? c.cont : data[4];
       header.source     = PORT_FIELD_W'(port_id);
-      header.dest       = PORT_FIELD_W'(c.dest);
+      header.dest       = PORT_FIELD_W'(c.multicast ? c.group : c.dest);
       header.byte_count = 8'(1 + (c.tag % 240));
       data[HEADER_W-1:0] = header;
     end
@@ -192,6 +225,78 @@ module tb_vbm_env
     return -1;
   endfunction
 
+  // Head update at the end of phase 6: the leaving head goes first, then the
+  // class order picks a new current head, then the next head is found as the
+  // one that would follow if the current head left now.
+  function automatic void update_heads(bit leave);
+    if (leave) begin
+      void'(mc_queues[cur_head.cls].pop_front());
+      last_class     = cur_head.cls;
+      cur_head.valid = 1'b0;
+    end
+
+    if (!cur_head.valid) begin
+      for (int step = 1; step <= NUM_CLASSES; step++) begin
+        int c;
+        c = (last_class + step) % NUM_CLASSES;
+        if (mc_queues[c].size() != 0) begin
+          ref_cell_t front;
+          front           = mc_queues[c][0];
+          cur_head.valid  = 1'b1;
+          cur_head.cls    = c;
+          cur_head.stamp  = front.stamp;
+          cur_head.fanout = front.cont ? last_fanout[c] : cfg.group_mask[front.group];
+          last_fanout[c]  = cur_head.fanout;
+          head_changes++;
+          if (front.cont && (cur_head.fanout != cfg.group_mask[front.group])) inherited_stale++;
+          break;
+        end
+      end
+    end
+
+    next_head.valid = 1'b0;
+    if (cur_head.valid) begin
+      ref_cell_t candidate;
+      int        c;
+      bit        found;
+      found = 1'b0;
+      for (int step = 1; step < NUM_CLASSES; step++) begin
+        c = (cur_head.cls + step) % NUM_CLASSES;
+        if (mc_queues[c].size() != 0) begin
+          found     = 1'b1;
+          candidate = mc_queues[c][0];
+          break;
+        end
+      end
+      if (!found && (mc_queues[cur_head.cls].size() >= 2)) begin
+        found     = 1'b1;
+        c         = cur_head.cls;
+        candidate = mc_queues[c][1];
+      end
+      if (found) begin
+        next_head.valid  = 1'b1;
+        next_head.cls    = c;
+        next_head.stamp  = candidate.stamp;
+        next_head.fanout = candidate.cont ? last_fanout[c] : cfg.group_mask[candidate.group];
+      end
+    end
+  endfunction
+
+  task automatic check_head(string name, logic valid, logic [CLASS_W-1:0] cls,
+                            logic [NUM_PORTS-1:0] fanout, logic [TS_W-1:0] stamp,
+                            ref_head_t expected);
+    check(valid == expected.valid,
+          $sformatf("%s head valid %0b, expected %0b", name, valid, expected.valid));
+    if (valid && expected.valid) begin
+      check(int'(cls) == expected.cls,
+            $sformatf("%s head class %0d, expected %0d", name, cls, expected.cls));
+      check(fanout == expected.fanout,
+            $sformatf("%s head fanout %0h, expected %0h", name, fanout, expected.fanout));
+      check(int'(stamp) == (expected.stamp & 32'hFFFF),
+            $sformatf("%s head stamp %0d, expected %0d", name, stamp, expected.stamp & 32'hFFFF));
+    end
+  endtask
+
   function automatic int random_nonempty_edge();
     int candidates [$];
     for (int j = 0; j < NUM_PORTS; j++) begin
@@ -220,6 +325,26 @@ module tb_vbm_env
         cell_percent        = 100;
         grant_percent       = (slot_index < NUM_CELLS / 2) ? 0 : 100;
         empty_grant_percent = 0;
+      end
+      "mc_sustained": begin
+        // Multicast only: a backlog, then one cell in and one head out per slot
+        cell_percent        = 100;
+        mc_percent          = 100;
+        grant_percent       = 100;
+        empty_grant_percent = 0;
+        mc_grant_percent    = (slot_index < NUM_CELLS / 8) ? 0 : 100;
+        free_percent        = 100;
+        release_percent     = 0;
+      end
+      "mc_stream": begin
+        // Multicast only, one cell in and one head out per slot from the start
+        cell_percent        = 100;
+        mc_percent          = 100;
+        grant_percent       = 100;
+        empty_grant_percent = 0;
+        mc_grant_percent    = 100;
+        free_percent        = 100;
+        release_percent     = 0;
       end
       "full": begin
         // Fill past capacity, drain, and repeat
@@ -273,13 +398,21 @@ module tb_vbm_env
       end
       check(cell_bus.ready == (held < NUM_CELLS),
             $sformatf("ready %0b with %0d cells held", cell_bus.ready, held));
+      check(int'(stat.cells_held) == held,
+            $sformatf("cells held %0d, expected %0d", stat.cells_held, held));
       if (!cell_bus.ready) full_slots++;
-      accepted_now = presenting && cell_bus.ready;
-      transferring = accepted_now;
-      enq_expected = accepted_now;
+      accepted_now  = presenting && cell_bus.ready;
+      accepted_slot = accepted_now;
+      transferring  = accepted_now;
+      enq_expected  = accepted_now && !presented.multicast;
       if (accepted_now) begin
         presented.stamp = now;
-        queues[presented.dest][presented.cls].push_back(presented);
+        if (presented.multicast) begin
+          mc_queues[presented.cls].push_back(presented);
+          mc_enqueued++;
+        end else begin
+          queues[presented.dest][presented.cls].push_back(presented);
+        end
         transfer = presented;
         enq_expected_output = presented.dest;
         held++;
@@ -291,6 +424,17 @@ module tb_vbm_env
     end else begin
       check(!cell_bus.ready, "ready outside phase 0");
     end
+
+    // One enqueue pulse in the cycle after each transfer
+    check(stat.cell_enqueued == ((phase == 1) && accepted_slot),
+          $sformatf("cell enqueued pulse %0b", stat.cell_enqueued));
+    if (stat.cell_enqueued) enqueue_pulses++;
+
+    // Multicast heads, as left by the last update
+    check_head("current", mchead.cur_valid, mchead.cur_class, mchead.cur_fanout, mchead.cur_ts,
+               cur_head);
+    check_head("next", mchead.next_valid, mchead.next_class, mchead.next_fanout, mchead.next_ts,
+               next_head);
 
     // Reset clears the event fields, and they change only at the start of
     // phase 6, whether or not an event is valid.
@@ -323,6 +467,36 @@ module tb_vbm_env
                         oldest_stamp(deq_expected_output, now)));
       end
       if (enq_expected && deq_expected && !deq_expected_null) both_slots++;
+
+      if ((mode == "mc_stream") || (mode == "mc_sustained")) begin
+        if ((slot_index >= 1) && (slot_index < total_slots) && !cur_head.valid) head_bubbles++;
+      end
+
+      // Multicast and release grants act on the head as presented in this slot
+      if ((grant.kind == GRANT_MULTICAST) || (grant.kind == GRANT_RELEASE)) begin
+        ref_cell_t head_cell;
+        bit        leave;
+        check(cur_head.valid, "multicast grant driven without a current head");
+        head_cell = mc_queues[cur_head.cls][0];
+        leave     = (grant.kind == GRANT_RELEASE) || grant.free;
+        if (grant.kind == GRANT_MULTICAST) begin
+          lane_expect_t plan;
+          plan.valid   = 1'b1;
+          plan.is_null = 1'b0;
+          plan.entry   = head_cell;
+          lane_plan[slot_index + LANE_DELAY] = plan;
+          mc_reads++;
+        end
+        if (leave) begin
+          return_slots.push_back(slot_index + FREE_DELAY);
+          dequeued++;
+          if (grant.kind == GRANT_RELEASE) mc_releases++;
+          else mc_frees++;
+        end
+        update_heads(leave);
+      end else begin
+        update_heads(1'b0);
+      end
 
       deq_expected = (grant.kind == GRANT_UNICAST);
       if (deq_expected) begin
@@ -358,8 +532,9 @@ module tb_vbm_env
         check(lane.data == '0, $sformatf("null cell beat %0d not zero", phase));
       end else begin
         check(lane.data == beat_data(plan.entry, phase),
-              $sformatf("lane beat %0d of cell tag %0d (dest %0d class %0d) differs",
-                        phase, plan.entry.tag, plan.entry.dest, plan.entry.cls));
+              $sformatf("lane beat %0d of cell tag %0d (multicast %0b dest %0d group %0d class %0d) differs",
+                        phase, plan.entry.tag, plan.entry.multicast, plan.entry.dest,
+                        plan.entry.group, plan.entry.cls));
       end
       if (phase == 7) lane_plan.delete(slot_index);
     end else begin
@@ -373,9 +548,11 @@ module tb_vbm_env
     if (next_phase == 0) begin
       apply_mode(slot_index);
       if (stopping) begin
-        cell_percent  = 0;
-        grant_percent = 100;
+        cell_percent        = 0;
+        grant_percent       = 100;
         empty_grant_percent = 0;
+        mc_grant_percent    = 50;
+        free_percent        = 100;
       end
       if (chance(2)) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -384,12 +561,22 @@ module tb_vbm_env
       end
       if (!presenting && chance(cell_percent)) begin
         presenting    = 1'b1;
-        presented.tag = next_tag++;
-        presented.cls = $urandom_range(NUM_CLASSES - 1);
-        if (chance(hot_percent)) begin
-          presented.dest = $urandom_range(2);
+        presented.tag       = next_tag++;
+        presented.multicast = chance(mc_percent);
+        presented.group     = 0;
+        presented.cont      = 1'b0;
+        presented.dest      = 0;
+        if (presented.multicast) begin
+          presented.cls   = $urandom_range(class_span - 1);
+          presented.group = $urandom_range(group_span - 1);
+          presented.cont  = chance(cont_percent);
         end else begin
-          presented.dest = $urandom_range(NUM_PORTS - 1);
+          presented.cls = $urandom_range(NUM_CLASSES - 1);
+          if (chance(hot_percent)) begin
+            presented.dest = $urandom_range(2);
+          end else begin
+            presented.dest = $urandom_range(NUM_PORTS - 1);
+          end
         end
       end
     end
@@ -402,11 +589,25 @@ module tb_vbm_env
       cell_bus.data <= BEAT_W'({8{mix(slot_index, next_phase, 7)}});
     end
 
+    // Group table writes in any phase, the head update reads the table of
+    // its own cycle
+    if (chance(group_write_percent)) begin
+      cfg.group_mask[$urandom_range(group_span - 1)] <= NUM_PORTS'({$urandom, $urandom});
+      group_writes++;
+    end
+
     grant.kind        <= GRANT_NONE;
     grant.output_port <= PORT_W'($urandom_range(NUM_PORTS - 1));
     grant.free        <= 1'($urandom_range(1));
     if (next_phase == int'(PHASE_EVENT)) begin
-      if (chance(grant_percent)) begin
+      if (cur_head.valid && chance(mc_grant_percent)) begin
+        if (chance(release_percent)) begin
+          grant.kind <= GRANT_RELEASE;
+        end else begin
+          grant.kind <= GRANT_MULTICAST;
+          grant.free <= chance(free_percent);
+        end
+      end else if (chance(grant_percent)) begin
         int j;
         j = random_nonempty_edge();
         if (chance(empty_grant_percent) || (j < 0 && chance(empty_grant_percent * 4))) begin
@@ -429,6 +630,9 @@ module tb_vbm_env
       for (int c = 0; c < NUM_CLASSES; c++) begin
         total += queues[j][c].size();
       end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      total += mc_queues[c].size();
     end
     return total;
   endfunction
@@ -456,6 +660,7 @@ module tb_vbm_env
     cfg.rnd_seed      = 32'h2545F491;
     cfg.search_seed   = 32'h9E3779B9;
     cfg.seed_load     = 1'b0;
+    cfg.group_mask    = '0;
 
     wait (enable);
 
@@ -469,6 +674,24 @@ module tb_vbm_env
     if (!$value$plusargs("grant_pct=%d", grant_percent)) grant_percent = 70;
     if (!$value$plusargs("empty_pct=%d", empty_grant_percent)) empty_grant_percent = 10;
     if (!$value$plusargs("hot_pct=%d", hot_percent)) hot_percent = 30;
+    if (!$value$plusargs("mc_pct=%d", mc_percent)) mc_percent = 0;
+    if (!$value$plusargs("mc_grant_pct=%d", mc_grant_percent)) mc_grant_percent = 0;
+    if (!$value$plusargs("free_pct=%d", free_percent)) free_percent = 50;
+    if (!$value$plusargs("release_pct=%d", release_percent)) release_percent = 10;
+    if (!$value$plusargs("cont_pct=%d", cont_percent)) cont_percent = 30;
+    if (!$value$plusargs("group_write_pct=%d", group_write_percent)) group_write_percent = 0;
+    if (!$value$plusargs("groups=%d", group_span)) group_span = NUM_GROUPS;
+    if (!$value$plusargs("classes=%d", class_span)) class_span = NUM_CLASSES;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      cfg.group_mask[g] = NUM_PORTS'({$urandom, $urandom});
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      last_fanout[c] = '0;
+    end
+    cur_head   = '{valid: 1'b0, cls: 0, fanout: '0, stamp: 0};
+    next_head  = '{valid: 1'b0, cls: 0, fanout: '0, stamp: 0};
+    last_class = NUM_CLASSES - 1;
+    accepted_slot = 1'b0;
     port_id = PORT_W'($urandom_range(NUM_PORTS - 1));
     for (int c = 0; c < NUM_CLASSES; c++) begin
       cfg.class_weight[c] = CLASS_WEIGHT_W'($urandom_range(15));
@@ -523,6 +746,15 @@ module tb_vbm_env
     end
 
     check(enqueued == dequeued, $sformatf("%0d cells in, %0d out", enqueued, dequeued));
+    check(enqueue_pulses == enqueued,
+          $sformatf("%0d enqueue pulses for %0d cells", enqueue_pulses, enqueued));
+    check(head_bubbles == 0,
+          $sformatf("%0d slots without a current head in a multicast stream", head_bubbles));
+    if (mc_percent != 0) begin
+      $display("[%0dx%0d] multicast: %0d cells, %0d heads, %0d reads, %0d freed, %0d released, %0d inherited fanouts differing from the table, %0d group writes",
+               NUM_PORTS, NUM_CELLS, mc_enqueued, head_changes, mc_reads, mc_frees, mc_releases,
+               inherited_stale, group_writes);
+    end
     $display("[%0dx%0d] seed %0d mode %s: %0d slots, %0d cells in, %0d out, %0d null grants, %0d slots with enqueue and dequeue, %0d slots not ready, %0d refusals, %0d errors",
              NUM_PORTS, NUM_CELLS, seed, mode, slot_index, enqueued, dequeued, null_grants, both_slots,
              full_slots, refused, errors);
