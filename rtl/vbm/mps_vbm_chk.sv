@@ -371,8 +371,9 @@ module mps_vbm_chk
   // Held cells are those taken and not yet back on the free list
   a_cells_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                  COUNT_W'(cells_held)
-                                  == high_water - free_length - COUNT_W'(alloc_ready));
+                                  cells_held
+                                  == BUF_COUNT_W'(high_water) - BUF_COUNT_W'(free_length)
+                                     - BUF_COUNT_W'(alloc_ready));
 
   // Lane cells of exactly eight beats
   a_lane_start :

@@ -9,11 +9,15 @@ module vbm_list_formal
   parameter  int NUM_CELLS  = 16,
   localparam int QUEUE_W    = $clog2(NUM_QUEUES),
   localparam int CELL_W     = $clog2(NUM_CELLS),
-  localparam int COUNT_W    = CELL_W + 1
+  localparam int COUNT_W    = CELL_W + 1,
+  localparam int INFO_W     = GROUP_W + 1
 ) (
   input logic               clk,
   input logic               take_request,
   input logic [QUEUE_W-1:0] take_queue,
+  input logic [ INFO_W-1:0] take_info,
+  input logic               peek_request,
+  input logic [ CELL_W-1:0] peek_request_cell,
   input logic               deq_request,
   input logic [QUEUE_W-1:0] deq_request_queue
 );
@@ -65,10 +69,19 @@ module vbm_list_formal
   logic                            pop_list;
   logic [2:0]                      head_access;
   logic [2:0]                      tail_access;
-  logic [3:0]                      link_access;
+  logic [4:0]                      link_access;
+  logic                            peek_valid;
+  logic [CELL_W-1:0]               peek_next;
+  logic [INFO_W-1:0]               peek_info;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TS_W-1:0]                 peek_ts;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign alloc_take = (phase == 3'd0) && take_request && alloc_ready
                       && (int'(take_queue) < NUM_QUEUES);
+
+  // The multicast window peeks any cell in phase 7, queued or not.
+  assign peek_valid = peek_request;
 
   // The class pick is replaced by a free choice among nonempty queues, made
   // in phase 7 and held for the next slot.
@@ -94,11 +107,17 @@ module vbm_list_formal
     .alloc_cell       (alloc_cell),
     .alloc_take       (alloc_take),
     .alloc_queue      (take_queue),
+    .alloc_info       (take_info),
     .deq_valid        (deq_valid),
     .deq_queue        (deq_queue),
     .deq_cell         (deq_cell),
     .nonempty         (nonempty),
     .head_ts          (head_ts),
+    .peek_valid       (peek_valid),
+    .peek_cell        (peek_request_cell),
+    .peek_next        (peek_next),
+    .peek_ts          (peek_ts),
+    .peek_info        (peek_info),
     .obs_enq_active   (enq_active),
     .obs_enq_queue    (enq_queue),
     .obs_enq_cell     (enq_cell),
@@ -217,6 +236,43 @@ module vbm_list_formal
   end
 
   // --------------------------------------------------------------------------
+  // Link word of the tagged cell's predecessor
+  // --------------------------------------------------------------------------
+  // A tagged cell enqueued behind another cell must be named, with its own
+  // group and cont bits, by the link word of that cell until that cell
+  // leaves its queue, so a peek in phase 7 returns them in phase 0.
+  logic [NUM_QUEUES-1:0][CELL_W-1:0] tail_cell = '0;
+  logic [INFO_W-1:0]                 take_info_q = '0;
+  logic                              pred_valid = 1'b0;
+  logic [CELL_W-1:0]                 pred_cell = '0;
+  logic [INFO_W-1:0]                 tag_info = '0;
+  logic                              peek_check = 1'b0;
+  logic                              link_ok;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (alloc_take) begin
+        take_info_q  <= take_info;
+      end
+      if (enq_update) begin
+        tail_cell[enq_queue] <= enq_cell;
+      end
+      if (deq_update && (deq_cell == pred_cell)) begin
+        pred_valid <= 1'b0;
+      end
+      if (!tag_active && enq_update && tag_request) begin
+        pred_valid <= (enq_ahead != '0);
+        pred_cell  <= tail_cell[enq_queue];
+        tag_info   <= take_info_q;
+      end
+      peek_check <= (phase == 3'd7) && peek_valid && tag_active && pred_valid
+                    && (peek_request_cell == pred_cell);
+    end
+  end
+
+  assign link_ok = !peek_check || ((peek_next == tag_cell) && (peek_info == tag_info));
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -227,7 +283,8 @@ module vbm_list_formal
       a_nonempty  : assert (nonempty == length_nonzero);
       a_head_port : assert ((head_access & (head_access - 3'd1)) == 3'd0);
       a_tail_port : assert ((tail_access & (tail_access - 3'd1)) == 3'd0);
-      a_link_port : assert ((link_access & (link_access - 4'd1)) == 4'd0);
+      a_link_port : assert ((link_access & (link_access - 5'd1)) == 5'd0);
+      a_link_word : assert (link_ok);
     end
   end
 
@@ -235,6 +292,7 @@ module vbm_list_formal
   always @(posedge clk) begin
     if (rst_n) begin
       c_reuse : cover ((phase == 3'd7) && pop_list);
+      c_link  : cover (peek_check);
       c_order : cover (tag_active && deq_update && (deq_queue == tag_queue) && (tag_ahead == '0)
                        && (enq_ahead != '0));
     end
