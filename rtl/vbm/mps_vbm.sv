@@ -8,20 +8,20 @@ module mps_vbm
   parameter int NUM_PORTS = 16,
   parameter int NUM_CELLS = 512
 ) (
-  input logic                                    clk,
-  input logic                                    rst_n,
-        mps_slot_if.unit                         slot,
-        mps_cfg_if.unit                          cfg,
+  input logic                                     clk,
+  input logic                                     rst_n,
+        mps_slot_if.unit                          slot,
+        mps_cfg_if.unit                           cfg,
   // Source port of the instance, carried for the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  input logic            [$clog2(NUM_PORTS)-1:0] port_id,
+  input logic             [$clog2(NUM_PORTS)-1:0] port_id,
   /* verilator lint_on UNUSEDSIGNAL */
-        mps_cell_if.vbm                          cell_in,
-        mps_qevt_if.vbm                          qevt,
-        mps_grant_if.vbm                         grant,
-        mps_mchead_if.vbm                        mchead,
-        mps_stat_if.vbm                          stat,
-        mps_lane_if.src                          lane
+        mps_cell_if.vbm                           cell_in,
+        mps_qevt_if.vbm                           qevt,
+        mps_grant_if.vbm                          grant,
+        mps_mchead_if.vbm                         mchead,
+        mps_stat_if.vbm                           stat,
+        mps_lane_if.src                           lane
 );
 
   localparam int PORT_W = $clog2(NUM_PORTS);
@@ -83,15 +83,15 @@ module mps_vbm
   // --------------------------------------------------------------------------
   // Only the routing fields of the header are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  cell_header_t                 header;
+  cell_header_t               header;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         alloc_ready;
-  logic         [   CELL_W-1:0] alloc_cell;
-  logic                         accept;
-  logic                         arrival_multicast;
-  logic         [  QUEUE_W-1:0] arrival_queue;
-  logic         [GROUP_W-1:0]   arrival_group;
-  logic         [GROUP_W:0]     arrival_info;
+  logic                       alloc_ready;
+  logic         [ CELL_W-1:0] alloc_cell;
+  logic                       accept;
+  logic                       arrival_multicast;
+  logic         [QUEUE_W-1:0] arrival_queue;
+  logic         [GROUP_W-1:0] arrival_group;
+  logic         [  GROUP_W:0] arrival_info;
 
   assign header            = cell_header_t'(cell_in.data[HEADER_W-1:0]);
   assign cell_in.ready     = (phase == PHASE_CELL_START) && alloc_ready;
@@ -109,11 +109,11 @@ module mps_vbm
     end
   end
 
-  logic              enq_slot;
-  logic [PORT_W-1:0] enq_edge;
-  mc_entry_t         mc_arrival;
-  logic              mc_arrival_valid;
-  logic [CLASS_W-1:0] mc_arrival_class;
+  logic                    enq_slot;
+  logic      [ PORT_W-1:0] enq_edge;
+  mc_entry_t               mc_arrival;
+  logic                    mc_arrival_valid;
+  logic      [CLASS_W-1:0] mc_arrival_class;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -126,9 +126,14 @@ module mps_vbm
       enq_slot         <= accept && !arrival_multicast;
       mc_arrival_valid <= accept && arrival_multicast;
       if (accept) begin
-        enq_edge         <= header.dest[PORT_W-1:0];
+        enq_edge <= header.dest[PORT_W-1:0];
         mc_arrival_class <= header.cls;
-        mc_arrival       <= '{pointer: alloc_cell, ts: stamp, group: arrival_group, cont: header.cont};
+        mc_arrival <= '{
+          pointer: alloc_cell,
+          ts: stamp,
+          group: arrival_group,
+          cont: header.cont
+        };
       end
     end
   end
@@ -174,16 +179,16 @@ module mps_vbm
   // The grant names the current head as presented in its slot, which the head
   // update at the end of the same phase may replace, so its cell and class
   // are taken in phase 6 and handed on with the class pick in phase 7.
-  logic                mc_leave;
-  logic                mc_grant_read;
-  logic                mc_grant_dequeue;
-  logic [ CLASS_W-1:0] mc_grant_class;
-  logic [  CELL_W-1:0] mc_grant_cell;
-  logic                mc_read;
-  logic                mc_dequeue;
-  logic [ CLASS_W-1:0] mc_class;
-  logic [  CELL_W-1:0] mc_cell;
-  logic [  CELL_W-1:0] cur_cell;
+  logic               mc_leave;
+  logic               mc_grant_read;
+  logic               mc_grant_dequeue;
+  logic [CLASS_W-1:0] mc_grant_class;
+  logic [ CELL_W-1:0] mc_grant_cell;
+  logic               mc_read;
+  logic               mc_dequeue;
+  logic [CLASS_W-1:0] mc_class;
+  logic [ CELL_W-1:0] mc_cell;
+  logic [ CELL_W-1:0] cur_cell;
 
   assign mc_leave = (phase == PHASE_EVENT)
                     && ((grant.kind == GRANT_RELEASE)
@@ -298,16 +303,16 @@ module mps_vbm
   // heads can advance at every update. After the front cell of a class
   // leaves, its third entry is refilled from the link word of the second,
   // peeked in phase 7 and taken in phase 0.
-  mc_entry_t [NUM_CLASSES-1:0][WINDOW-1:0] window;
+  mc_entry_t [NUM_CLASSES-1:0][ WINDOW-1:0] window;
   logic      [NUM_CLASSES-1:0][COUNT_W-1:0] mc_length;
   logic                                     refill_valid;
-  logic      [     CLASS_W-1:0]             refill_class;
-  logic      [     CLASS_W-1:0]             last_class;
+  logic      [    CLASS_W-1:0]              refill_class;
+  logic      [    CLASS_W-1:0]              last_class;
 
-  mc_entry_t [NUM_CLASSES-1:0][WINDOW-1:0] stay_window;
+  mc_entry_t [NUM_CLASSES-1:0][ WINDOW-1:0] stay_window;
   logic      [NUM_CLASSES-1:0][COUNT_W-1:0] stay_length;
   logic      [NUM_CLASSES-1:0]              stay_nonempty;
-  mc_entry_t [NUM_CLASSES-1:0][WINDOW-1:0] leave_window;
+  mc_entry_t [NUM_CLASSES-1:0][ WINDOW-1:0] leave_window;
   logic      [NUM_CLASSES-1:0][COUNT_W-1:0] leave_length;
   logic      [NUM_CLASSES-1:0]              leave_nonempty;
 
@@ -401,7 +406,7 @@ module mps_vbm
     end else begin
       {found, chosen} = pick_after(stay_nonempty, last_class, 1'b1);
       stay_choice.cur_valid = found;
-      stay_choice.cur_new   = found;
+      stay_choice.cur_new = found;
       stay_choice.cur_class = chosen;
       stay_choice.cur_entry = stay_window[chosen][0];
     end
@@ -421,7 +426,7 @@ module mps_vbm
     leave_choice = '0;
     {found, chosen} = pick_after(leave_nonempty, mchead.cur_class, 1'b1);
     leave_choice.cur_valid = found;
-    leave_choice.cur_new   = found;
+    leave_choice.cur_new = found;
     leave_choice.cur_class = chosen;
     leave_choice.cur_entry = leave_window[chosen][0];
     {found, chosen} = pick_after(leave_nonempty, leave_choice.cur_class, 1'b0);

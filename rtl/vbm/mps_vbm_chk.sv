@@ -5,13 +5,13 @@
 module mps_vbm_chk
   import mps_pkg::*;
 #(
-  parameter  int NUM_PORTS  = 16,
-  parameter  int NUM_CELLS  = 512,
-  localparam int PORT_W     = $clog2(NUM_PORTS),
-  localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES + NUM_CLASSES,
-  localparam int QUEUE_W    = $clog2(NUM_QUEUES),
-  localparam int CELL_W     = $clog2(NUM_CELLS),
-  localparam int COUNT_W    = CELL_W + 1,
+  parameter  int NUM_PORTS     = 16,
+  parameter  int NUM_CELLS     = 512,
+  localparam int PORT_W        = $clog2(NUM_PORTS),
+  localparam int NUM_QUEUES    = NUM_PORTS * NUM_CLASSES + NUM_CLASSES,
+  localparam int QUEUE_W       = $clog2(NUM_QUEUES),
+  localparam int CELL_W        = $clog2(NUM_CELLS),
+  localparam int COUNT_W       = CELL_W + 1,
   localparam int HEAD_FIELDS_W = 2 * (1 + CLASS_W + NUM_PORTS + TS_W)
 ) (
   input logic               clk,
@@ -53,14 +53,14 @@ module mps_vbm_chk
   input logic [        1:0] even_access,
   input logic [        1:0] odd_access,
 
-  input logic                   pick_valid,
-  input logic                   mc_read,
-  input logic                   mc_dequeue,
-  input logic [     CELL_W-1:0] mc_cell,
+  input logic                     pick_valid,
+  input logic                     mc_read,
+  input logic                     mc_dequeue,
+  input logic [       CELL_W-1:0] mc_cell,
   input logic [HEAD_FIELDS_W-1:0] head_fields,
-  input logic                   cur_valid,
-  input logic                   next_valid,
-  input logic [BUF_COUNT_W-1:0] cells_held
+  input logic                     cur_valid,
+  input logic                     next_valid,
+  input logic [  BUF_COUNT_W-1:0] cells_held
 );
 
   localparam logic [COUNT_W-1:0] CELL_COUNT = COUNT_W'(NUM_CELLS);
@@ -300,11 +300,17 @@ module mps_vbm_chk
   a_slot_accesses :
   assert property (@(posedge clk) disable iff (!rst_n)
                                   (phase == 3'd7)
-                                  |-> (head_slot + 4'($countones(head_access)) <= 4'd8)
-                                      && (tail_slot + 4'($countones(tail_access)) <= 4'd8)
-                                      && (link_slot + 4'($countones(link_access)) <= 4'd8)
-                                      && (even_slot + 4'($countones(even_access)) <= 4'd8)
-                                      && (odd_slot + 4'($countones(odd_access)) <= 4'd8));
+                                  |-> (head_slot + 4'($countones(
+    head_access
+  )) <= 4'd8) && (tail_slot + 4'($countones(
+    tail_access
+  )) <= 4'd8) && (link_slot + 4'($countones(
+    link_access
+  )) <= 4'd8) && (even_slot + 4'($countones(
+    even_access
+  )) <= 4'd8) && (odd_slot + 4'($countones(
+    odd_access
+  )) <= 4'd8));
 
   // Cell conservation, ownership and queue order
   a_count :
@@ -349,8 +355,7 @@ module mps_vbm_chk
                                       || (grant_kind == GRANT_RELEASE))
                                   |-> cur_valid);
   a_one_dequeue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                                  !(pick_valid && (mc_read || mc_dequeue)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid && (mc_read || mc_dequeue)));
   a_mc_head_cell :
   assert property (@(posedge clk) disable iff (!rst_n)
                                   (phase == 3'd2) && mc_dequeue |-> (deq_cell == mc_cell));
@@ -361,8 +366,9 @@ module mps_vbm_chk
 
   // Multicast heads
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                                  (phase != PHASE_EVENT) |=> $stable(head_fields));
+  assert property (@(posedge clk) disable iff (!rst_n) (phase != PHASE_EVENT) |=> $stable(
+    head_fields
+  ));
   a_cur_valid :
   assert property (@(posedge clk) disable iff (!rst_n) cur_valid == (mc_cells != '0));
   a_next_valid :
@@ -392,45 +398,45 @@ bind mps_vbm mps_vbm_chk #(
   .NUM_PORTS(NUM_PORTS),
   .NUM_CELLS(NUM_CELLS)
 ) u_chk (
-  .clk         (clk),
-  .rst_n       (rst_n),
-  .phase       (phase),
-  .port_id     (port_id),
-  .cell_valid  (cell_in.valid),
-  .cell_ready  (cell_in.ready),
-  .cell_header (cell_in.data[HEADER_W-1:0]),
-  .accept      (accept),
-  .grant_kind  (grant.kind),
-  .grant_free  (grant.free),
-  .enq_event   (qevt.enq_valid),
-  .deq_event   (qevt.deq_valid),
-  .lane_valid  (lane.valid),
-  .lane_sop    (lane.sop),
-  .alloc_ready (alloc_ready),
-  .deq_valid   (deq_valid),
-  .deq_queue   (deq_queue),
-  .deq_cell    (deq_cell),
-  .nonempty    (nonempty),
-  .enq_active  (obs_enq_active),
-  .enq_queue   (obs_enq_queue),
-  .enq_cell    (obs_enq_cell),
-  .deq_pending (obs_deq_pending),
+  .clk(clk),
+  .rst_n(rst_n),
+  .phase(phase),
+  .port_id(port_id),
+  .cell_valid(cell_in.valid),
+  .cell_ready(cell_in.ready),
+  .cell_header(cell_in.data[HEADER_W-1:0]),
+  .accept(accept),
+  .grant_kind(grant.kind),
+  .grant_free(grant.free),
+  .enq_event(qevt.enq_valid),
+  .deq_event(qevt.deq_valid),
+  .lane_valid(lane.valid),
+  .lane_sop(lane.sop),
+  .alloc_ready(alloc_ready),
+  .deq_valid(deq_valid),
+  .deq_queue(deq_queue),
+  .deq_cell(deq_cell),
+  .nonempty(nonempty),
+  .enq_active(obs_enq_active),
+  .enq_queue(obs_enq_queue),
+  .enq_cell(obs_enq_cell),
+  .deq_pending(obs_deq_pending),
   .retire_valid(obs_retire_valid),
-  .retire_cell (obs_retire_cell),
-  .free_length (obs_free_length),
-  .free_head   (obs_free_head),
-  .high_water  (obs_high_water),
-  .pop_list    (obs_pop_list),
-  .head_access (obs_head_access),
-  .tail_access (obs_tail_access),
-  .link_access (obs_link_access),
-  .even_access (obs_even_access),
-  .odd_access  (obs_odd_access),
-  .pick_valid  (pick_valid),
-  .mc_read     (mc_read),
-  .mc_dequeue  (mc_dequeue),
-  .mc_cell     (mc_cell),
-  .head_fields ({
+  .retire_cell(obs_retire_cell),
+  .free_length(obs_free_length),
+  .free_head(obs_free_head),
+  .high_water(obs_high_water),
+  .pop_list(obs_pop_list),
+  .head_access(obs_head_access),
+  .tail_access(obs_tail_access),
+  .link_access(obs_link_access),
+  .even_access(obs_even_access),
+  .odd_access(obs_odd_access),
+  .pick_valid(pick_valid),
+  .mc_read(mc_read),
+  .mc_dequeue(mc_dequeue),
+  .mc_cell(mc_cell),
+  .head_fields({
     mchead.cur_valid,
     mchead.cur_class,
     mchead.cur_fanout,
@@ -440,7 +446,7 @@ bind mps_vbm mps_vbm_chk #(
     mchead.next_fanout,
     mchead.next_ts
   }),
-  .cur_valid   (mchead.cur_valid),
-  .next_valid  (mchead.next_valid),
-  .cells_held  (stat.cells_held)
+  .cur_valid(mchead.cur_valid),
+  .next_valid(mchead.next_valid),
+  .cells_held(stat.cells_held)
 );
