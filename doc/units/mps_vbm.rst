@@ -16,7 +16,7 @@ The unit is split into five modules.
 ======================= ===========================================================
 Module                  Function
 ======================= ===========================================================
-``mps_vbm``             Cell handshake, queue index, queue events, top of the unit
+``mps_vbm``             Cell handshake, queue events, multicast window and heads
 ``mps_vbm_list``        Head, tail and link RAMs, queue flags, head stamps, free list
 ``mps_vbm_wrr``         Class pointer and count per edge, class pick after a grant
 ``mps_vbm_oldest``      Oldest head stamp of one edge (two instances)
@@ -36,15 +36,18 @@ Cells (``NUM_CELLS``)     parameter                512          1,024
 Queues                    4N + 4                   68           260
 Head RAM                  queues x log2(cells)     68 x 9       260 x 10
 Tail RAM                  queues x log2(cells)     68 x 9       260 x 10
-Link RAM                  cells x (log2(cells)+16) 512 x 25     1,024 x 26
+Link RAM                  cells x (log2(cells)+23) 512 x 32     1,024 x 33
 Even and odd banks, each  4 cells x 256 bits       2,048 x 256  4,096 x 256
 Queue flags (flops)       queues                   68           260
 Head stamps (flops)       queues x 16              68 x 16      260 x 16
 Class state (flops)       N x (2 + 4)              16 x 6       64 x 6
+Multicast window (flops)  4 x 3 x (log2(cells)+23) 12 x 32      12 x 33
+Class fanouts (flops)     4 x N                    4 x 16       4 x 64
 ========================= ======================== ============ ============
 
-The link word of a cell holds the pointer and enqueue stamp of its successor.
-The multicast group field will be added to it when multicast is built.
+The link word of a cell holds the pointer, enqueue stamp, group and cont bit
+of its successor. The group and cont bit are written for unicast cells too
+and are never read for them.
 
 1.2 Ports
 ---------
@@ -57,11 +60,13 @@ Port        Interface                  Use
 ``clk``     wire                       Clock
 ``rst_n``   wire                       Synchronous reset, active low
 ``slot``    ``mps_slot_if.unit``       Phase and slot counter
-``cfg``     ``mps_cfg_if.unit``        Class weights
+``cfg``     ``mps_cfg_if.unit``        Class weights and group table
 ``port_id`` ``[log2(N)-1:0]``          Input number, read by the checker only
 ``cell``    ``mps_cell_if.vbm``        Cells from the ingress
 ``qevt``    ``mps_qevt_if.vbm``        Enqueue and dequeue events
 ``grant``   ``mps_grant_if.vbm``       Grants from the fill
+``mchead``  ``mps_mchead_if.vbm``      Current and next multicast heads
+``stat``    ``mps_stat_if.vbm``        Enqueue pulse and held-cell level
 ``lane``    ``mps_lane_if.src``        Cell beats toward the crossbar
 =========== ========================== =========================================
 
@@ -149,6 +154,83 @@ tie. An edge with no cell reports the current slot counter.
 Every cell of one input carries its own stamp, because at most one cell is
 enqueued per slot. Ties therefore occur only across a wrap of the slot counter.
 
+2.5 Multicast heads
+-------------------
+
+The four multicast queues are ordinary lists of the list RAMs. Besides them,
+the first three cells of every multicast queue are held in a window of flops
+with their pointer, stamp, group and cont bit, and a length counter per
+class counts every cell of the queue. A multicast enqueue enters the window
+when its queue holds fewer than three cells. When the current head leaves,
+the window of its class shifts by one, and when three or more cells remain
+the third entry is refilled from the link word of the new second entry. That
+link word is read in phase 7 and taken in phase 0, so the window is whole
+again before the next update and a head can leave in every slot.
+
+The heads are updated at the end of phase 6 on the window after the enqueue
+of the slot. Because the grant arrives only in phase 6, both outcomes are
+prepared from state that is stable from phase 1 on:
+
+===== =========================================================================
+Phase Step
+===== =========================================================================
+0     Multicast enqueue registered, third window entry refilled
+5     Both choices registered: heads when the current head stays, and heads
+      when it leaves
+6     Grant selects a choice, group table read, heads, window, lengths and
+      class fanouts updated at the end of the phase
+7     Link word of the second entry read when a refill is due
+===== =========================================================================
+
+A choice holds the current and next head, each with its class and window
+entry, and a flag that marks a current head that changes. When the current
+head leaves, or while there is none, the new current head is the first
+entry 0 in the class order after the class of the last head that left
+(3 after reset). The next head is entry 0 of the first other nonempty class
+after the current class, or else entry 1 of the current class. On a leave
+the new current head is therefore the next head presented in that slot,
+unless a cell enqueued in the same slot opens a class that comes earlier in
+the order.
+
+The fanout of a new current head is the group table entry of its group when
+its cont bit is clear, and otherwise the class fanout of its class, which is
+the fanout latched by the previous current head of that class. The class
+fanout of its class is then set to the new fanout. The next fanout follows
+the same rule, where a cont cell of the current class takes the new current
+fanout. The group table is read in phase 6 only, so a group write that takes
+effect at the end of phase 6 is not seen by that update. While a head is not
+valid its class, fanout and stamp read zero.
+
+2.6 Multicast and release grants
+--------------------------------
+
+The grant takes the cell and class of the current head as presented in
+phase 6 and moves them to the dequeue stage in phase 7, beside the class
+pick of a unicast grant. A grant is either unicast, multicast or release, so
+the dequeue step of the lists and the read stream of the banks are shared.
+
+============== ============ ============== ===================================
+Grant          List dequeue Bank read      Free list
+============== ============ ============== ===================================
+Multicast      none         slot g + 1, 2  none
+Multicast free slot g + 1   slot g + 1, 2  phase 5 of slot g + 2
+Release        slot g + 1   none           phase 5 of slot g + 2
+============== ============ ============== ===================================
+
+The list dequeue of a multicast queue removes its oldest cell, which is the
+head that the grant named, because the window moved on at the end of
+phase 6 of slot g and the list follows one slot later. A release drives no
+lane beats and no multicast grant presents a dequeue event.
+
+2.7 Statistics
+--------------
+
+``stat.cell_enqueued`` pulses in phase 1 of every slot with a transfer,
+unicast or multicast. ``stat.cells_held`` counts a cell from the cycle after
+its transfer until its return to the free list in phase 5 of slot g + 2, so
+in phase 0 of slot s it equals the cells transferred before slot s less
+those freed by grants of slot s - 3 and earlier.
+
 3. RAM Access Plan
 ==================
 
@@ -172,11 +254,14 @@ Phase Head RAM                  Tail RAM                  Link RAM
 4     write head(enqueue queue)
 5                                                         write link(retired cell) = free head
 6                                                         read link(free head) for the pop
-7
+7                                                         read link(second window entry)
 ===== ========================= ========================= ==================================
 
-The head RAM has at most three accesses per slot, the tail RAM three and the
-link RAM four.
+The link word written in phase 3 holds the new cell's pointer, stamp, group
+and cont bit. The dequeue in phases 0 to 3 serves a unicast grant, a
+multicast grant with free set or a release, never two of them. The head RAM
+has at most three accesses per slot, the tail RAM three and the link RAM
+five.
 
 3.2 Cell banks
 --------------
@@ -223,7 +308,7 @@ grants of slot s - 3 and earlier.
 A whole queue can be spliced onto the free list in constant time by writing
 link(tail) = free head and moving the free head to the queue head. The
 splice is not built in this release, because flushing is not. The link RAM is
-idle in phases 0, 2 and 7, so the splice fits without a change of the plan.
+idle in phases 0 and 2, so the splice fits without a change of the plan.
 
 5. Verification
 ===============
@@ -237,6 +322,7 @@ The checker ``mps_vbm_chk`` holds the following concurrent assertions.
 Assertion       Property
 =============== =====================================================================
 a_*_port        At most one access per cycle on each list RAM and bank
+a_slot_accesses At most eight accesses per slot on each list RAM and bank
 a_count         Free cells, preallocated, retiring and queued cells add up to the size
 a_ownership     Each cell is unused, free, held or queued, and moves only between
                 allowed states
@@ -245,8 +331,15 @@ a_nonempty      The queue flags match the queue lengths
 a_deq_queue     A dequeue names a nonempty queue
 a_ready_*       Ready only in phase 0, and always when a free cell exists
 a_refused       A cell offered without ready is not taken
-a_header        Taken cells are unicast, to a built output, from this input
-a_grant_kind    Grants are unicast or none
+a_header        Taken cells are unicast to a built output or multicast to one of
+                64 groups, from this input
+a_mc_grant_head A multicast or release grant finds a valid current head
+a_one_dequeue   No unicast pick beside a multicast read or dequeue
+a_mc_head_cell  A multicast list dequeue removes the cell that its grant named
+a_head_stable   Head fields change only at the end of phase 6
+a_cur_valid     The current head is valid exactly when a multicast cell is queued
+a_next_valid    The next head is valid exactly when two or more are queued
+a_cells_held    The held-cell level matches the free list and the mark
 a_enq_phase     Events only in phase 6
 a_lane_*        Every lane cell has exactly eight beats, sop on the first
 =============== =====================================================================
@@ -256,10 +349,14 @@ a_lane_*        Every lane cell has exactly eight beats, sop on the first
 
 The list core ``mps_vbm_list`` is proved in a harness that replaces the class
 pick by a free choice among nonempty queues, made in phase 7 as the pick is,
-and tags a freely chosen enqueued cell. The harness holds the slot counter at
-zero, because no proved property reads the stamps. The properties are cell
-conservation, ownership, the order of the tagged cell, the queue flags and a
-single access per RAM port and cycle. The proof is bounded, with the depths
+and tags a freely chosen enqueued cell. Multicast and release grants use the
+same dequeue and return steps, so the free choice covers them. The window
+peek is driven freely in phase 7 with any cell. The harness holds the slot
+counter at zero, because no proved property reads the stamps. The
+properties are cell conservation, ownership, the order of the tagged cell,
+the queue flags, a single access per RAM port and cycle, and the link word
+of the tagged cell's predecessor, which names the tagged cell with its group
+and cont bit until the predecessor leaves its queue. The proof is bounded, with the depths
 below in cycles (eight per slot).
 
 ============ ======= ======= ======= ====================================
@@ -267,7 +364,7 @@ Task         Queues  Cells   Depth   Purpose
 ============ ======= ======= ======= ====================================
 ``cells4``   4       4       56      Free list reuse within the bound
 ``cells16``  20      16      40      Queue count of four ports
-``cover4``   4       4       56      Reuse and ordered dequeue reached
+``cover4``   4       4       56      Reuse, ordered dequeue and peek reached
 ============ ======= ======= ======= ====================================
 
 5.3 Testbench
@@ -277,3 +374,26 @@ The testbench ``tb_vbm`` runs the unit at 16 ports with 512 cells and at 64
 ports with 1,024 cells. A reference holds a FIFO per queue, the round robin
 state per edge and the count of held cells. It checks every lane beat of every
 cell, null cells, every event field, and ``cell.ready`` in every phase.
+
+For multicast it holds a FIFO per class, the current head, the class of the
+last head that left and the class fanouts, and applies the head rules of the
+interface specification at every phase 6 with the group table of that cycle.
+It checks both heads in every cycle, the lane beats of multicast grants, and
+the enqueue pulse and held-cell level. The group table is written at random
+cycles, and cont cells are mixed in so that inherited fanouts differ from the
+table. The runs below exercise multicast.
+
+==================== =============================================================
+Run                  Traffic
+==================== =============================================================
+``mc_mixed_s9``      Unicast and multicast, all grant kinds, four groups rewritten
+``mc_cont_s10``      Mostly multicast, 60% cont cells, two groups, buffer full
+``mc_stream_s11``    One multicast cell in and one head freed per slot
+``mc_sustained_s12`` One class, a backlog of 64 cells, then one in and one out
+``mc_sustained_s13`` The same over four classes with cont cells and group writes
+``mc_full_s14``      Fill and drain with half multicast and 20% release grants
+``large_mc_*``       The mixed and sustained runs at 64 ports and 1,024 cells
+==================== =============================================================
+
+The stream and sustained runs also require a valid current head in every
+phase 6 of the run, so a head is available in every slot.
