@@ -224,7 +224,8 @@ module mps_vbm
   // Queue lists
   // --------------------------------------------------------------------------
   logic               deq_valid;
-  logic [QUEUE_W-1:0] deq_queue;
+  logic               list_deq_valid;
+  logic [QUEUE_W-1:0] list_deq_queue;
   logic [ CELL_W-1:0] deq_cell;
   logic               peek_valid;
   logic [ CELL_W-1:0] peek_cell;
@@ -253,9 +254,10 @@ module mps_vbm
 
   // A grant is unicast, multicast or release, never two at once, so the
   // dequeue step of the list is shared.
-  assign deq_valid = (pick_valid && !pick_null) || mc_dequeue;
-  assign deq_queue = mc_dequeue ? QUEUE_W'(NUM_UC_QUEUES) + QUEUE_W'(mc_class)
-                                : QUEUE_W'({pick_output, pick_class});
+  assign deq_valid = pick_valid && !pick_null;
+  assign list_deq_valid = deq_valid || mc_dequeue;
+  assign list_deq_queue = mc_dequeue ? QUEUE_W'(NUM_UC_QUEUES) + QUEUE_W'(mc_class)
+                                     : QUEUE_W'({pick_output, pick_class});
 
   mps_vbm_list #(
     .NUM_QUEUES(NUM_QUEUES),
@@ -271,8 +273,8 @@ module mps_vbm
     .alloc_take      (accept),
     .alloc_queue     (arrival_queue),
     .alloc_info      (arrival_info),
-    .deq_valid       (deq_valid),
-    .deq_queue       (deq_queue),
+    .deq_valid       (list_deq_valid),
+    .deq_queue       (list_deq_queue),
     .deq_cell        (deq_cell),
     .nonempty        (nonempty),
     .head_ts         (head_ts),
