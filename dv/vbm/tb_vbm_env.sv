@@ -68,6 +68,7 @@ module tb_vbm_env
     int                   cls;
     logic [NUM_PORTS-1:0] fanout;
     int unsigned          stamp;
+    int unsigned          tag;
   } ref_head_t;
 
   typedef struct {
@@ -131,6 +132,7 @@ module tb_vbm_env
   int           inherited_stale;
   int           group_writes;
   int           head_bubbles;
+  int           next_overtaken;
   int           enqueue_pulses;
   bit           accepted_slot;
 
@@ -229,6 +231,8 @@ module tb_vbm_env
   // class order picks a new current head, then the next head is found as the
   // one that would follow if the current head left now.
   function automatic void update_heads(bit leave);
+    ref_head_t presented_next;
+    presented_next = next_head;
     if (leave) begin
       void'(mc_queues[cur_head.cls].pop_front());
       last_class     = cur_head.cls;
@@ -245,9 +249,13 @@ module tb_vbm_env
           cur_head.valid  = 1'b1;
           cur_head.cls    = c;
           cur_head.stamp  = front.stamp;
+          cur_head.tag    = front.tag;
           cur_head.fanout = front.cont ? last_fanout[c] : cfg.group_mask[front.group];
           last_fanout[c]  = cur_head.fanout;
           head_changes++;
+          if (leave && presented_next.valid && (presented_next.tag != front.tag)) begin
+            next_overtaken++;
+          end
           if (front.cont && (cur_head.fanout != cfg.group_mask[front.group])) inherited_stale++;
           break;
         end
@@ -277,6 +285,7 @@ module tb_vbm_env
         next_head.valid  = 1'b1;
         next_head.cls    = c;
         next_head.stamp  = candidate.stamp;
+        next_head.tag    = candidate.tag;
         next_head.fanout = candidate.cont ? last_fanout[c] : cfg.group_mask[candidate.group];
       end
     end
@@ -688,8 +697,8 @@ module tb_vbm_env
     for (int c = 0; c < NUM_CLASSES; c++) begin
       last_fanout[c] = '0;
     end
-    cur_head   = '{valid: 1'b0, cls: 0, fanout: '0, stamp: 0};
-    next_head  = '{valid: 1'b0, cls: 0, fanout: '0, stamp: 0};
+    cur_head   = '{valid: 1'b0, cls: 0, fanout: '0, stamp: 0, tag: 0};
+    next_head  = '{valid: 1'b0, cls: 0, fanout: '0, stamp: 0, tag: 0};
     last_class = NUM_CLASSES - 1;
     accepted_slot = 1'b0;
     port_id = PORT_W'($urandom_range(NUM_PORTS - 1));
@@ -751,9 +760,9 @@ module tb_vbm_env
     check(head_bubbles == 0,
           $sformatf("%0d slots without a current head in a multicast stream", head_bubbles));
     if (mc_percent != 0) begin
-      $display("[%0dx%0d] multicast: %0d cells, %0d heads, %0d reads, %0d freed, %0d released, %0d inherited fanouts differing from the table, %0d group writes",
+      $display("[%0dx%0d] multicast: %0d cells, %0d heads, %0d reads, %0d freed, %0d released, %0d inherited fanouts differing from the table, %0d group writes, %0d next heads overtaken by an enqueue",
                NUM_PORTS, NUM_CELLS, mc_enqueued, head_changes, mc_reads, mc_frees, mc_releases,
-               inherited_stale, group_writes);
+               inherited_stale, group_writes, next_overtaken);
     end
     $display("[%0dx%0d] seed %0d mode %s: %0d slots, %0d cells in, %0d out, %0d null grants, %0d slots with enqueue and dequeue, %0d slots not ready, %0d refusals, %0d errors",
              NUM_PORTS, NUM_CELLS, seed, mode, slot_index, enqueued, dequeued, null_grants, both_slots,
