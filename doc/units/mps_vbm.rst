@@ -340,6 +340,8 @@ a_head_stable   Head fields change only at the end of phase 6
 a_cur_valid     The current head is valid exactly when a multicast cell is queued
 a_next_valid    The next head is valid exactly when two or more are queued
 a_cells_held    The held-cell level matches the free list and the mark
+a_link_word     The link word of a tagged cell's predecessor names the tagged cell
+                with its group and cont bit while the predecessor is queued
 a_enq_phase     Events only in phase 6
 a_lane_*        Every lane cell has exactly eight beats, sop on the first
 =============== =====================================================================

@@ -60,7 +60,12 @@ module mps_vbm_chk
   input logic [HEAD_FIELDS_W-1:0] head_fields,
   input logic                     cur_valid,
   input logic                     next_valid,
-  input logic [  BUF_COUNT_W-1:0] cells_held
+  input logic [  BUF_COUNT_W-1:0] cells_held,
+
+  input logic              peek_valid,
+  input logic [CELL_W-1:0] peek_cell,
+  input logic [CELL_W-1:0] peek_next,
+  input logic [ GROUP_W:0] peek_info
 );
 
   localparam logic [COUNT_W-1:0] CELL_COUNT = COUNT_W'(NUM_CELLS);
@@ -265,6 +270,46 @@ module mps_vbm_chk
   end
 
   // --------------------------------------------------------------------------
+  // Link word of the tagged cell's predecessor
+  // --------------------------------------------------------------------------
+  // While the cell ahead of the tagged cell is queued, its link word names
+  // the tagged cell with the tagged cell's group and cont bit.
+  logic [NUM_QUEUES-1:0][CELL_W-1:0] tail_cell;
+  logic [     GROUP_W:0]             arrival_info;
+  logic                              pred_valid;
+  logic [    CELL_W-1:0]             pred_cell;
+  logic [     GROUP_W:0]             tag_info;
+  logic                              peek_check;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_cell    <= '0;
+      arrival_info <= '0;
+      pred_valid   <= 1'b0;
+      pred_cell    <= '0;
+      tag_info     <= '0;
+      peek_check   <= 1'b0;
+    end else begin
+      if (accept) begin
+        arrival_info <= {header.cont, header.dest[GROUP_W-1:0]};
+      end
+      if (enq_update) begin
+        tail_cell[enq_queue] <= enq_cell;
+      end
+      if (deq_update && (deq_cell == pred_cell)) begin
+        pred_valid <= 1'b0;
+      end
+      if (!tag_active && enq_update) begin
+        pred_valid <= (enq_ahead != '0);
+        pred_cell  <= tail_cell[enq_queue];
+        tag_info   <= arrival_info;
+      end
+      peek_check <= (phase == 3'd7) && peek_valid && tag_active && pred_valid
+                    && (peek_cell == pred_cell);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Lane beat count
   // --------------------------------------------------------------------------
   logic [3:0] beats;
@@ -364,6 +409,10 @@ module mps_vbm_chk
   a_deq_phase :
   assert property (@(posedge clk) disable iff (!rst_n) deq_event |-> (phase == PHASE_EVENT));
 
+  a_link_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  peek_check |-> (peek_next == tag_cell) && (peek_info == tag_info));
+
   // Multicast heads
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (phase != PHASE_EVENT) |=> $stable(
@@ -448,5 +497,9 @@ bind mps_vbm mps_vbm_chk #(
   }),
   .cur_valid(mchead.cur_valid),
   .next_valid(mchead.next_valid),
-  .cells_held(stat.cells_held)
+  .cells_held(stat.cells_held),
+  .peek_valid(peek_valid),
+  .peek_cell(peek_cell),
+  .peek_next(peek_next),
+  .peek_info(peek_info)
 );
