@@ -30,6 +30,7 @@ rtl/xbar/mps_xbar.sv
 rtl/egr/mps_egr_seq.sv
 rtl/egr/mps_egr_align.sv
 rtl/egr/mps_egr.sv
+rtl/csr/mps_csr_stats.sv
 rtl/csr/mps_csr.sv
 rtl/top/mps_slot_timer.sv
 rtl/vbm/mps_vbm_list.sv

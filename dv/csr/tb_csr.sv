@@ -29,7 +29,31 @@ module tb_csr #(
   } register_t;
 
   localparam int NUM_REGISTERS = 17;
-  localparam int NUM_STATS     = 4;
+  localparam int NUM_FIRST     = 4;
+  localparam int NUM_EXTENDED  = 16;
+  localparam int NUM_GROUPS_TB = 64;
+
+  localparam logic [15:0] FIRST_BASE    = 16'h0100;
+  localparam logic [15:0] GROUP_BASE    = 16'h0800;
+  localparam logic [15:0] EXTENDED_BASE = 16'h1000;
+
+  // Extended block words
+  localparam int EXT_RX_BYTES_LO   = 0;
+  localparam int EXT_RX_BYTES_HI   = 1;
+  localparam int EXT_RX_MCAST      = 2;
+  localparam int EXT_DROP_DEST     = 3;
+  localparam int EXT_DROP_FORMAT   = 4;
+  localparam int EXT_DROP_DISABLED = 5;
+  localparam int EXT_DROP_GROUP    = 6;
+  localparam int EXT_RX_CELLS      = 7;
+  localparam int EXT_BUF_CELLS     = 8;
+  localparam int EXT_BUF_HWM       = 9;
+  localparam int EXT_TX_BYTES_LO   = 10;
+  localparam int EXT_TX_BYTES_HI   = 11;
+  localparam int EXT_TX_MCAST      = 12;
+  localparam int EXT_FIFO_HWM      = 13;
+  localparam int EXT_NO_CREDIT     = 14;
+  localparam int EXT_NULL_CELLS    = 15;
 
   register_t registers [NUM_REGISTERS];
 
@@ -54,8 +78,8 @@ module tb_csr #(
     registers[8]  = '{16'h0020, "PACK_TIMEOUT",     ACCESS_RW,  32'h0040,      32'h0000_FFFF};
     registers[9]  = '{16'h0024, "RND_SEED",         ACCESS_RW,  32'h2545_F491, 32'hFFFF_FFFF};
     registers[10] = '{16'h0028, "SEARCH_SEED",      ACCESS_RW,  32'h9E37_79B9, 32'hFFFF_FFFF};
-    registers[11] = '{16'h0030, "INT_STATUS",       ACCESS_W1C, 32'h0,         32'h0000_0007};
-    registers[12] = '{16'h0034, "INT_ENABLE",       ACCESS_RW,  32'h0,         32'h0000_0007};
+    registers[11] = '{16'h0030, "INT_STATUS",       ACCESS_W1C, 32'h0,         32'h0000_000F};
+    registers[12] = '{16'h0034, "INT_ENABLE",       ACCESS_RW,  32'h0,         32'h0000_000F};
     registers[13] = '{16'h0040, "INPUT_ENABLE_LO",  ACCESS_RW,  port_mask(0),  port_mask(0)};
     registers[14] = '{16'h0044, "INPUT_ENABLE_HI",  ACCESS_RW,  port_mask(1),  port_mask(1)};
     registers[15] = '{16'h0048, "OUTPUT_ENABLE_LO", ACCESS_RW,  port_mask(0),  port_mask(0)};
@@ -65,6 +89,13 @@ module tb_csr #(
   localparam int REG_CONTROL    = 2;
   localparam int REG_INT_STATUS = 11;
   localparam int REG_INT_ENABLE = 12;
+
+  // INT_STATUS bits
+  localparam int INT_DEST     = 0;
+  localparam int INT_FORMAT   = 1;
+  localparam int INT_GROUP    = 2;
+  localparam int INT_DISABLED = 3;
+  localparam int INT_W        = 4;
 
   // --------------------------------------------------------------------------
   // Design under test
@@ -108,26 +139,48 @@ module tb_csr #(
     .irq     (irq)
   );
 
-  // Event pulses {rx_packet, drop_dest, drop_format, drop_disabled, drop_multicast, tx_packet, tx_error}
-  localparam int NUM_EVENTS = 7;
-  localparam int EV_RX      = 6;
-  localparam int EV_DEST    = 5;
-  localparam int EV_FORMAT  = 4;
-  localparam int EV_DISABLE = 3;
-  localparam int EV_MCAST   = 2;
-  localparam int EV_TX      = 1;
-  localparam int EV_TX_ERR  = 0;
+  // --------------------------------------------------------------------------
+  // Statistics stimulus
+  // --------------------------------------------------------------------------
+  typedef enum int {
+    EV_RX_PACKET,
+    EV_RX_MCAST,
+    EV_DEST,
+    EV_FORMAT,
+    EV_DISABLED,
+    EV_GROUP,
+    EV_CELL,
+    EV_NO_CREDIT,
+    EV_TX_PACKET,
+    EV_TX_ERROR,
+    EV_TX_MCAST,
+    EV_NULL,
+    NUM_EVENTS
+  } event_e;
 
-  logic [NUM_EVENTS-1:0] events [NUM_PORTS];
+  logic [NUM_EVENTS-1:0] events    [NUM_PORTS];
+  logic [5:0]            rx_bytes  [NUM_PORTS];
+  logic [5:0]            tx_bytes  [NUM_PORTS];
+  logic [10:0]           buf_level [NUM_PORTS];
+  logic [6:0]            fifo_level[NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stat
-    assign stat[p].rx_packet      = events[p][EV_RX];
-    assign stat[p].drop_dest      = events[p][EV_DEST];
-    assign stat[p].drop_format    = events[p][EV_FORMAT];
-    assign stat[p].drop_disabled  = events[p][EV_DISABLE];
-    assign stat[p].drop_group = events[p][EV_MCAST];
-    assign stat[p].tx_packet      = events[p][EV_TX];
-    assign stat[p].tx_error       = events[p][EV_TX_ERR];
+    assign stat[p].rx_packet     = events[p][EV_RX_PACKET];
+    assign stat[p].rx_multicast  = events[p][EV_RX_MCAST];
+    assign stat[p].rx_bytes      = rx_bytes[p];
+    assign stat[p].drop_dest     = events[p][EV_DEST];
+    assign stat[p].drop_format   = events[p][EV_FORMAT];
+    assign stat[p].drop_disabled = events[p][EV_DISABLED];
+    assign stat[p].drop_group    = events[p][EV_GROUP];
+    assign stat[p].cell_enqueued = events[p][EV_CELL];
+    assign stat[p].cells_held    = buf_level[p];
+    assign stat[p].no_credit     = events[p][EV_NO_CREDIT];
+    assign stat[p].tx_packet     = events[p][EV_TX_PACKET];
+    assign stat[p].tx_error      = events[p][EV_TX_ERROR];
+    assign stat[p].tx_multicast  = events[p][EV_TX_MCAST];
+    assign stat[p].tx_bytes      = tx_bytes[p];
+    assign stat[p].null_cell     = events[p][EV_NULL];
+    assign stat[p].fifo_level    = fifo_level[p];
   end
 
   initial begin
@@ -148,14 +201,15 @@ module tb_csr #(
   endfunction
 
   // --------------------------------------------------------------------------
-  // Cycle model, updated at the rising edge from the bus and event pulses
+  // Address classes
   // --------------------------------------------------------------------------
-  logic [31:0] model_value [NUM_REGISTERS];
-  logic [31:0] model_counter [NUM_PORTS][NUM_STATS];
-  logic        model_ready;
-  logic        model_irq;
-  logic        model_seed_load;
-  bit          model_started = 1'b0;
+  typedef enum int {
+    AREA_NONE,
+    AREA_REGISTER,
+    AREA_FIRST,
+    AREA_EXTENDED,
+    AREA_GROUP
+  } area_e;
 
   function automatic int register_index(input logic [15:0] address);
     for (int r = 0; r < NUM_REGISTERS; r++) begin
@@ -166,29 +220,121 @@ module tb_csr #(
     return -1;
   endfunction
 
-  function automatic bit counter_address(input logic [15:0] address, output int port,
-                                         output int kind);
-    port = (int'(address) - 'h100) / 16;
-    kind = (int'(address) % 16) / 4;
-    return int'(address) >= 'h100 && int'(address) < 'h100 + 16 * NUM_PORTS && address[1:0] == 2'b00;
+  // Area of an address, with the register, port or group and the word in it
+  function automatic area_e classify(input logic [15:0] address, output int index,
+                                     output int word);
+    int value;
+    value = int'(address);
+    index = 0;
+    word  = 0;
+    if (address[1:0] != 2'b00) begin
+      return AREA_NONE;
+    end
+    if (register_index(address) >= 0) begin
+      index = register_index(address);
+      return AREA_REGISTER;
+    end
+    if (value >= 'h100 && value < 'h100 + 16 * NUM_PORTS) begin
+      index = (value - 'h100) / 16;
+      word  = (value % 16) / 4;
+      return AREA_FIRST;
+    end
+    if (value >= 'h800 && value < 'h800 + 8 * NUM_GROUPS_TB) begin
+      index = (value - 'h800) / 8;
+      word  = (value % 8) / 4;
+      return AREA_GROUP;
+    end
+    if (value >= 'h1000 && value < 'h1000 + 64 * NUM_PORTS) begin
+      index = (value - 'h1000) / 64;
+      word  = (value % 64) / 4;
+      return AREA_EXTENDED;
+    end
+    return AREA_NONE;
+  endfunction
+
+  function automatic logic [15:0] first_address(input int port, input int word);
+    return 16'(32'h100 + 16 * port + 4 * word);
+  endfunction
+
+  function automatic logic [15:0] extended_address(input int port, input int word);
+    return 16'(32'h1000 + 64 * port + 4 * word);
+  endfunction
+
+  function automatic logic [15:0] group_address(input int group, input int word);
+    return 16'(32'h800 + 8 * group + 4 * word);
   endfunction
 
   function automatic logic [31:0] strobe_mask(input logic [3:0] strobe);
     return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
   endfunction
 
-  function automatic logic [31:0] expected_read(input logic [15:0] address);
-    int port;
-    int kind;
-    int index;
-    if (counter_address(address, port, kind)) begin
-      return model_counter[port][kind];
-    end
-    index = register_index(address);
-    if (index < 0 || registers[index].access == ACCESS_WO) begin
-      return '0;
-    end
-    return model_value[index];
+  // Event that each counter word counts, -1 for the words that are not plain counters
+  function automatic int extended_event(input int word);
+    case (word)
+      EXT_RX_MCAST:      return EV_RX_MCAST;
+      EXT_DROP_DEST:     return EV_DEST;
+      EXT_DROP_FORMAT:   return EV_FORMAT;
+      EXT_DROP_DISABLED: return EV_DISABLED;
+      EXT_DROP_GROUP:    return EV_GROUP;
+      EXT_RX_CELLS:      return EV_CELL;
+      EXT_TX_MCAST:      return EV_TX_MCAST;
+      EXT_NO_CREDIT:     return EV_NO_CREDIT;
+      EXT_NULL_CELLS:    return EV_NULL;
+      default:           return -1;
+    endcase
+  endfunction
+
+  function automatic int first_event(input int word);
+    case (word)
+      0:       return EV_RX_PACKET;
+      1:       return EV_FORMAT;
+      2:       return EV_TX_PACKET;
+      default: return EV_TX_ERROR;
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Cycle model, updated at the rising edge from the bus and the stimulus
+  // --------------------------------------------------------------------------
+  logic [31:0] model_value    [NUM_REGISTERS];
+  logic [31:0] model_first    [NUM_PORTS][NUM_FIRST];
+  logic [31:0] model_extended [NUM_PORTS][NUM_EXTENDED];
+  logic [63:0] model_wide     [NUM_PORTS][2];
+  logic [31:0] model_hold     [NUM_PORTS][2];
+  logic [10:0] model_buf_hwm  [NUM_PORTS];
+  logic [6:0]  model_fifo_hwm [NUM_PORTS];
+  logic [63:0] model_group    [NUM_GROUPS_TB];
+  logic        model_ready;
+  logic        model_irq;
+  logic        model_seed_load;
+  bit          model_started = 1'b0;
+
+  // Read value in [31:0] and, for a LO word, the holding register load in [63:32]
+  function automatic logic [63:0] expected_read(input logic [15:0] address);
+    int    index;
+    int    word;
+    int    wide;
+    area_e area;
+    area = classify(address, index, word);
+    case (area)
+      AREA_REGISTER: begin
+        return (registers[index].access == ACCESS_WO) ? '0 : 64'(model_value[index]);
+      end
+      AREA_FIRST: return 64'(model_first[index][word]);
+      AREA_GROUP: return 64'(word == 0 ? model_group[index][31:0] : model_group[index][63:32]);
+      AREA_EXTENDED: begin
+        wide = (word >= EXT_TX_BYTES_LO) ? 1 : 0;
+        case (word)
+          EXT_RX_BYTES_LO, EXT_TX_BYTES_LO: return model_wide[index][wide];
+          EXT_RX_BYTES_HI, EXT_TX_BYTES_HI: return 64'(model_hold[index][wide]);
+          EXT_BUF_CELLS:                    return 64'(buf_level[index]);
+          EXT_BUF_HWM:                      return 64'(model_buf_hwm[index]);
+          EXT_FIFO_HWM:                     return 64'(model_fifo_hwm[index]);
+          default:                          return 64'(model_extended[index][word]);
+        endcase
+      end
+      default: return '0;
+    endcase
   endfunction
 
   task automatic model_reset();
@@ -196,71 +342,124 @@ module tb_csr #(
       model_value[r] = registers[r].reset_value;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int k = 0; k < NUM_STATS; k++) begin
-        model_counter[p][k] = '0;
+      for (int k = 0; k < NUM_FIRST; k++) begin
+        model_first[p][k] = '0;
       end
+      for (int k = 0; k < NUM_EXTENDED; k++) begin
+        model_extended[p][k] = '0;
+      end
+      for (int k = 0; k < 2; k++) begin
+        model_wide[p][k] = '0;
+        model_hold[p][k] = '0;
+      end
+      model_buf_hwm[p]  = '0;
+      model_fifo_hwm[p] = '0;
+    end
+    for (int g = 0; g < NUM_GROUPS_TB; g++) begin
+      model_group[g] = '0;
     end
     model_irq       = 1'b0;
     model_seed_load = 1'b0;
   endtask
 
   always @(posedge clk) begin
-    logic        write_fire;
-    logic [2:0]  status_set;
-    int          index;
-    int          port;
-    int          kind;
+    logic               write_fire;
+    logic [INT_W-1:0]   status_set;
+    logic [63:0]        group_bits;
+    logic [63:0]        group_mask;
+    int                 index;
+    int                 word;
+    area_e              area;
     if (!rst_n) begin
       model_reset();
       model_ready   = 1'b0;
       model_started = 1'b1;
     end else begin
       write_fire = psel && penable && pwrite && model_ready;
-      model_irq  = |(model_value[REG_INT_STATUS][2:0] & model_value[REG_INT_ENABLE][2:0]);
+      model_irq  = |(model_value[REG_INT_STATUS][INT_W-1:0]
+                     & model_value[REG_INT_ENABLE][INT_W-1:0]);
       model_seed_load = 1'b0;
+      area = classify(paddr, index, word);
 
       // Interrupt sources of this cycle
       status_set = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        status_set[0] |= events[p][EV_DEST];
-        status_set[1] |= events[p][EV_FORMAT];
-        status_set[2] |= events[p][EV_MCAST];
+        status_set[INT_DEST]     |= events[p][EV_DEST];
+        status_set[INT_FORMAT]   |= events[p][EV_FORMAT];
+        status_set[INT_GROUP]    |= events[p][EV_GROUP];
+        status_set[INT_DISABLED] |= events[p][EV_DISABLED];
       end
 
-      // Register writes
-      if (write_fire) begin
-        index = register_index(paddr);
-        if (index >= 0) begin
-          case (registers[index].access)
-            ACCESS_RW: begin
-              model_value[index] = (model_value[index] & ~(registers[index].mask & strobe_mask(pstrb)))
-                                   | (pwdata & registers[index].mask & strobe_mask(pstrb));
-            end
-            ACCESS_W1C: begin
-              model_value[index] &= ~(pwdata & registers[index].mask & strobe_mask(pstrb));
-            end
-            ACCESS_WO: begin
-              model_seed_load = pwdata[0] && pstrb[0];
-            end
-            default: begin
-            end
-          endcase
-        end
+      // Register and group writes
+      if (write_fire && area == AREA_REGISTER) begin
+        case (registers[index].access)
+          ACCESS_RW: begin
+            model_value[index] = (model_value[index] & ~(registers[index].mask & strobe_mask(pstrb)))
+                                 | (pwdata & registers[index].mask & strobe_mask(pstrb));
+          end
+          ACCESS_W1C: begin
+            model_value[index] &= ~(pwdata & registers[index].mask & strobe_mask(pstrb));
+          end
+          ACCESS_WO: begin
+            model_seed_load = pwdata[0] && pstrb[0];
+          end
+          default: begin
+          end
+        endcase
       end
-      model_value[REG_INT_STATUS][2:0] |= status_set;
+      if (write_fire && area == AREA_GROUP) begin
+        group_mask = {port_mask(1), port_mask(0)};
+        group_bits = (word == 0) ? {32'h0, pwdata & strobe_mask(pstrb)}
+                                 : {pwdata & strobe_mask(pstrb), 32'h0};
+        group_mask &= (word == 0) ? {32'h0, strobe_mask(pstrb)} : {strobe_mask(pstrb), 32'h0};
+        model_group[index] = (model_group[index] & ~group_mask) | (group_bits & group_mask);
+      end
+      model_value[REG_INT_STATUS][INT_W-1:0] |= status_set;
 
-      // Counters, cleared by a write and then incremented
+      // Counter clears, then the increments of this cycle
+      if (write_fire && area == AREA_FIRST) begin
+        model_first[index][word] = '0;
+      end
+      if (write_fire && area == AREA_EXTENDED) begin
+        case (word)
+          EXT_RX_BYTES_LO, EXT_RX_BYTES_HI: begin
+            model_wide[index][0] = '0;
+            model_hold[index][0] = '0;
+          end
+          EXT_TX_BYTES_LO, EXT_TX_BYTES_HI: begin
+            model_wide[index][1] = '0;
+            model_hold[index][1] = '0;
+          end
+          EXT_BUF_CELLS, EXT_BUF_HWM, EXT_FIFO_HWM: begin
+          end
+          default: model_extended[index][word] = '0;
+        endcase
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int k = 0; k < NUM_STATS; k++) begin
-          if (write_fire && counter_address(paddr, port, kind) && port == p && kind == k) begin
-            model_counter[p][k] = '0;
+        model_first[p][0] += 32'(events[p][EV_RX_PACKET]);
+        model_first[p][1] += 32'(events[p][EV_DEST]) + 32'(events[p][EV_FORMAT])
+                             + 32'(events[p][EV_DISABLED]) + 32'(events[p][EV_GROUP]);
+        model_first[p][2] += 32'(events[p][EV_TX_PACKET]);
+        model_first[p][3] += 32'(events[p][EV_TX_ERROR]);
+        for (int w = 0; w < NUM_EXTENDED; w++) begin
+          if (extended_event(w) >= 0) begin
+            model_extended[p][w] += 32'(events[p][extended_event(w)]);
           end
         end
-        model_counter[p][0] += 32'(events[p][EV_RX]);
-        model_counter[p][1] += 32'(events[p][EV_DEST]) + 32'(events[p][EV_FORMAT])
-                               + 32'(events[p][EV_DISABLE]) + 32'(events[p][EV_MCAST]);
-        model_counter[p][2] += 32'(events[p][EV_TX]);
-        model_counter[p][3] += 32'(events[p][EV_TX_ERR]);
+        model_wide[p][0] += 64'(rx_bytes[p]);
+        model_wide[p][1] += 64'(tx_bytes[p]);
+
+        // High-water marks, loaded with the level by a write
+        if (write_fire && area == AREA_EXTENDED && index == p && word == EXT_BUF_HWM) begin
+          model_buf_hwm[p] = buf_level[p];
+        end else if (buf_level[p] > model_buf_hwm[p]) begin
+          model_buf_hwm[p] = buf_level[p];
+        end
+        if (write_fire && area == AREA_EXTENDED && index == p && word == EXT_FIFO_HWM) begin
+          model_fifo_hwm[p] = fifo_level[p];
+        end else if (fifo_level[p] > model_fifo_hwm[p]) begin
+          model_fifo_hwm[p] = fifo_level[p];
+        end
       end
       model_ready = 1'b1;
     end
@@ -306,20 +505,27 @@ module tb_csr #(
         errors++;
         $error("cfg outputs differ from the register model");
       end
+      for (int g = 0; g < NUM_GROUPS_TB; g++) begin
+        if (cfg.group_mask[g] !== model_group[g][NUM_PORTS-1:0]) begin
+          errors++;
+          $error("group_mask[%0d] %h, expected %h", g, cfg.group_mask[g],
+                 model_group[g][NUM_PORTS-1:0]);
+        end
+      end
     end
   end
 
   // --------------------------------------------------------------------------
   // APB master
   // --------------------------------------------------------------------------
-  // Each access starts at a falling edge. A read may see a counter or status
-  // value from its setup or its access phase, so both are accepted.
+  // Each access starts at a falling edge. A read may see a counter, level or
+  // status value from its setup or its access phase, so both are accepted.
   int accesses;
 
   task automatic apb_access(input logic write, input logic [15:0] address,
                             input logic [31:0] data, input logic [3:0] strobe,
                             output logic [31:0] read_data, output logic error,
-                            output logic [31:0] setup_expect, output logic [31:0] access_expect);
+                            output logic [63:0] setup_expect, output logic [63:0] access_expect);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -349,51 +555,71 @@ module tb_csr #(
     accesses++;
   endtask
 
-  task automatic check_read(input logic [15:0] address);
-    logic [31:0] data;
+  function automatic bit mapped(input logic [15:0] address);
+    int index;
+    int word;
+    return classify(address, index, word) != AREA_NONE;
+  endfunction
+
+  task automatic check_read(input logic [15:0] address, output logic [31:0] data);
     logic        error;
-    logic [31:0] setup_expect;
-    logic [31:0] access_expect;
-    int          port;
-    int          kind;
-    bit          mapped;
+    logic [63:0] setup_expect;
+    logic [63:0] access_expect;
+    int          index;
+    int          word;
+    area_e       area;
     apb_access(1'b0, address, '0, '0, data, error, setup_expect, access_expect);
-    mapped = counter_address(address, port, kind) || register_index(address) >= 0;
-    if (error !== !mapped) begin
+    if (error !== !mapped(address)) begin
       errors++;
-      $error("read 0x%04h: pslverr %b, expected %b", address, error, !mapped);
+      $error("read 0x%04h: pslverr %b, expected %b", address, error, !mapped(address));
     end
-    if (data !== setup_expect && data !== access_expect) begin
+    if (data !== setup_expect[31:0] && data !== access_expect[31:0]) begin
       errors++;
-      $error("read 0x%04h: 0x%08h, expected 0x%08h", address, data, access_expect);
+      $error("read 0x%04h: 0x%08h, expected 0x%08h or 0x%08h", address, data,
+             setup_expect[31:0], access_expect[31:0]);
     end
+
+    // A LO read loads the holding register from the same value
+    area = classify(address, index, word);
+    if (area == AREA_EXTENDED && (word == EXT_RX_BYTES_LO || word == EXT_TX_BYTES_LO)) begin
+      model_hold[index][word == EXT_TX_BYTES_LO] = (data === setup_expect[31:0])
+                                                   ? setup_expect[63:32] : access_expect[63:32];
+    end
+  endtask
+
+  task automatic read(input logic [15:0] address);
+    logic [31:0] data;
+    check_read(address, data);
   endtask
 
   task automatic check_write(input logic [15:0] address, input logic [31:0] value,
                              input logic [3:0] strobe);
     logic [31:0] data;
     logic        error;
-    logic [31:0] setup_expect;
-    logic [31:0] access_expect;
-    int          port;
-    int          kind;
-    bit          mapped;
+    logic [63:0] setup_expect;
+    logic [63:0] access_expect;
     apb_access(1'b1, address, value, strobe, data, error, setup_expect, access_expect);
-    mapped = counter_address(address, port, kind) || register_index(address) >= 0;
-    if (error !== !mapped) begin
+    if (error !== !mapped(address)) begin
       errors++;
-      $error("write 0x%04h: pslverr %b, expected %b", address, error, !mapped);
+      $error("write 0x%04h: pslverr %b, expected %b", address, error, !mapped(address));
     end
   endtask
 
   task automatic read_all_registers();
     for (int r = 0; r < NUM_REGISTERS; r++) begin
-      check_read(registers[r].address);
+      read(registers[r].address);
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int k = 0; k < NUM_STATS; k++) begin
-        check_read(16'(32'h100 + 16 * p + 4 * k));
+      for (int k = 0; k < NUM_FIRST; k++) begin
+        read(first_address(p, k));
       end
+      for (int k = 0; k < NUM_EXTENDED; k++) begin
+        read(extended_address(p, k));
+      end
+    end
+    for (int g = 0; g < NUM_GROUPS_TB; g++) begin
+      read(group_address(g, 0));
+      read(group_address(g, 1));
     end
   endtask
 
@@ -404,20 +630,40 @@ module tb_csr #(
   // --------------------------------------------------------------------------
   // Event traffic
   // --------------------------------------------------------------------------
+  // Pulses change at the falling edge. Levels change just after the rising
+  // edge, so a read's expectation taken at the falling edge sees the level
+  // that the next rising edge samples.
   int event_percent;
+  int level_percent;
 
   always @(negedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       longint unsigned pick;
-      pick = next_random();
+      longint unsigned bytes;
+      pick  = next_random();
+      bytes = next_random();
       for (int e = 0; e < NUM_EVENTS; e++) begin
-        events[p][e] = (int'(pick[8*e+:8]) * 100 < event_percent * 256);
+        events[p][e] = (int'(pick[5*e+:5]) * 100 < event_percent * 32);
+      end
+      rx_bytes[p] = (int'(bytes[7:0]) * 100 < event_percent * 256) ? 6'(bytes[15:8] % 33) : '0;
+      tx_bytes[p] = (int'(bytes[23:16]) * 100 < event_percent * 256) ? 6'(bytes[31:24] % 33) : '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint unsigned pick;
+      pick = next_random();
+      if (int'(pick[7:0]) * 100 < level_percent * 256) begin
+        buf_level[p]  = 11'(pick[31:16] % 64'(NUM_CELLS + 1));
+        fifo_level[p] = 7'(pick[47:32] % 65);
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Directed and random sequences
+  // Directed sequences
   // --------------------------------------------------------------------------
   longint seed;
   int     iterations;
@@ -464,6 +710,39 @@ module tb_csr #(
     penable = 1'b0;
   endtask
 
+  // A counter write started in reset clears the counter in the cycle it
+  // completes, while every event pulses in every cycle
+  task automatic check_reset_write();
+    rst_n = 1'b0;
+    idle(2);
+    event_percent = 100;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = first_address(0, 0);
+    pwdata  = '0;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    idle(2);
+    rst_n = 1'b1;
+    @(negedge clk);
+    while (pready !== 1'b1) begin
+      @(negedge clk);
+    end
+    #1;
+    if (pslverr !== 1'b0) begin
+      errors++;
+      $error("write across reset ended with pslverr");
+    end
+    @(negedge clk);
+    event_percent = 0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    accesses++;
+  endtask
+
   task automatic check_masks();
     for (int r = 0; r < NUM_REGISTERS; r++) begin
       for (int t = 0; t < 6; t++) begin
@@ -475,9 +754,28 @@ module tb_csr #(
           continue;
         end
         check_write(registers[r].address, value, strobe);
-        check_read(registers[r].address);
+        read(registers[r].address);
       end
     end
+    // Group table: both words of every group, ones, zeros and single strobes
+    for (int g = 0; g < NUM_GROUPS_TB; g++) begin
+      for (int w = 0; w < 2; w++) begin
+        check_write(group_address(g, w), 32'hFFFF_FFFF, 4'hF);
+        read(group_address(g, w));
+        check_write(group_address(g, w), 32'(next_random()), 4'(next_random()));
+        read(group_address(g, w));
+      end
+    end
+    for (int g = 0; g < NUM_GROUPS_TB; g++) begin
+      for (int w = 0; w < 2; w++) begin
+        check_write(group_address(g, w), 32'(next_random()), 4'(1 << (g % 4)));
+        read(group_address(g, w));
+      end
+      read(group_address(g, 0));
+    end
+    // Writes to read-only registers change nothing and complete without error
+    check_write(extended_address(0, EXT_BUF_CELLS), 32'hFFFF_FFFF, 4'hF);
+    read(extended_address(0, EXT_BUF_CELLS));
   endtask
 
   task automatic check_control();
@@ -487,41 +785,11 @@ module tb_csr #(
     check_write(registers[REG_CONTROL].address, 32'h0, 4'hF);
     check_write(registers[REG_CONTROL].address, 32'h1, 4'hE);
     check_write(registers[REG_CONTROL].address, 32'hFFFF_FFFF, 4'hF);
-    check_read(registers[REG_CONTROL].address);
+    read(registers[REG_CONTROL].address);
     if (seed_load_pulses - pulses_before != 2) begin
       errors++;
       $error("%0d seed_load pulses, expected 2", seed_load_pulses - pulses_before);
     end
-  endtask
-
-  task automatic check_interrupts();
-    event_percent = 0;
-    idle(2);
-    check_write(registers[REG_INT_STATUS].address, 32'h7, 4'hF);
-    check_write(registers[REG_INT_ENABLE].address, 32'h7, 4'hF);
-    check_read(registers[REG_INT_STATUS].address);
-    for (int bit_index = 0; bit_index < 3; bit_index++) begin
-      int port;
-      int kind;
-      port = int'(next_random() % 64'(NUM_PORTS));
-      kind = (bit_index == 0) ? EV_DEST : (bit_index == 1) ? EV_FORMAT : EV_MCAST;
-      force_event(port, kind);
-      check_read(registers[REG_INT_STATUS].address);
-      // Clear with strobe 0 leaves the bit, clear with strobe 1 removes it
-      check_write(registers[REG_INT_STATUS].address, 32'h7, 4'h0);
-      check_read(registers[REG_INT_STATUS].address);
-      check_write(registers[REG_INT_STATUS].address, 32'h7, 4'h1);
-      check_read(registers[REG_INT_STATUS].address);
-      // A set in the cycle of the clear wins
-      set_during_write(registers[REG_INT_STATUS].address, 32'h7, port, kind);
-      check_read(registers[REG_INT_STATUS].address);
-      idle(2);
-    end
-    // A drop to a disabled output sets nothing
-    force_event(0, EV_DISABLE);
-    check_read(registers[REG_INT_STATUS].address);
-    check_write(registers[REG_INT_STATUS].address, 32'h7, 4'hF);
-    check_write(registers[REG_INT_ENABLE].address, 32'h0, 4'hF);
   endtask
 
   // One pulse of one event in the next cycle
@@ -533,87 +801,374 @@ module tb_csr #(
     @(negedge clk);
   endtask
 
-  // Write whose access phase meets a pulse of one event
-  task automatic set_during_write(input logic [15:0] address, input logic [31:0] value,
-                                  input int port, input int kind);
+  // Write whose access phase meets one event pulse and one byte count
+  task automatic write_meeting(input logic [15:0] address, input logic [31:0] value,
+                               input logic [3:0] strobe, input int port, input int kind,
+                               input int byte_count);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = 1'b1;
     paddr   = address;
     pwdata  = value;
-    pstrb   = 4'hF;
+    pstrb   = strobe;
     @(negedge clk);
     penable = 1'b1;
     #1;
-    events[port][kind] = 1'b1;
+    if (kind >= 0) begin
+      events[port][kind] = 1'b1;
+    end
+    rx_bytes[port] = 6'(byte_count);
+    tx_bytes[port] = 6'(byte_count);
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'b0;
+    accesses++;
+  endtask
+
+  task automatic check_interrupts();
+    int kinds[INT_W];
+    kinds = '{EV_DEST, EV_FORMAT, EV_GROUP, EV_DISABLED};
+    event_percent = 0;
+    idle(2);
+    check_write(registers[REG_INT_STATUS].address, 32'hF, 4'hF);
+    read(registers[REG_INT_STATUS].address);
+    for (int bit_index = 0; bit_index < INT_W; bit_index++) begin
+      int port;
+      port = int'(next_random() % 64'(NUM_PORTS));
+
+      // The bit alone, first with the other enables and then with its own
+      check_write(registers[REG_INT_ENABLE].address, 32'(4'hF & ~(1 << bit_index)), 4'hF);
+      force_event(port, kinds[bit_index]);
+      read(registers[REG_INT_STATUS].address);
+      check_write(registers[REG_INT_ENABLE].address, 32'(1 << bit_index), 4'hF);
+      idle(2);
+
+      // Clear with strobe 0 leaves the bit, clear with strobe 1 removes it
+      check_write(registers[REG_INT_STATUS].address, 32'hF, 4'h0);
+      read(registers[REG_INT_STATUS].address);
+      check_write(registers[REG_INT_STATUS].address, 32'hF, 4'h1);
+      read(registers[REG_INT_STATUS].address);
+
+      // A set in the cycle of the clear wins
+      write_meeting(registers[REG_INT_STATUS].address, 32'hF, 4'hF, port, kinds[bit_index], 0);
+      read(registers[REG_INT_STATUS].address);
+      idle(2);
+      check_write(registers[REG_INT_STATUS].address, 32'(1 << bit_index), 4'hF);
+      idle(2);
+    end
+    // Only drop events set status bits
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      if (e != EV_DEST && e != EV_FORMAT && e != EV_GROUP && e != EV_DISABLED) begin
+        force_event(0, e);
+      end
+    end
+    read(registers[REG_INT_STATUS].address);
+    check_write(registers[REG_INT_STATUS].address, 32'hF, 4'hF);
+    check_write(registers[REG_INT_ENABLE].address, 32'h0, 4'hF);
+  endtask
+
+  // Every counter: two events, a write that meets one, and a zero-strobe clear.
+  // The byte counters are read back through their LO word.
+  task automatic counter_meeting(input logic [15:0] address, input logic [15:0] read_address,
+                                 input int port, input int kind, input int byte_count);
+    logic [31:0] data;
+    if (kind >= 0) begin
+      force_event(port, kind);
+      force_event(port, kind);
+    end
+    read(address);
+    write_meeting(address, 32'(next_random()), 4'(next_random()), port, kind, byte_count);
+    check_read(read_address, data);
+    if (data !== ((kind >= 0) ? 32'd1 : 32'(byte_count))) begin
+      errors++;
+      $error("0x%04h reads 0x%08h after a clear that met an increment", read_address, data);
+    end
+    if (kind >= 0) begin
+      force_event(port, kind);
+    end
+    check_write(address, 32'h0, 4'h0);
+    read(read_address);
+    read(address);
   endtask
 
   task automatic check_counter_meetings();
     event_percent = 0;
-    for (int t = 0; t < 8; t++) begin
+    for (int t = 0; t < 2; t++) begin
       int port;
-      int kind;
-      int event_kind;
-      logic [15:0] address;
-      port       = int'(next_random() % 64'(NUM_PORTS));
-      kind       = t % NUM_STATS;
-      event_kind = (kind == 0) ? EV_RX : (kind == 1) ? EV_FORMAT : (kind == 2) ? EV_TX : EV_TX_ERR;
-      address    = 16'(32'h100 + 16 * port + 4 * kind);
-      force_event(port, event_kind);
-      force_event(port, event_kind);
-      check_read(address);
-      set_during_write(address, 32'(next_random()), port, event_kind);
-      check_read(address);
-      if (model_counter[port][kind] != 1) begin
-        errors++;
-        $error("model counter %0d of port %0d is %0d after a clear and an increment",
-               kind, port, model_counter[port][kind]);
+      port = (t == 0) ? 0 : int'(next_random() % 64'(NUM_PORTS));
+      for (int w = 0; w < NUM_FIRST; w++) begin
+        counter_meeting(first_address(port, w), first_address(port, w), port, first_event(w), 0);
       end
-      // Any strobe value clears
-      force_event(port, event_kind);
-      check_write(address, 32'h0, 4'h0);
-      check_read(address);
+      for (int w = 0; w < NUM_EXTENDED; w++) begin
+        if (extended_event(w) >= 0) begin
+          counter_meeting(extended_address(port, w), extended_address(port, w), port,
+                          extended_event(w), 0);
+        end
+      end
+      // Both words of the byte counters clear all 64 bits and the holding register
+      counter_meeting(extended_address(port, EXT_RX_BYTES_LO),
+                      extended_address(port, EXT_RX_BYTES_LO), port, -1, 17);
+      counter_meeting(extended_address(port, EXT_RX_BYTES_HI),
+                      extended_address(port, EXT_RX_BYTES_LO), port, -1, 32);
+      counter_meeting(extended_address(port, EXT_TX_BYTES_LO),
+                      extended_address(port, EXT_TX_BYTES_LO), port, -1, 1);
+      counter_meeting(extended_address(port, EXT_TX_BYTES_HI),
+                      extended_address(port, EXT_TX_BYTES_LO), port, -1, 31);
+    end
+    // Drop kinds of one cycle add up in RX_DROPS
+    @(negedge clk);
+    #1;
+    events[1][EV_DEST]     = 1'b1;
+    events[1][EV_FORMAT]   = 1'b1;
+    events[1][EV_DISABLED] = 1'b1;
+    events[1][EV_GROUP]    = 1'b1;
+    @(negedge clk);
+    read(first_address(1, 1));
+  endtask
+
+  // Drives one level from the next rising edge on
+  task automatic set_levels(input int port, input int buf_cells, input int fifo_cells);
+    @(posedge clk);
+    #1;
+    buf_level[port]  = 11'(buf_cells);
+    fifo_level[port] = 7'(fifo_cells);
+    @(negedge clk);
+  endtask
+
+  // A write to a high-water mark whose access cycle carries a new level
+  task automatic hwm_meeting(input int port, input int word, input int old_level,
+                             input int new_level);
+    logic [31:0] data;
+    set_levels(port, old_level, old_level);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = extended_address(port, word);
+    pwdata  = 32'(next_random());
+    pstrb   = 4'(next_random());
+    @(posedge clk);
+    #1;
+    buf_level[port]  = 11'(new_level);
+    fifo_level[port] = 7'(new_level);
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    accesses++;
+    check_read(extended_address(port, word), data);
+    if (data !== 32'(new_level)) begin
+      errors++;
+      $error("0x%04h reads %0d after a write with level %0d", extended_address(port, word), data,
+             new_level);
     end
   endtask
 
+  task automatic check_high_water();
+    int port;
+    level_percent = 0;
+    event_percent = 0;
+    port = int'(next_random() % 64'(NUM_PORTS));
+    // Rise, fall and rise again
+    set_levels(port, 40, 40);
+    set_levels(port, 10, 10);
+    read(extended_address(port, EXT_BUF_HWM));
+    read(extended_address(port, EXT_FIFO_HWM));
+    read(extended_address(port, EXT_BUF_CELLS));
+    set_levels(port, 64, 64);
+    set_levels(port, 3, 3);
+    read(extended_address(port, EXT_BUF_HWM));
+    read(extended_address(port, EXT_FIFO_HWM));
+    // Full levels
+    set_levels(port, NUM_CELLS, 64);
+    set_levels(port, 0, 0);
+    read(extended_address(port, EXT_BUF_HWM));
+    read(extended_address(port, EXT_FIFO_HWM));
+    read(extended_address(port, EXT_BUF_CELLS));
+    // A write loads the level of its cycle, whether it rises or falls
+    hwm_meeting(port, EXT_BUF_HWM, 5, 9);
+    hwm_meeting(port, EXT_FIFO_HWM, 5, 9);
+    hwm_meeting(port, EXT_BUF_HWM, 20, 2);
+    hwm_meeting(port, EXT_FIFO_HWM, 20, 2);
+    read(extended_address(port, EXT_BUF_HWM));
+    read(extended_address(port, EXT_FIFO_HWM));
+    level_percent = 30;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 64-bit counters near the carry into the high word
+  // --------------------------------------------------------------------------
+  // The counter under test is preset through a hierarchical force, because
+  // the carry would otherwise take 2^27 cycles of full beats.
+  logic [63:0] preset_value;
+
+  task automatic preset_wide(input bit last_port, input int which, input logic [63:0] value);
+    int port;
+    port = last_port ? NUM_PORTS - 1 : 0;
+    event_percent = 0;
+    @(negedge clk);
+    preset_value = value;
+    case ({last_port, 1'(which)})
+      2'b00: force u_dut.g_stat[0].u_stats.g_wide[0].value_q = preset_value;
+      2'b01: force u_dut.g_stat[0].u_stats.g_wide[1].value_q = preset_value;
+      2'b10: force u_dut.g_stat[NUM_PORTS-1].u_stats.g_wide[0].value_q = preset_value;
+      default: force u_dut.g_stat[NUM_PORTS-1].u_stats.g_wide[1].value_q = preset_value;
+    endcase
+    #1;
+    case ({last_port, 1'(which)})
+      2'b00: release u_dut.g_stat[0].u_stats.g_wide[0].value_q;
+      2'b01: release u_dut.g_stat[0].u_stats.g_wide[1].value_q;
+      2'b10: release u_dut.g_stat[NUM_PORTS-1].u_stats.g_wide[0].value_q;
+      default: release u_dut.g_stat[NUM_PORTS-1].u_stats.g_wide[1].value_q;
+    endcase
+    model_wide[port][which] = value;
+  endtask
+
+  task automatic preset_narrow(input logic [31:0] value);
+    event_percent = 0;
+    @(negedge clk);
+    preset_value = 64'(value);
+    force u_dut.g_stat[0].u_stats.g_counter[0].value_q = preset_value[31:0];
+    force u_dut.g_stat[0].u_stats.g_counter[12].value_q = preset_value[31:0];
+    #1;
+    release u_dut.g_stat[0].u_stats.g_counter[0].value_q;
+    release u_dut.g_stat[0].u_stats.g_counter[12].value_q;
+    model_first[0][0]                 = value;
+    model_extended[0][EXT_NULL_CELLS] = value;
+  endtask
+
+  task automatic drive_bytes(input int port, input int which, input int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      #1;
+      if (which == 0) begin
+        rx_bytes[port] = 6'd32;
+      end else begin
+        tx_bytes[port] = 6'd32;
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic expect_read(input logic [15:0] address, input logic [31:0] value,
+                             input string what);
+    logic [31:0] data;
+    check_read(address, data);
+    if (data !== value) begin
+      errors++;
+      $error("%s: 0x%04h reads 0x%08h, expected 0x%08h", what, address, data, value);
+    end
+  endtask
+
+  task automatic check_wide(input bit last_port, input int which);
+    int          port;
+    logic [15:0] lo;
+    logic [15:0] hi;
+    logic [31:0] data;
+    port = last_port ? NUM_PORTS - 1 : 0;
+    lo   = extended_address(port, which ? EXT_TX_BYTES_LO : EXT_RX_BYTES_LO);
+    hi   = extended_address(port, which ? EXT_TX_BYTES_HI : EXT_RX_BYTES_HI);
+
+    // HI returns the holding register, which only a LO read loads
+    preset_wide(last_port, which, 64'h0000_0001_FFFF_FF80);
+    expect_read(hi, 32'h0, "HI before any LO read");
+    expect_read(lo, 32'hFFFF_FF80, "LO below the carry");
+    drive_bytes(port, which, 8);
+    expect_read(hi, 32'h1, "HI held across the carry");
+    expect_read(lo, 32'h0000_0080, "LO after the carry");
+    expect_read(hi, 32'h2, "HI after the LO read");
+    expect_read(hi, 32'h2, "HI read twice");
+
+    // A LO read whose cycles meet increments across the carry stays consistent
+    preset_wide(last_port, which, 64'h0000_0000_FFFF_FFD0);
+    event_percent = 0;
+    fork
+      drive_bytes(port, which, 4);
+      begin
+        check_read(lo, data);
+        check_read(hi, data);
+      end
+    join
+    read(lo);
+    read(hi);
+
+    // Wrap of all 64 bits
+    preset_wide(last_port, which, 64'hFFFF_FFFF_FFFF_FFF0);
+    drive_bytes(port, which, 1);
+    expect_read(lo, 32'h0000_0010, "LO after the 64-bit wrap");
+    expect_read(hi, 32'h0, "HI after the 64-bit wrap");
+
+    // A write to HI clears all 64 bits and the holding register
+    preset_wide(last_port, which, 64'h1234_5678_9ABC_DEF0);
+    expect_read(lo, 32'h9ABC_DEF0, "LO of a preset value");
+    check_write(hi, 32'h0, 4'hF);
+    expect_read(hi, 32'h0, "HI after a clear");
+    expect_read(lo, 32'h0, "LO after a clear through HI");
+    preset_wide(last_port, which, 64'h0000_0003_0000_0000);
+    expect_read(lo, 32'h0, "LO of a preset value");
+    check_write(lo, 32'h0, 4'h0);
+    expect_read(hi, 32'h0, "HI after a clear through LO");
+  endtask
+
+  task automatic check_wide_counters();
+    level_percent = 0;
+    for (int k = 0; k < 4; k++) begin
+      check_wide(k[1], k % 2);
+    end
+    // 32-bit counters wrap
+    preset_narrow(32'hFFFF_FFFF);
+    force_event(0, EV_RX_PACKET);
+    force_event(0, EV_NULL);
+    expect_read(first_address(0, 0), 32'h0, "RX_PACKETS after the wrap");
+    expect_read(extended_address(0, EXT_NULL_CELLS), 32'h0, "TX_NULL_CELLS after the wrap");
+    level_percent = 30;
+  endtask
+
   task automatic check_unmapped();
-    logic [15:0] addresses [12];
+    logic [15:0] addresses[$];
     addresses = '{16'h002C, 16'h0038, 16'h003C, 16'h0050, 16'h00FC, 16'(32'h100 + 16 * NUM_PORTS),
-                  16'(32'h10C + 16 * NUM_PORTS), 16'h0800, 16'hFFFC, 16'h0001, 16'h0042, 16'h0106};
-    for (int a = 0; a < 12; a++) begin
-      check_read(addresses[a]);
+                  16'(32'h10C + 16 * NUM_PORTS), 16'h07FC, 16'h0A00, 16'h0FFC, 16'h2000,
+                  16'hFFFC, 16'h0001, 16'h0042, 16'h0106, 16'h0802, 16'h1003, 16'h8000};
+    if (NUM_PORTS < 64) begin
+      addresses.push_back(extended_address(NUM_PORTS, 0));
+      addresses.push_back(extended_address(NUM_PORTS, EXT_NULL_CELLS));
+    end
+    foreach (addresses[a]) begin
+      read(addresses[a]);
       check_write(addresses[a], 32'h0, 4'hF);
       check_write(addresses[a], 32'hFFFF_FFFF, 4'hF);
     end
     for (int t = 0; t < 64; t++) begin
       logic [15:0] address;
       address = 16'(next_random());
-      check_read(address);
+      read(address);
       check_write(address, 32'(next_random()), 4'(next_random()));
     end
   endtask
 
+  // --------------------------------------------------------------------------
+  // Random accesses
+  // --------------------------------------------------------------------------
   task automatic random_traffic(input int count);
     event_percent = 10;
+    level_percent = 30;
     for (int t = 0; t < count; t++) begin
       longint unsigned pick;
       logic [15:0]     address;
       pick = next_random();
-      if (pick[1:0] == 2'd0) begin
-        address = registers[int'(pick[15:8]) % NUM_REGISTERS].address;
-      end else if (pick[1:0] == 2'd3) begin
-        address = 16'(pick[31:16]);
-      end else begin
-        address = 16'(32'h100 + 16 * (int'(pick[23:16]) % NUM_PORTS) + 4 * int'(pick[25:24]));
-      end
-      if (pick[2]) begin
+      case (int'(pick[2:0]))
+        0:       address = registers[int'(pick[15:8]) % NUM_REGISTERS].address;
+        1:       address = 16'(pick[31:16]);
+        2:       address = group_address(int'(pick[21:16]), int'(pick[22]));
+        3, 4:    address = first_address(int'(pick[23:16]) % NUM_PORTS, int'(pick[25:24]));
+        default: address = extended_address(int'(pick[23:16]) % NUM_PORTS, int'(pick[27:24]));
+      endcase
+      if (pick[3] && pick[4]) begin
         check_write(address, 32'(next_random()), 4'(pick[39:36]));
       end else begin
-        check_read(address);
+        read(address);
       end
       if (pick[47:44] == 4'd0) begin
         idle(int'(pick[50:48]));
@@ -636,6 +1191,7 @@ module tb_csr #(
     accesses         = 0;
     seed_load_pulses = 0;
     event_percent    = 0;
+    level_percent    = 0;
     rst_n            = 1'b0;
     psel             = 1'b0;
     penable          = 1'b0;
@@ -645,7 +1201,11 @@ module tb_csr #(
     pstrb            = '0;
     pprot            = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      events[p] = '0;
+      events[p]     = '0;
+      rx_bytes[p]   = '0;
+      tx_bytes[p]   = '0;
+      buf_level[p]  = '0;
+      fifo_level[p] = '0;
     end
     idle(2);
 
@@ -655,6 +1215,8 @@ module tb_csr #(
     check_control();
     check_interrupts();
     check_counter_meetings();
+    check_high_water();
+    check_wide_counters();
     check_unmapped();
     random_traffic(iterations);
     read_all_registers();
@@ -664,7 +1226,11 @@ module tb_csr #(
     random_traffic(20);
     check_reset_access();
     event_percent = 0;
+    level_percent = 0;
     read_all_registers();
+    level_percent = 30;
+    check_reset_write();
+    read(first_address(0, 0));
     random_traffic(iterations / 4);
 
     $display("%0d accesses, %0d seed loads", accesses, seed_load_pulses);
@@ -683,7 +1249,7 @@ module tb_csr #(
     forever begin
       @(posedge clk);
       cycle_count++;
-      if (cycle_count > 200000 + 10 * iterations) begin
+      if (cycle_count > 400000 + 10 * iterations) begin
         $fatal(1, "TEST FAILED: watchdog after %0d cycles", cycle_count);
       end
     end

@@ -34,9 +34,7 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   localparam int DATA_W = 32;
   localparam int PORT_W = $clog2(NUM_PORTS);
-  localparam int NUM_STATS = 4;
-  localparam int INT_W = 3;
-  localparam int INCREMENT_W = 3;
+  localparam int INT_W = 4;
 
   localparam logic [15:0] ADDR_ID = 16'h0000;
   localparam logic [15:0] ADDR_BUILD = 16'h0004;
@@ -56,6 +54,8 @@ module mps_csr #(
   localparam logic [15:0] ADDR_OUTPUT_ENABLE_LO = 16'h0048;
   localparam logic [15:0] ADDR_OUTPUT_ENABLE_HI = 16'h004C;
   localparam logic [11:0] STAT_BASE_WORD = 12'h010;
+  localparam logic [6:0] GROUP_BASE_PAGE = 7'h04;
+  localparam logic [3:0] EXTENDED_BASE_BLOCK = 4'h1;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h4D50_5331;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {16'(NUM_CELLS), 8'(NUM_SEARCHERS), 8'(NUM_PORTS)};
@@ -67,10 +67,10 @@ module mps_csr #(
   localparam logic [SEED_W-1:0] RND_SEED_RESET = 32'h2545_F491;
   localparam logic [SEED_W-1:0] SEARCH_SEED_RESET = 32'h9E37_79B9;
 
-  localparam int STAT_RX_PACKETS = 0;
-  localparam int STAT_RX_DROPS = 1;
-  localparam int STAT_TX_PACKETS = 2;
-  localparam int STAT_TX_ERRORS = 3;
+  localparam int INT_DEST = 0;
+  localparam int INT_FORMAT = 1;
+  localparam int INT_GROUP = 2;
+  localparam int INT_DISABLED = 3;
 
   if (NUM_PORTS > MAX_PORTS || NUM_PORTS < 2) begin : g_ports_check
     $error("mps_csr supports 2 to 64 ports");
@@ -96,19 +96,37 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   logic              aligned;
   logic [      11:0] address_word;
+  logic              first_hit;
+  logic              extended_hit;
   logic              stat_hit;
+  logic              group_hit;
+  logic [PORT_W-1:0] first_port;
+  logic [PORT_W-1:0] extended_port;
   logic [PORT_W-1:0] stat_port;
-  logic [       1:0] stat_kind;
+  logic [       3:0] stat_word;
+  logic [       5:0] group_index;
   logic              register_hit;
+  logic              capture;
   logic              write_access;
 
   assign aligned = (paddr[1:0] == 2'b00);
   assign address_word = paddr[15:4];
-  assign stat_hit     = aligned
+  assign first_hit    = aligned
                         && (address_word >= STAT_BASE_WORD)
                         && (address_word < STAT_BASE_WORD + 12'(NUM_PORTS));
-  assign stat_port = PORT_W'(address_word - STAT_BASE_WORD);
-  assign stat_kind = paddr[3:2];
+  assign extended_hit = aligned && (paddr[15:12] == EXTENDED_BASE_BLOCK)
+                        && ({1'b0, paddr[11:6]} < 7'(NUM_PORTS));
+  assign stat_hit = first_hit || extended_hit;
+  assign group_hit = aligned && (paddr[15:9] == GROUP_BASE_PAGE);
+  assign first_port = PORT_W'(address_word - STAT_BASE_WORD);
+  assign extended_port = PORT_W'(paddr[11:6]);
+  assign stat_port = extended_hit ? extended_port : first_port;
+  assign stat_word = extended_hit ? paddr[5:2] : {2'b00, paddr[3:2]};
+  assign group_index = paddr[8:3];
+
+  // Read data, the error flag and the counter decode are taken in the setup
+  // phase, and again while an access waits for the end of reset.
+  assign capture = psel && !(penable && pready);
   assign write_access = psel && penable && pready && pwrite;
 
   always_comb begin
@@ -237,56 +255,79 @@ module mps_csr #(
   assign output_enable_word = (2 * DATA_W)'(output_enable_q);
 
   // --------------------------------------------------------------------------
-  // Statistics and interrupt sources
+  // Group table
   // --------------------------------------------------------------------------
-  logic [DATA_W-1:0] counter_q[NUM_PORTS][NUM_STATS];
-  logic [NUM_PORTS-1:0] drop_dest;
-  logic [NUM_PORTS-1:0] drop_format;
-  logic [NUM_PORTS-1:0] drop_multicast;
+  logic [NUM_GROUPS-1:0][NUM_PORTS-1:0] group_q;
+  logic [  2*DATA_W-1:0]                group_word;
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stat
-    logic [NUM_STATS-1:0][INCREMENT_W-1:0] increment;
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    logic group_write;
 
-    assign drop_dest[p] = stat[p].drop_dest;
-    assign drop_format[p] = stat[p].drop_format;
-    assign drop_multicast[p] = stat[p].drop_group;
+    assign group_write = write_access && group_hit && (group_index == 6'(g));
 
-    // Drop kinds are separate pulses, so one cycle can count several.
-    assign increment[STAT_RX_PACKETS] = INCREMENT_W'(stat[p].rx_packet);
-    assign increment[STAT_RX_DROPS]   = INCREMENT_W'(stat[p].drop_dest)
-                                        + INCREMENT_W'(stat[p].drop_format)
-                                        + INCREMENT_W'(stat[p].drop_disabled)
-                                        + INCREMENT_W'(stat[p].drop_group);
-    assign increment[STAT_TX_PACKETS] = INCREMENT_W'(stat[p].tx_packet);
-    assign increment[STAT_TX_ERRORS] = INCREMENT_W'(stat[p].tx_error);
-
-    for (genvar k = 0; k < NUM_STATS; k++) begin : g_counter
-      logic clear_hit_q;
-      logic clear;
-
-      // A write with any value and any strobes clears the counter. The address
-      // is decoded in the setup phase, because APB holds it into the access
-      // phase, so the port decode stays off the counter's own cycle.
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          clear_hit_q <= 1'b0;
-        end else if (psel && !penable) begin
-          clear_hit_q <= pwrite && stat_hit && (stat_port == PORT_W'(p)) && (stat_kind == 2'(k));
-        end
-      end
-
-      assign clear = write_access && clear_hit_q;
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_member
+      localparam int BIT = p % DATA_W;
+      localparam logic HIGH = (p >= DATA_W);
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          counter_q[p][k] <= '0;
-        end else begin
-          // The clear selects after the adder to keep the port off the carry chain
-          counter_q[p][k] <= clear ? DATA_W'(increment[k])
-                                   : counter_q[p][k] + DATA_W'(increment[k]);
+          group_q[g][p] <= 1'b0;
+        end else if (group_write && (paddr[2] == HIGH) && pstrb[BIT/8]) begin
+          group_q[g][p] <= pwdata[BIT];
         end
       end
     end
+  end
+
+  assign group_word = (2 * DATA_W)'(group_q[group_index]);
+
+  // --------------------------------------------------------------------------
+  // Statistics and interrupt sources
+  // --------------------------------------------------------------------------
+  logic                             access_stat_q;
+  logic                             access_extended_q;
+  logic [   PORT_W-1:0]             access_port_q;
+  logic [          3:0]             access_word_q;
+  logic [NUM_PORTS-1:0]             drop_dest;
+  logic [NUM_PORTS-1:0]             drop_format;
+  logic [NUM_PORTS-1:0]             drop_group;
+  logic [NUM_PORTS-1:0]             drop_disabled;
+  logic [NUM_PORTS-1:0][DATA_W-1:0] stat_data;
+
+  // APB holds the address into the access phase, so the counter decode is
+  // registered and the clear reaches the counters from a flop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_stat_q     <= 1'b0;
+      access_extended_q <= 1'b0;
+      access_port_q     <= '0;
+      access_word_q     <= '0;
+    end else if (capture) begin
+      access_stat_q     <= stat_hit;
+      access_extended_q <= extended_hit;
+      access_port_q     <= stat_port;
+      access_word_q     <= stat_word;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stat
+    assign drop_dest[p]     = stat[p].drop_dest;
+    assign drop_format[p]   = stat[p].drop_format;
+    assign drop_group[p]    = stat[p].drop_group;
+    assign drop_disabled[p] = stat[p].drop_disabled;
+
+    mps_csr_stats u_stats (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .stat          (stat[p]),
+      .clear_valid   (write_access && access_stat_q && (access_port_q == PORT_W'(p))),
+      .clear_extended(access_extended_q),
+      .clear_word    (access_word_q),
+      .read_capture  (capture && !pwrite && stat_hit && (stat_port == PORT_W'(p))),
+      .read_extended (extended_hit),
+      .read_word     (stat_word),
+      .read_data     (stat_data[p])
+    );
   end
 
   // --------------------------------------------------------------------------
@@ -297,7 +338,14 @@ module mps_csr #(
   logic [INT_W-1:0] int_clear;
   logic             irq_q;
 
-  assign int_set   = {|drop_multicast, |drop_format, |drop_dest};
+  always_comb begin
+    int_set               = '0;
+    int_set[INT_DEST]     = |drop_dest;
+    int_set[INT_FORMAT]   = |drop_format;
+    int_set[INT_GROUP]    = |drop_group;
+    int_set[INT_DISABLED] = |drop_disabled;
+  end
+
   assign int_clear = (write_to(ADDR_INT_STATUS) && pstrb[0]) ? pwdata[INT_W-1:0] : '0;
 
   always_ff @(posedge clk) begin
@@ -315,8 +363,6 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   // Read data
   // --------------------------------------------------------------------------
-  // Read data and the error flag are taken in the setup phase from the stable
-  // address, so the wide counter mux has a whole cycle.
   logic [DATA_W-1:0] read_value;
   logic [DATA_W-1:0] read_data_q;
   logic              error_q;
@@ -324,7 +370,9 @@ module mps_csr #(
   always_comb begin
     read_value = '0;
     if (stat_hit) begin
-      read_value = counter_q[stat_port][stat_kind];
+      read_value = stat_data[stat_port];
+    end else if (group_hit) begin
+      read_value = paddr[2] ? group_word[2*DATA_W-1:DATA_W] : group_word[DATA_W-1:0];
     end else begin
       case (paddr)
         ADDR_ID:               read_value = ID_VALUE;
@@ -352,9 +400,9 @@ module mps_csr #(
     if (!rst_n) begin
       read_data_q <= '0;
       error_q     <= 1'b0;
-    end else if (psel && !(penable && pready)) begin
+    end else if (capture) begin
       read_data_q <= read_value;
-      error_q     <= !(register_hit || stat_hit);
+      error_q     <= !(register_hit || stat_hit || group_hit);
     end
   end
 
@@ -375,6 +423,6 @@ module mps_csr #(
   assign cfg.rnd_seed         = rnd_seed_q;
   assign cfg.search_seed      = search_seed_q;
   assign cfg.seed_load        = seed_load_q;
-  assign cfg.group_mask       = '0;
+  assign cfg.group_mask       = group_q;
 
 endmodule

@@ -1,0 +1,230 @@
+// ============================================================================
+// mps_csr_stats.sv : statistics counters of one port
+// ============================================================================
+
+module mps_csr_stats (
+  input logic           clk,
+  input logic           rst_n,
+        mps_stat_if.csr stat,
+
+  // Clear, decoded in the setup phase and applied in the access phase
+  input logic       clear_valid,
+  input logic       clear_extended,
+  input logic [3:0] clear_word,
+
+  // Read, decoded from the setup-phase address
+  input  logic        read_capture,
+  input  logic        read_extended,
+  input  logic [ 3:0] read_word,
+  output logic [31:0] read_data
+);
+
+  import mps_pkg::*;
+
+  localparam int DATA_W = 32;
+  localparam int WIDE_W = 64;
+  localparam int INCREMENT_W = 3;
+
+  // --------------------------------------------------------------------------
+  // Counter indices
+  // --------------------------------------------------------------------------
+  typedef enum int {
+    CNT_RX_PACKETS,
+    CNT_RX_DROPS,
+    CNT_TX_PACKETS,
+    CNT_TX_ERRORS,
+    CNT_RX_MCAST,
+    CNT_DROP_DEST,
+    CNT_DROP_FORMAT,
+    CNT_DROP_DISABLED,
+    CNT_DROP_GROUP,
+    CNT_RX_CELLS,
+    CNT_TX_MCAST,
+    CNT_NO_CREDIT,
+    CNT_NULL_CELLS,
+    NUM_COUNTERS
+  } counter_e;
+
+  typedef enum int {
+    WIDE_RX_BYTES,
+    WIDE_TX_BYTES,
+    NUM_WIDE
+  } wide_e;
+
+  // Word offsets of the extended block
+  localparam logic [3:0] EXT_RX_BYTES_LO = 4'h0;
+  localparam logic [3:0] EXT_RX_BYTES_HI = 4'h1;
+  localparam logic [3:0] EXT_RX_MCAST = 4'h2;
+  localparam logic [3:0] EXT_DROP_DEST = 4'h3;
+  localparam logic [3:0] EXT_DROP_FORMAT = 4'h4;
+  localparam logic [3:0] EXT_DROP_DISABLED = 4'h5;
+  localparam logic [3:0] EXT_DROP_GROUP = 4'h6;
+  localparam logic [3:0] EXT_RX_CELLS = 4'h7;
+  localparam logic [3:0] EXT_BUF_CELLS = 4'h8;
+  localparam logic [3:0] EXT_BUF_HWM = 4'h9;
+  localparam logic [3:0] EXT_TX_BYTES_LO = 4'hA;
+  localparam logic [3:0] EXT_TX_BYTES_HI = 4'hB;
+  localparam logic [3:0] EXT_TX_MCAST = 4'hC;
+  localparam logic [3:0] EXT_FIFO_HWM = 4'hD;
+  localparam logic [3:0] EXT_NO_CREDIT = 4'hE;
+  localparam logic [3:0] EXT_NULL_CELLS = 4'hF;
+
+  // Extended word of each 32-bit counter, or none for the first block
+  function automatic logic [3:0] extended_word(input int counter);
+    case (counter)
+      CNT_RX_MCAST:      return EXT_RX_MCAST;
+      CNT_DROP_DEST:     return EXT_DROP_DEST;
+      CNT_DROP_FORMAT:   return EXT_DROP_FORMAT;
+      CNT_DROP_DISABLED: return EXT_DROP_DISABLED;
+      CNT_DROP_GROUP:    return EXT_DROP_GROUP;
+      CNT_RX_CELLS:      return EXT_RX_CELLS;
+      CNT_TX_MCAST:      return EXT_TX_MCAST;
+      CNT_NO_CREDIT:     return EXT_NO_CREDIT;
+      default:           return EXT_NULL_CELLS;
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Increments
+  // --------------------------------------------------------------------------
+  logic [NUM_COUNTERS-1:0][INCREMENT_W-1:0] increment;
+
+  // Drop kinds are separate pulses, so one cycle can count several
+  assign increment[CNT_RX_PACKETS] = INCREMENT_W'(stat.rx_packet);
+  assign increment[CNT_RX_DROPS]      = INCREMENT_W'(stat.drop_dest)
+                                        + INCREMENT_W'(stat.drop_format)
+                                        + INCREMENT_W'(stat.drop_disabled)
+                                        + INCREMENT_W'(stat.drop_group);
+  assign increment[CNT_TX_PACKETS] = INCREMENT_W'(stat.tx_packet);
+  assign increment[CNT_TX_ERRORS] = INCREMENT_W'(stat.tx_error);
+  assign increment[CNT_RX_MCAST] = INCREMENT_W'(stat.rx_multicast);
+  assign increment[CNT_DROP_DEST] = INCREMENT_W'(stat.drop_dest);
+  assign increment[CNT_DROP_FORMAT] = INCREMENT_W'(stat.drop_format);
+  assign increment[CNT_DROP_DISABLED] = INCREMENT_W'(stat.drop_disabled);
+  assign increment[CNT_DROP_GROUP] = INCREMENT_W'(stat.drop_group);
+  assign increment[CNT_RX_CELLS] = INCREMENT_W'(stat.cell_enqueued);
+  assign increment[CNT_TX_MCAST] = INCREMENT_W'(stat.tx_multicast);
+  assign increment[CNT_NO_CREDIT] = INCREMENT_W'(stat.no_credit);
+  assign increment[CNT_NULL_CELLS] = INCREMENT_W'(stat.null_cell);
+
+  // --------------------------------------------------------------------------
+  // 32-bit counters
+  // --------------------------------------------------------------------------
+  logic [DATA_W-1:0] count_q[NUM_COUNTERS];
+
+  for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
+    logic              clear;
+    logic [DATA_W-1:0] value_q;
+
+    if (k < 4) begin : g_first_block
+      assign clear = clear_valid && !clear_extended && (clear_word == 4'(k));
+    end else begin : g_extended
+      assign clear = clear_valid && clear_extended && (clear_word == extended_word(k));
+    end
+
+    // The clear selects after the adder to keep the decode off the carry chain
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        value_q <= '0;
+      end else begin
+        value_q <= clear ? DATA_W'(increment[k]) : value_q + DATA_W'(increment[k]);
+      end
+    end
+
+    assign count_q[k] = value_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Byte counters and holding registers
+  // --------------------------------------------------------------------------
+  logic [NUM_WIDE-1:0][STAT_BYTES_W-1:0] byte_increment;
+  logic [  WIDE_W-1:0]                   wide_q         [NUM_WIDE];
+  logic [  DATA_W-1:0]                   hold_q         [NUM_WIDE];
+
+  assign byte_increment[WIDE_RX_BYTES] = stat.rx_bytes;
+  assign byte_increment[WIDE_TX_BYTES] = stat.tx_bytes;
+
+  for (genvar k = 0; k < NUM_WIDE; k++) begin : g_wide
+    localparam logic [3:0] LO_WORD = (k == WIDE_RX_BYTES) ? EXT_RX_BYTES_LO : EXT_TX_BYTES_LO;
+    localparam logic [3:0] HI_WORD = (k == WIDE_RX_BYTES) ? EXT_RX_BYTES_HI : EXT_TX_BYTES_HI;
+    logic              clear;
+    logic              hold_load;
+    logic [WIDE_W-1:0] value_q;
+    logic [DATA_W-1:0] hold_value_q;
+
+    assign clear = clear_valid && clear_extended
+                   && ((clear_word == LO_WORD) || (clear_word == HI_WORD));
+    assign hold_load = read_capture && read_extended && (read_word == LO_WORD);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        value_q      <= '0;
+        hold_value_q <= '0;
+      end else begin
+        value_q <= clear ? WIDE_W'(byte_increment[k]) : value_q + WIDE_W'(byte_increment[k]);
+        if (clear) begin
+          hold_value_q <= '0;
+        end else if (hold_load) begin
+          hold_value_q <= value_q[WIDE_W-1:DATA_W];
+        end
+      end
+    end
+
+    assign wide_q[k] = value_q;
+    assign hold_q[k] = hold_value_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Levels and high-water marks
+  // --------------------------------------------------------------------------
+  logic [ BUF_COUNT_W-1:0] buf_hwm_q;
+  logic [FIFO_COUNT_W-1:0] fifo_hwm_q;
+  logic                    buf_hwm_load;
+  logic                    fifo_hwm_load;
+
+  assign buf_hwm_load  = clear_valid && clear_extended && (clear_word == EXT_BUF_HWM);
+  assign fifo_hwm_load = clear_valid && clear_extended && (clear_word == EXT_FIFO_HWM);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buf_hwm_q  <= '0;
+      fifo_hwm_q <= '0;
+    end else begin
+      if (buf_hwm_load || (stat.cells_held > buf_hwm_q)) begin
+        buf_hwm_q <= stat.cells_held;
+      end
+      if (fifo_hwm_load || (stat.fifo_level > fifo_hwm_q)) begin
+        fifo_hwm_q <= stat.fifo_level;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read data
+  // --------------------------------------------------------------------------
+  logic [DATA_W-1:0] extended_data;
+
+  always_comb begin
+    unique case (read_word)
+      EXT_RX_BYTES_LO:   extended_data = wide_q[WIDE_RX_BYTES][DATA_W-1:0];
+      EXT_RX_BYTES_HI:   extended_data = hold_q[WIDE_RX_BYTES];
+      EXT_RX_MCAST:      extended_data = count_q[CNT_RX_MCAST];
+      EXT_DROP_DEST:     extended_data = count_q[CNT_DROP_DEST];
+      EXT_DROP_FORMAT:   extended_data = count_q[CNT_DROP_FORMAT];
+      EXT_DROP_DISABLED: extended_data = count_q[CNT_DROP_DISABLED];
+      EXT_DROP_GROUP:    extended_data = count_q[CNT_DROP_GROUP];
+      EXT_RX_CELLS:      extended_data = count_q[CNT_RX_CELLS];
+      EXT_BUF_CELLS:     extended_data = DATA_W'(stat.cells_held);
+      EXT_BUF_HWM:       extended_data = DATA_W'(buf_hwm_q);
+      EXT_TX_BYTES_LO:   extended_data = wide_q[WIDE_TX_BYTES][DATA_W-1:0];
+      EXT_TX_BYTES_HI:   extended_data = hold_q[WIDE_TX_BYTES];
+      EXT_TX_MCAST:      extended_data = count_q[CNT_TX_MCAST];
+      EXT_FIFO_HWM:      extended_data = DATA_W'(fifo_hwm_q);
+      EXT_NO_CREDIT:     extended_data = count_q[CNT_NO_CREDIT];
+      default:           extended_data = count_q[CNT_NULL_CELLS];
+    endcase
+  end
+
+  assign read_data = read_extended ? extended_data : count_q[{2'b00, read_word[1:0]}];
+
+endmodule
