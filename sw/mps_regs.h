@@ -36,6 +36,54 @@
 #define MPS_TX_PACKETS_OFFSET(p)     (MPS_STATS_BASE + MPS_STATS_STRIDE * (unsigned)(p) + 0x8u)
 #define MPS_TX_ERRORS_OFFSET(p)      (MPS_STATS_BASE + MPS_STATS_STRIDE * (unsigned)(p) + 0xCu)
 
+/* Multicast group table, 64 groups in both builds */
+#define MPS_GROUP_COUNT              64u
+#define MPS_GROUP_BASE               0x0800u
+#define MPS_GROUP_STRIDE             0x0008u
+#define MPS_GROUP_LO_OFFSET(g)       (MPS_GROUP_BASE + MPS_GROUP_STRIDE * (unsigned)(g) + 0x0u)
+#define MPS_GROUP_HI_OFFSET(g)       (MPS_GROUP_BASE + MPS_GROUP_STRIDE * (unsigned)(g) + 0x4u)
+
+/* Extended per-port statistics, 64 bytes per port; offsets at and above
+ * MPS_XSTATS_END(n) are unmapped in a build of n ports */
+#define MPS_XSTATS_BASE              0x1000u
+#define MPS_XSTATS_STRIDE            0x0040u
+#define MPS_XSTATS_END(n)            (MPS_XSTATS_BASE + MPS_XSTATS_STRIDE * (unsigned)(n))
+#define MPS_XSTATS_OFFSET(p, w)      (MPS_XSTATS_BASE + MPS_XSTATS_STRIDE * (unsigned)(p) + (w))
+
+#define MPS_RX_BYTES_LO              0x00u
+#define MPS_RX_BYTES_HI              0x04u
+#define MPS_RX_MCAST_PACKETS         0x08u
+#define MPS_RX_DROP_DEST             0x0Cu
+#define MPS_RX_DROP_FORMAT           0x10u
+#define MPS_RX_DROP_DISABLED         0x14u
+#define MPS_RX_DROP_GROUP            0x18u
+#define MPS_RX_CELLS                 0x1Cu
+#define MPS_BUF_CELLS                0x20u
+#define MPS_BUF_HWM                  0x24u
+#define MPS_TX_BYTES_LO              0x28u
+#define MPS_TX_BYTES_HI              0x2Cu
+#define MPS_TX_MCAST_PACKETS         0x30u
+#define MPS_EGR_FIFO_HWM             0x34u
+#define MPS_TX_NO_CREDIT_SLOTS       0x38u
+#define MPS_TX_NULL_CELLS            0x3Cu
+
+#define MPS_RX_BYTES_LO_OFFSET(p)        MPS_XSTATS_OFFSET(p, MPS_RX_BYTES_LO)
+#define MPS_RX_BYTES_HI_OFFSET(p)        MPS_XSTATS_OFFSET(p, MPS_RX_BYTES_HI)
+#define MPS_RX_MCAST_PACKETS_OFFSET(p)   MPS_XSTATS_OFFSET(p, MPS_RX_MCAST_PACKETS)
+#define MPS_RX_DROP_DEST_OFFSET(p)       MPS_XSTATS_OFFSET(p, MPS_RX_DROP_DEST)
+#define MPS_RX_DROP_FORMAT_OFFSET(p)     MPS_XSTATS_OFFSET(p, MPS_RX_DROP_FORMAT)
+#define MPS_RX_DROP_DISABLED_OFFSET(p)   MPS_XSTATS_OFFSET(p, MPS_RX_DROP_DISABLED)
+#define MPS_RX_DROP_GROUP_OFFSET(p)      MPS_XSTATS_OFFSET(p, MPS_RX_DROP_GROUP)
+#define MPS_RX_CELLS_OFFSET(p)           MPS_XSTATS_OFFSET(p, MPS_RX_CELLS)
+#define MPS_BUF_CELLS_OFFSET(p)          MPS_XSTATS_OFFSET(p, MPS_BUF_CELLS)
+#define MPS_BUF_HWM_OFFSET(p)            MPS_XSTATS_OFFSET(p, MPS_BUF_HWM)
+#define MPS_TX_BYTES_LO_OFFSET(p)        MPS_XSTATS_OFFSET(p, MPS_TX_BYTES_LO)
+#define MPS_TX_BYTES_HI_OFFSET(p)        MPS_XSTATS_OFFSET(p, MPS_TX_BYTES_HI)
+#define MPS_TX_MCAST_PACKETS_OFFSET(p)   MPS_XSTATS_OFFSET(p, MPS_TX_MCAST_PACKETS)
+#define MPS_EGR_FIFO_HWM_OFFSET(p)       MPS_XSTATS_OFFSET(p, MPS_EGR_FIFO_HWM)
+#define MPS_TX_NO_CREDIT_SLOTS_OFFSET(p) MPS_XSTATS_OFFSET(p, MPS_TX_NO_CREDIT_SLOTS)
+#define MPS_TX_NULL_CELLS_OFFSET(p)      MPS_XSTATS_OFFSET(p, MPS_TX_NULL_CELLS)
+
 /* ----------------------------------------------------------------------------
  * Reset values (small build where they depend on the build)
  * ------------------------------------------------------------------------- */
@@ -54,6 +102,8 @@
 #define MPS_INT_STATUS_RESET         0x00000000u
 #define MPS_INT_ENABLE_RESET         0x00000000u
 #define MPS_STATS_RESET              0x00000000u
+#define MPS_GROUP_RESET              0x00000000u
+#define MPS_XSTATS_RESET             0x00000000u
 
 /* Enable bits of existing ports reset to one, the others read zero */
 #define MPS_ENABLE_LO_RESET(n)       ((n) >= 32 ? 0xFFFFFFFFu : ((1u << (n)) - 1u))
@@ -95,13 +145,30 @@
 #define MPS_INT_DEST_MASK            0x00000001u
 #define MPS_INT_FORMAT_SHIFT         1u
 #define MPS_INT_FORMAT_MASK          0x00000002u
-#define MPS_INT_MULTICAST_SHIFT      2u
-#define MPS_INT_MULTICAST_MASK       0x00000004u
-#define MPS_INT_ALL_MASK             0x00000007u
+#define MPS_INT_GROUP_SHIFT          2u
+#define MPS_INT_GROUP_MASK           0x00000004u
+#define MPS_INT_DISABLED_SHIFT       3u
+#define MPS_INT_DISABLED_MASK        0x00000008u
+#define MPS_INT_ALL_MASK             0x0000000Fu
 
 /* Port p enable in the LO register for p < 32, else in the HI register */
 #define MPS_ENABLE_OFFSET(lo, p)     ((lo) + ((unsigned)(p) >= 32u ? 4u : 0u))
 #define MPS_ENABLE_SHIFT(p)          ((unsigned)(p) % 32u)
 #define MPS_ENABLE_MASK(p)           (1u << MPS_ENABLE_SHIFT(p))
+
+/* Output j of a group in the LO register for j < 32, else in the HI register */
+#define MPS_GROUP_OFFSET(g, j)       (MPS_GROUP_BASE + MPS_GROUP_STRIDE * (unsigned)(g) + \
+                                      ((unsigned)(j) >= 32u ? 4u : 0u))
+#define MPS_GROUP_SHIFT(j)           ((unsigned)(j) % 32u)
+#define MPS_GROUP_MASK(j)            (1u << MPS_GROUP_SHIFT(j))
+
+/* Level registers: BUF_CELLS and BUF_HWM hold up to the cells per input,
+ * EGR_FIFO_HWM up to the 64 cells of the egress FIFO */
+#define MPS_BUF_CELLS_MASK           0x000007FFu
+#define MPS_EGR_FIFO_HWM_MASK        0x0000007Fu
+
+/* RX_BYTES and TX_BYTES are 64 bits. Read LO first: it loads HI into the
+ * counter's holding register, and HI then returns that register. A write of
+ * either word clears all 64 bits. */
 
 #endif /* MPS_REGS_H */
