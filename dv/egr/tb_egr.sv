@@ -16,6 +16,8 @@ module tb_egr;
     bit                error;
   } beat_t;
 
+  typedef byte byte_array_t[];
+
   typedef struct {
     bit [1:0] cell_type;
     bit [1:0] cls;
@@ -89,6 +91,8 @@ module tb_egr;
   int          short_pct  = 50;
   int          ends_pct   = 60;
   int          min_credit = 0;
+  int          errend_pct = 0;
+  int          pairs      = 0;
 
   int          errors     = 0;
   longint      cycle      = 0;
@@ -102,6 +106,9 @@ module tb_egr;
   int          exp_packets = 0;
   int          exp_errors  = 0;
   int          exp_beats   = 0;
+  int          exp_mcast   = 0;
+  longint      exp_bytes   = 0;
+  int          exp_nulls   = 0;
 
   function automatic int ctx_key(ctx_t c);
     return int'({c.cell_type[1], c.cls, c.source});
@@ -119,9 +126,11 @@ module tb_egr;
     b.error = error;
     expected[tid].push_back(b);
     exp_beats++;
+    exp_bytes += bytes.size();
     if (last) begin
       if (error) exp_errors++;
       else       exp_packets++;
+      if (tid[TID_W-1]) exp_mcast++;
     end
   endfunction
 
@@ -134,7 +143,10 @@ module tb_egr;
     int   e;
     byte  res[$];
 
-    if (h.cell_type == CELL_NULL) return;
+    if (h.cell_type == CELL_NULL) begin
+      exp_nulls++;
+      return;
+    end
     c.cell_type = h.cell_type;
     c.cls       = h.cls;
     c.source    = h.source;
@@ -150,6 +162,18 @@ module tb_egr;
       emit(tid, res, 1'b1, 1'b1);
       res = {};
       ref_inpkt[key] = 1'b0;
+    end
+
+    // An end with no bytes closes the open packet with its residue, and finds
+    // nothing to close in an idle context
+    if (h.cont && (h.byte_count == 0) && (h.end_count == 1)) begin
+      if (ref_inpkt[key]) begin
+        emit(tid, res, 1'b1, h.end_error[0]);
+        res = {};
+        ref_inpkt[key] = 1'b0;
+      end
+      ref_residue[key] = res;
+      return;
     end
 
     start = 0;
@@ -188,6 +212,35 @@ module tb_egr;
     return (($urandom % 100) < p);
   endfunction
 
+  // Error end cell of one context
+  function automatic void make_error_end(input ctx_t c, output cell_header_t h,
+                                         output byte payload[]);
+    h = '0;
+    payload = new[PAYLOAD_BYTES];
+    foreach (payload[i]) payload[i] = 8'h00;
+    h.cell_type     = cell_type_e'(c.cell_type);
+    h.cls           = c.cls;
+    h.source        = c.source;
+    h.cont          = 1'b1;
+    h.byte_count    = 8'd0;
+    h.end_count     = 3'd1;
+    h.end_error     = 4'b0001;
+    h.end_offset[0] = 8'd0;
+  endfunction
+
+  // Cell of one context without packet ends
+  function automatic void make_plain(input ctx_t c, input bit cont, input int bc,
+                                     output cell_header_t h, output byte payload[]);
+    h = '0;
+    payload = new[PAYLOAD_BYTES];
+    foreach (payload[i]) payload[i] = (i < bc) ? 8'($urandom) : 8'h00;
+    h.cell_type  = cell_type_e'(c.cell_type);
+    h.cls        = c.cls;
+    h.source     = c.source;
+    h.cont       = cont;
+    h.byte_count = 8'(bc);
+  endfunction
+
   function automatic void make_cell(output cell_header_t h, output byte payload[]);
     ctx_t c;
     int   key;
@@ -203,6 +256,10 @@ module tb_egr;
     if (pct(null_pct)) return;
 
     c   = pool[$urandom % pool.size()];
+    if (pct(errend_pct)) begin
+      make_error_end(c, h, payload);
+      return;
+    end
     key = ctx_key(c);
     open = ref_inpkt.exists(key) ? ref_inpkt[key] : 1'b0;
 
@@ -253,6 +310,8 @@ module tb_egr;
   // --------------------------------------------------------------------------
   // Credits
   // --------------------------------------------------------------------------
+  bit lane_last       = 1'b0;
+  int outstanding_max = 0;
   int credits = EGR_FIFO_CELLS;
   int lowest  = EGR_FIFO_CELLS;
   int sent    = 0;
@@ -269,6 +328,7 @@ module tb_egr;
   end
 
   always @(posedge clk) begin
+    if (rst_n && (sent - took > outstanding_max)) outstanding_max = sent - took;
     if (rst_n && credit.ret) begin
       credits++;
       took++;
@@ -296,8 +356,43 @@ module tb_egr;
       lane.valid = 1'b1;
       lane.sop   = (b == 0);
       lane.data  = bits[BEAT_W*b +: BEAT_W];
+      lane_last  = (b == BEATS_PER_CELL - 1);
     end
   endtask
+
+  // Error end cells first meet a packet whose residue is empty, one with a
+  // residue of 16 bytes, and idle contexts, on unicast and multicast contexts
+  cell_header_t directed[$];
+  byte_array_t  directed_payload[$];
+
+  function automatic void push_directed(cell_header_t h, byte payload[]);
+    directed.push_back(h);
+    directed_payload.push_back(payload);
+  endfunction
+
+  function automatic void build_directed();
+    cell_header_t h;
+    byte          payload[];
+    ctx_t         c;
+    if (errend_pct == 0) return;
+    for (int t = 0; t < 2; t++) begin
+      c.cell_type = (t == 0) ? 2'd1 : 2'd2;
+      c.cls       = 2'd1;
+      c.source    = 8'(NUM_PORTS - 1);
+      make_plain(c, 1'b0, 32, h, payload);
+      push_directed(h, payload);
+      make_error_end(c, h, payload);
+      push_directed(h, payload);
+      make_error_end(c, h, payload);
+      push_directed(h, payload);
+      make_plain(c, 1'b0, PAYLOAD_BYTES, h, payload);
+      push_directed(h, payload);
+      make_plain(c, 1'b1, 100, h, payload);
+      push_directed(h, payload);
+      make_error_end(c, h, payload);
+      push_directed(h, payload);
+    end
+  endfunction
 
   initial begin
     cell_header_t h;
@@ -320,14 +415,24 @@ module tb_egr;
     void'($value$plusargs("short=%d", short_pct));
     void'($value$plusargs("ends=%d", ends_pct));
     void'($value$plusargs("min_credit=%d", min_credit));
+    void'($value$plusargs("errend=%d", errend_pct));
+    void'($value$plusargs("pairs=%d", pairs));
     void'($urandom(seed));
 
+    // Paired pools hold the unicast and multicast contexts of each source
+    // and class, so cells of both types interleave on one (source, class)
     pool = new[num_ctx];
     foreach (pool[i]) begin
-      pool[i].cell_type = pct(30) ? 2'd2 : 2'd1;
-      pool[i].cls       = 2'($urandom);
-      pool[i].source    = 8'($urandom % NUM_PORTS);
+      if ((pairs != 0) && (i % 2 == 1)) begin
+        pool[i]           = pool[i-1];
+        pool[i].cell_type = (pool[i-1].cell_type == 2'd1) ? 2'd2 : 2'd1;
+      end else begin
+        pool[i].cell_type = pct(30) ? 2'd2 : 2'd1;
+        pool[i].cls       = 2'($urandom);
+        pool[i].source    = 8'($urandom % NUM_PORTS);
+      end
     end
+    build_directed();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -346,9 +451,15 @@ module tb_egr;
         lane.valid = 1'b0;
         lane.sop   = 1'b0;
         lane.data  = {8{$urandom}};
+        lane_last  = 1'b0;
         waited++;
       end
-      make_cell(h, payload);
+      if (directed.size() != 0) begin
+        h       = directed.pop_front();
+        payload = directed_payload.pop_front();
+      end else begin
+        make_cell(h, payload);
+      end
       ref_cell(h, payload);
       credits--;
       sent++;
@@ -366,6 +477,37 @@ module tb_egr;
   int got_packets = 0;
   int got_errors  = 0;
   int got_beats   = 0;
+  int got_mcast   = 0;
+  longint got_bytes = 0;
+  int got_nulls   = 0;
+  int sops        = 0;
+  int complete    = 0;
+  int level_max   = 0;
+
+  // FIFO level: every cell whose last beat is in counts until its credit
+  // returns, and no cell counts before its first beat
+  always @(posedge clk) begin
+    int level;
+    if (!rst_n) begin
+      // Levels are checked once reset has ended
+    end else begin
+      level = int'(stat.fifo_level);
+      if (level > sops - took || level < complete - took - 1 || level > EGR_FIFO_CELLS) begin
+        $error("fifo_level %0d outside %0d to %0d", level, complete - took - 1, sops - took);
+        errors++;
+      end
+      if (level > level_max) level_max = level;
+      if (stat.null_cell) begin
+        got_nulls++;
+        if (got_nulls > exp_nulls) begin
+          $error("null cell pulse %0d with %0d null cells sent", got_nulls, exp_nulls);
+          errors++;
+        end
+      end
+      if (lane.valid && lane.sop) sops++;
+      if (lane.valid && lane_last) complete++;
+    end
+  end
 
   always @(posedge clk) begin
     if (stall_left > 0) begin
@@ -387,6 +529,8 @@ module tb_egr;
     if (rst_n) begin
       if (stat.tx_packet) got_packets++;
       if (stat.tx_error)  got_errors++;
+      if (stat.tx_multicast) got_mcast++;
+      got_bytes += longint'(stat.tx_bytes);
       if (m_axis_tvalid && m_axis_tready) begin
         got_beats++;
         tid = int'(m_axis_tid);
@@ -459,8 +603,19 @@ module tb_egr;
       $error("beats %0d, expected %0d", got_beats, exp_beats);
       errors++;
     end
+    if (got_mcast != exp_mcast || got_bytes != exp_bytes || got_nulls != exp_nulls) begin
+      $error("stat: %0d multicast packets, %0d bytes, %0d null cells, expected %0d, %0d and %0d",
+             got_mcast, got_bytes, got_nulls, exp_mcast, exp_bytes, exp_nulls);
+      errors++;
+    end
+    if (level_max > outstanding_max || level_max < outstanding_max - 1) begin
+      $error("highest fifo_level %0d, highest cells outstanding %0d", level_max, outstanding_max);
+      errors++;
+    end
     $display("tb_egr: %0d cells, %0d beats, %0d packets, %0d error packets, %0d cycles, lowest credit %0d",
              sent, got_beats, got_packets, got_errors, cycle, lowest);
+    $display("tb_egr: %0d multicast packets, %0d bytes, %0d null cells, highest fifo_level %0d",
+             got_mcast, got_bytes, got_nulls, level_max);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

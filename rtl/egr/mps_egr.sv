@@ -349,24 +349,46 @@ module mps_egr
   // --------------------------------------------------------------------------
   // Statistics
   // --------------------------------------------------------------------------
-  logic tx_packet_q;
-  logic tx_error_q;
+  logic                    tx_packet_q;
+  logic                    tx_error_q;
+  logic                    tx_multicast_q;
+  logic [STAT_BYTES_W-1:0] tx_bytes_q;
+  logic [STAT_BYTES_W-1:0] keep_ones;
+  logic                    null_cell_q;
+  logic                    leaving_null;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tx_packet_q <= 1'b0;
-      tx_error_q  <= 1'b0;
-    end else begin
-      tx_packet_q <= out_pop && m_axis_tlast && !m_axis_tuser[0];
-      tx_error_q  <= out_pop && m_axis_tlast && m_axis_tuser[0];
+  always_comb begin
+    keep_ones = '0;
+    for (int b = 0; b < KEEP_W; b++) begin
+      keep_ones += STAT_BYTES_W'(m_axis_tkeep[b]);
     end
   end
 
-  assign stat.tx_packet = tx_packet_q;
-  assign stat.tx_error  = tx_error_q;
-  assign stat.tx_multicast = 1'b0;
-  assign stat.tx_bytes     = '0;
-  assign stat.null_cell    = 1'b0;
-  assign stat.fifo_level   = '0;
+  // The header of the leaving cell, with its type in bits 1:0, is in word 0
+  // of the buffer being loaded
+  assign leaving_null = cell_left && (cell_type_e'(cells_q[load_buffer_q][0][1:0]) == CELL_NULL);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_packet_q    <= 1'b0;
+      tx_error_q     <= 1'b0;
+      tx_multicast_q <= 1'b0;
+      tx_bytes_q     <= '0;
+      null_cell_q    <= 1'b0;
+    end else begin
+      tx_packet_q    <= out_pop && m_axis_tlast && !m_axis_tuser[0];
+      tx_error_q     <= out_pop && m_axis_tlast && m_axis_tuser[0];
+      tx_multicast_q <= out_pop && m_axis_tlast && m_axis_tid[TID_W-1];
+      tx_bytes_q     <= out_pop ? keep_ones : '0;
+      null_cell_q    <= leaving_null;
+    end
+  end
+
+  assign stat.tx_packet    = tx_packet_q;
+  assign stat.tx_error     = tx_error_q;
+  assign stat.tx_multicast = tx_multicast_q;
+  assign stat.tx_bytes     = tx_bytes_q;
+  assign stat.null_cell    = null_cell_q;
+  assign stat.fifo_level   = fill_q;
 
 endmodule

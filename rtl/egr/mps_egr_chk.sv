@@ -17,7 +17,11 @@ module mps_egr_chk
   input logic                   m_axis_tlast,
   input logic [      TID_W-1:0] m_axis_tid,
   input logic [TUSER_OUT_W-1:0] m_axis_tuser,
-  input logic [            6:0] fill
+  input logic [            6:0] fill,
+  input logic                   null_cell,
+  input logic [            5:0] tx_bytes,
+  input logic                   tx_multicast,
+  input logic                   tx_last
 );
 
   localparam int OUTSTANDING_W = 8;
@@ -111,6 +115,26 @@ module mps_egr_chk
   ) |-> (outstanding == '0))
   else $error("credits returned differ from cells received");
 
+  // --------------------------------------------------------------------------
+  // Statistics
+  // --------------------------------------------------------------------------
+  // A null cell leaves the FIFO like any other, so its pulse comes with a credit
+  a_null_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) null_cell |-> credit_ret)
+  else $error("null cell counted without a credit return");
+
+  a_bytes_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_bytes <= 6'(BEAT_BYTES))
+  else $error("more than one beat of bytes counted in a cycle");
+
+  a_multicast_last :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_multicast |-> tx_last)
+  else $error("multicast packet counted without a packet end");
+
+  a_level_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= 7'(EGR_FIFO_CELLS))
+  else $error("FIFO level above 64 cells");
+
 endmodule
 
 bind mps_egr mps_egr_chk u_chk (
@@ -126,5 +150,9 @@ bind mps_egr mps_egr_chk u_chk (
   .m_axis_tlast (m_axis_tlast),
   .m_axis_tid   (m_axis_tid),
   .m_axis_tuser (m_axis_tuser),
-  .fill         (fill_q)
+  .fill         (fill_q),
+  .null_cell    (null_cell_q),
+  .tx_bytes     (tx_bytes_q),
+  .tx_multicast (tx_multicast_q),
+  .tx_last      (tx_packet_q || tx_error_q)
 );

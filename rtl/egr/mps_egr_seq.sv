@@ -109,6 +109,7 @@ module mps_egr_seq
   mode_e                         mode_q;
   logic                          buffer_q;
   logic                          term_q;
+  logic                          empty_q;
   logic                          bypass_q;
   logic                          open_q;
   logic  [BYTE_COUNT_W-1:0]      count_q;
@@ -143,9 +144,11 @@ module mps_egr_seq
   logic  [       LIM_W-1:0]      fin_tail_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // An error end cell carries no bytes, and its single end at offset 0 closes
+  // the packet after the residue alone, so its end lies one byte lower.
   assign offset = LIM_W'(end_offset_q[0]);
   assign bytes = LIM_W'(count_q);
-  assign lim_end = offset + LIM_W'(33);
+  assign lim_end = offset + (empty_q ? LIM_W'(32) : LIM_W'(33));
   assign lim_full = lim_q + LIM_W'(32);
   assign end_beat = (ends_left_q != '0) && (offset < lim_q);
   assign full_beat = !end_beat && (bytes >= lim_q);
@@ -256,6 +259,7 @@ module mps_egr_seq
       first_q      <= 1'b0;
       mode_q       <= MODE_NULL;
       term_q       <= 1'b0;
+      empty_q      <= 1'b0;
       next_buffer  <= 1'b0;
       buffer_q     <= 1'b0;
       bypass_q     <= 1'b0;
@@ -314,6 +318,7 @@ module mps_egr_seq
         tid_q        <= {next_hdr.cell_type[1], next_hdr.cls, next_hdr.source[5:0]};
         ctx_q        <= next_ctx;
         term_q       <= 1'b0;
+        empty_q      <= (next_hdr.byte_count == '0);
         open_q       <= 1'b1;
         lim_q        <= LIM_W'(BEAT_BYTES);
         prefix_q     <= '0;
@@ -329,7 +334,8 @@ module mps_egr_seq
             mode_q <= MODE_DISCARD;
           end else begin
             mode_q <= MODE_DATA;
-            lim_q <= LIM_W'(next_hdr.end_offset[0]) + LIM_W'(33);
+            lim_q <= LIM_W'(next_hdr.end_offset[0])
+                     + ((next_hdr.byte_count == '0) ? LIM_W'(32) : LIM_W'(33));
             open_q <= (LIM_W'(next_hdr.end_offset[0]) + LIM_W'(1)) < LIM_W'(next_hdr.byte_count);
             ends_left_q <= next_hdr.end_count - END_COUNT_W'(1);
             end_offset_q <= {8'd0, next_hdr.end_offset[MAX_ENDS-1:1]};
