@@ -41,7 +41,7 @@ Port                Type                         Use
 ``cfg``             ``mps_cfg_if.unit``          Not read
 ``lane``            ``mps_lane_if.dst``          Cells from the crossbar
 ``credit``          ``mps_credit_if.egr``        One pulse per cell leaving the FIFO
-``stat``            ``mps_stat_if.egr``          ``tx_packet`` and ``tx_error`` pulses
+``stat``            ``mps_stat_if.egr``          Output statistics events and the FIFO level
 ``m_axis_*``        flat                         Output stream (tvalid, tready, tdata[255:0],
                                                  tkeep[31:0], tlast, tid[8:0], tuser[0:0])
 =================== ============================ ================================================
@@ -205,6 +205,16 @@ cont clear, in packet     Termination beat first (r residue bytes, tlast, tuser 
 cont clear, idle          Payload byte 0 starts a packet
 ========================= =========================================================================
 
+An error end cell (cont set, byte count 0, one end at offset 0) follows the
+same table. Its end lies before payload byte 0, so the sequencer places the
+end one byte lower for a cell whose byte count is 0: the limit of its end beat
+is the end offset plus 32 instead of 33. In a context that is in a packet the
+cell therefore gives one end beat of the r residue bytes with tlast and tuser
+set to the end's error bit (tkeep all zero when r is 0), and the same
+operation writes the context idle with an empty residue. In an idle context
+the first end is consumed as for any orphan and the cell writes the context
+idle without a beat.
+
 4.2 Step rule
 -------------
 
@@ -248,9 +258,26 @@ after the last word of a cell is read from the FIFO RAM. Null cells are read
 and return their credit like any other cell. Reads of one cell take at least
 four cycles, so at most one credit is returned per cycle.
 
-``stat.tx_packet`` pulses for every accepted last beat with tuser clear, and
-``stat.tx_error`` for every accepted last beat with tuser set, termination
-beats included. Both are registered, one cycle after the handshake.
+The statistics events are registered, so each follows its cause by one
+cycle. The following table lists them.
+
+==================== ==================================================================
+Event                Source
+==================== ==================================================================
+``tx_packet``        Accepted last beat with tuser clear
+``tx_error``         Accepted last beat with tuser set, termination and error end beats
+                     included
+``tx_multicast``     Accepted last beat whose tid has bit 8 set, with or without error
+``tx_bytes``         Number of tkeep ones of every accepted beat, 0 to 32
+``null_cell``        Null cell whose last word is read from the FIFO, in the cycle of
+                     its credit
+``fifo_level``       The fill counter, cells from their first beat until their last
+                     word is read (0 to 64)
+==================== ==================================================================
+
+The header of a leaving cell is read from word 0 of the cell buffer being
+loaded, which the loader filled at least two cycles before the last word is
+read.
 
 7. Throughput
 =============
@@ -282,6 +309,10 @@ a_credit_pulse       A credit is returned only for a cell received and not yet r
 a_credit_bound       Cells received without a credit returned never exceed 64
 a_credit_quiet       After the lane has been idle for a cell and the FIFO has been empty for two
                      cycles, the credits returned equal the cells received
+a_null_with_credit   A null cell event comes with a credit return
+a_bytes_bound        At most 32 bytes are counted in a cycle
+a_multicast_last     A multicast packet event comes with a packet end event
+a_level_bound        The FIFO level never exceeds 64 cells
 ==================== ============================================================================
 
 8.2 Unit test
@@ -297,8 +328,24 @@ tready with optional long stalls. A reference model applies the rules of the
 Interface Specification (sections 9.3 and 10.3) byte by byte and keeps the
 expected beats per TID. Every output beat is checked against it for bytes,
 tkeep, tlast and tuser in order per TID, and at the end the credits returned,
-the beat count and the ``tx_packet`` and ``tx_error`` pulses are compared with
-the cells sent and the expected packets.
+the beat count and the ``tx_packet``, ``tx_error`` and ``tx_multicast`` pulses
+are compared with the cells sent and the expected packets. The sum of
+``tx_bytes`` must equal the bytes of the expected beats and the ``null_cell``
+pulses the null cells sent. In every cycle ``fifo_level`` must lie between the
+cells whose last beat has arrived and the cells whose first beat has arrived,
+each less the credits returned (with one cycle of slack for the credit
+register), and its highest value must be within one cell of the highest count
+of cells sent and not returned.
+
+Error end cells are drawn on contexts of the pool whether they are in a packet
+or idle, so both the end of an open packet and the orphan are exercised. Runs
+with error end cells begin with a directed sequence on one unicast and one
+multicast context: an error end after a 32-byte packet start (empty residue),
+a second error end in the now idle context, and an error end after 340 bytes
+(a residue of 20 bytes). With ``+pairs`` every second context of the pool is
+the other cell type of the same source and class as the one before it, so
+unicast and multicast cells of one source and class interleave and any
+sharing of their contexts corrupts the bytes.
 
 The following table describes the run settings.
 
@@ -316,6 +363,8 @@ Plusarg         Meaning                                                         
 ``+short``      Percentage of cells with a random byte count below 240           50
 ``+ends``       Percentage of cells with packet ends                             60
 ``+min_credit`` Lowest credit count allowed during the run                       0
+``+errend``     Percentage of cells that are error end cells                     0
+``+pairs``      Contexts drawn in unicast and multicast pairs                    0
 =============== ================================================================ =========
 
 The rate runs send full cells without packet ends in every slot with tready
