@@ -4,6 +4,7 @@ rtl/sched/mps_sel_chk.sv
 rtl/xbar/mps_xbar_chk.sv
 rtl/egr/mps_egr_chk.sv
 rtl/csr/mps_csr_chk.sv
+rtl/csr/mps_csr_stats_chk.sv
 rtl/common/mps_axis_slice_chk.sv
 rtl/ing/mps_ing_chk.sv
 rtl/sched/mps_wgt_chk.sv
