@@ -54,17 +54,25 @@ SEARCH_LENGTH = 31
 SEARCH_ITERATIONS = 3
 
 RESET_CONFIG = {
-    'in_en':         None,   # all ones over the build's ports
-    'out_en':        None,
-    'class_weight':  0x1111,
-    'weight_mode':   0,
-    'age_threshold': 0x0400,
-    'age_boost':     0x40,
-    'rnd_seed':      0x2545F491,
-    'search_seed':   0x9E3779B9,
+    'in_en':            None,   # all ones over the build's ports
+    'out_en':           None,
+    'class_weight':     0x1111,
+    'weight_mode':      0,
+    'age_threshold':    0x0400,
+    'age_boost':        0x40,
+    'mc_age_threshold': 0x0400,
+    'rnd_seed':         0x2545F491,
+    'search_seed':      0x9E3779B9,
 }
 
 CONFIG_KEYS = tuple(RESET_CONFIG) + ('seed_load',)
+NUM_GROUPS = 64
+AGE_MAX = TS_MOD - 1
+
+GRANT_NONE = 0
+GRANT_UNICAST = 1
+GRANT_MULTICAST = 2
+GRANT_RELEASE = 3
 
 # =============================================================================
 # LFSRs and Benes network
@@ -231,13 +239,29 @@ def parse_int(text):
     return int(text, 0) if text.lower().startswith('0x') else int(text, 16)
 
 
+def group_index(key):
+    """Group number of a key groupG, or None."""
+    if key.startswith('group') and key[5:].isdigit() and int(key[5:]) < NUM_GROUPS:
+        return int(key[5:])
+    return None
+
+
+def parse_groups(spec, ports):
+    """--groups G=HEX,G=HEX: group masks written before traffic."""
+    table = [0] * NUM_GROUPS
+    for item in spec.split(',') if spec else []:
+        group, mask = item.split('=', 1)
+        table[int(group)] = parse_int(mask) & ((1 << ports) - 1)
+    return table
+
+
 def parse_events(items, slots):
     """--event SLOT:PHASE:KEY=VALUE, value in hex."""
     events = {}
     for item in items or []:
         slot_text, phase_text, assignment = item.split(':', 2)
         key, value = assignment.split('=', 1)
-        if key not in CONFIG_KEYS:
+        if key not in CONFIG_KEYS and group_index(key) is None:
             raise SystemExit(f'unknown configuration key {key}')
         slot, phase = int(slot_text), int(phase_text)
         if not 0 <= phase < SLOT_CYCLES:
@@ -255,10 +279,11 @@ class ConfigTimeline:
     slot share one phase so that the ledger sample in phase 6 is unambiguous.
     """
 
-    def __init__(self, ports, slots, events):
+    def __init__(self, ports, slots, events, groups=None):
         base = dict(RESET_CONFIG)
         base['in_en'] = (1 << ports) - 1
         base['out_en'] = (1 << ports) - 1
+        base['groups'] = tuple(groups or [0] * NUM_GROUPS)
         self.lines = []
         value = dict(base)
         for slot in range(slots):
@@ -269,6 +294,12 @@ class ConfigTimeline:
                 if key == 'seed_load':
                     seed_load = event_value & 1
                     seed_phase = event_phase
+                elif group_index(key) is not None:
+                    value = dict(value)
+                    table = list(value['groups'])
+                    table[group_index(key)] = event_value & ((1 << ports) - 1)
+                    value['groups'] = tuple(table)
+                    phase = event_phase
                 else:
                     value = dict(value)
                     if key in ('in_en', 'out_en'):
@@ -287,7 +318,8 @@ class ConfigTimeline:
 
 
 class BufferManagers:
-    """Per-(edge, class) FIFOs of enqueue stamps and the class round robin."""
+    """Per-(edge, class) FIFOs of enqueue stamps, the class round robin and
+    the multicast queues with their current and next heads."""
 
     def __init__(self, ports):
         self.ports = ports
@@ -297,6 +329,55 @@ class BufferManagers:
         self.count = np.zeros((ports, ports), np.int64)
         self.stored = np.zeros(ports, np.int64)
         self.pending = [None] * ports
+        self.mqueue = [[deque() for _ in range(NUM_CLASSES)] for _ in range(ports)]
+        self.current = [None] * ports
+        self.last_class = [NUM_CLASSES - 1] * ports
+        self.last_fanout = [[0] * NUM_CLASSES for _ in range(ports)]
+        self.next = [None] * ports
+
+    def multicast_update(self, i, cell, leave, groups):
+        """Heads of input i after the update of one slot.
+
+        cell is a multicast cell enqueued in the slot ({'cls', 'group', 'cont',
+        'slot'}) or None, and leave is set for a multicast grant with free or a
+        release grant presented in the slot. groups is the group table as
+        sampled at the update.
+        """
+        queues = self.mqueue[i]
+        if cell is not None:
+            queues[cell['cls']].append(cell)
+            self.stored[i] += 1
+        if leave:
+            head = self.current[i]
+            assert head is not None, f'input {i}: head leaves with none current'
+            assert queues[head['cls']][0] is head['cell']
+            queues[head['cls']].popleft()
+            self.stored[i] -= 1
+            self.last_class[i] = head['cls']
+            self.current[i] = None
+        if self.current[i] is None:
+            head = self._successor(i, self.last_class[i], groups, skip_first=False)
+            if head is not None:
+                self.last_fanout[i][head['cls']] = head['fanout']
+            self.current[i] = head
+        head = self.current[i]
+        self.next[i] = (None if head is None
+                        else self._successor(i, head['cls'], groups, skip_first=True))
+
+    def _successor(self, i, last, groups, skip_first):
+        """Head that the class order after class last makes current."""
+        queues = self.mqueue[i]
+        for step in range(1, NUM_CLASSES + 1):
+            cls = (last + step) % NUM_CLASSES
+            position = 1 if skip_first and cls == last else 0
+            if len(queues[cls]) > position:
+                cell = queues[cls][position]
+                if cell['cont']:
+                    fanout = self.last_fanout[i][cls]
+                else:
+                    fanout = groups[cell['group']] & ((1 << self.ports) - 1)
+                return {'cell': cell, 'cls': cls, 'fanout': fanout, 'slot': cell['slot']}
+        return None
 
     def head_ts(self, i, j):
         heads = [queue[0] for queue in self.fifo[i][j] if queue]
@@ -318,6 +399,119 @@ class BufferManagers:
         return None
 
 
+def port_bits(mask, ports):
+    return np.array([(mask >> p) & 1 for p in range(ports)], bool)
+
+
+class Fill:
+    """Residuals, release, reservations, edge drop, round and multicast fanout."""
+
+    def __init__(self, ports):
+        self.ports = ports
+        self.residual = np.zeros((ports, ports), bool)
+        self.loaded = np.zeros(ports, bool)
+        self.grant_pointer = np.zeros(ports, np.int64)
+        self.accept_pointer = np.zeros(ports, np.int64)
+        self.mcast_pointer = np.zeros(ports, np.int64)
+
+    def run(self, chosen, avail, credit, config, heads, slot_count):
+        """Grants of one computation.
+
+        heads holds the current multicast head of every input (None or a dict
+        with 'fanout' and the absolute enqueue 'slot'), and slot_count is the
+        absolute slot counter T of the slot after the computation.
+        """
+        n = self.ports
+        rows = np.arange(n)
+        chosen = np.asarray(chosen, np.int64)
+        in_en = port_bits(config['in_en'], n)
+        out_en = port_bits(config['out_en'], n)
+        credited = np.asarray(credit) > 0
+        nonzero = np.asarray(avail) > 0
+        valid = np.array([head is not None for head in heads], bool)
+        age = np.array([0 if head is None else min(slot_count - head['slot'], AGE_MAX)
+                        for head in heads], np.int64)
+
+        # Residuals
+        for i in np.flatnonzero(valid & ~self.loaded):
+            self.residual[i] = port_bits(heads[i]['fanout'], n)
+            self.loaded[i] = True
+        self.residual &= out_en[None, :]
+        holding = self.residual.any(axis=1)
+
+        # Release
+        released = in_en & valid & ~holding
+
+        # Aged heads and reservations
+        aged = in_en & valid & holding & (age >= config['mc_age_threshold'])
+        reservation = self.residual & aged[:, None] & credited[None, :]
+        reserving = reservation.any(axis=1)
+        reserved = reservation.any(axis=0)
+
+        # Edge drop
+        kept = (in_en & ~released & ~reserving & out_en[chosen] & credited[chosen]
+                & ~reserved[chosen] & nonzero[rows, chosen])
+        unicast = np.where(kept, chosen, -1)
+        stolen = (in_en & ~released & ~reserving & out_en[chosen] & credited[chosen]
+                  & reserved[chosen] & nonzero[rows, chosen])
+        preempted = released & out_en[chosen] & credited[chosen] & nonzero[rows, chosen]
+
+        # Request, grant, accept
+        free_input = in_en & ~kept & ~released & ~reserving
+        matched_output = np.zeros(n, bool)
+        matched_output[chosen[kept]] = True
+        free_output = out_en & credited & ~matched_output & ~reserved
+        request = free_input[:, None] & free_output[None, :] & nonzero
+        grant_rank = np.where(request, (rows[:, None] - self.grant_pointer[None, :]) % n, n)
+        granting = request.any(axis=0)
+        offer = np.zeros((n, n), bool)
+        offer[grant_rank.argmin(axis=0)[granting], rows[granting]] = True
+        accept_rank = np.where(offer, (rows[None, :] - self.accept_pointer[:, None]) % n, n)
+        accepting = offer.any(axis=1)
+        accepted = accept_rank.argmin(axis=1)
+        for i in np.flatnonzero(accepting):
+            j = int(accepted[i])
+            unicast[i] = j
+            self.grant_pointer[j] = (i + 1) % n
+            self.accept_pointer[i] = (j + 1) % n
+
+        # Multicast fanout, aged heads first
+        granted_output = np.zeros(n, bool)
+        granted_output[unicast[unicast >= 0]] = True
+        remaining = out_en & credited & ~granted_output
+        candidate = in_en & valid & holding & ~released & (unicast < 0)
+        hold = self.residual & candidate[:, None] & remaining[None, :]
+        rank = (rows[:, None] - self.mcast_pointer[None, :]) % n + np.where(aged, 0, n)[:, None]
+        rank = np.where(hold, rank, 2 * n)
+        served = hold.any(axis=0)
+        copies = np.zeros((n, n), bool)
+        winner = rank.argmin(axis=0)
+        copies[winner[served], rows[served]] = True
+        self.mcast_pointer[served] = (winner[served] + 1) % n
+
+        # Residual update
+        multicast = copies.any(axis=1)
+        self.residual &= ~copies
+        free = multicast & ~self.residual.any(axis=1)
+        self.loaded &= ~(free | released)
+
+        kind = np.where(unicast >= 0, GRANT_UNICAST,
+                        np.where(multicast, GRANT_MULTICAST,
+                                 np.where(released, GRANT_RELEASE, GRANT_NONE)))
+        return {
+            'grants': [None if j < 0 else int(j) for j in unicast],
+            'kind': [int(x) for x in kind],
+            'free': [int(x) for x in free],
+            'copies': [int(sum(1 << int(j) for j in np.flatnonzero(row))) for row in copies],
+            'round': int(accepting.sum()),
+            'aged': int(aged.sum()),
+            'reserved': int(reserved.sum()),
+            'stolen': int(stolen.sum()),
+            'preempted': int(preempted.sum()),
+            'creditless_aged': int((aged & ~reserving).sum()),
+        }
+
+
 class SchedulerModel:
     """Ledger, snapshots, candidates, argmax and fill of mps_sched."""
 
@@ -336,6 +530,8 @@ class SchedulerModel:
         self.snapshot = np.zeros((ports, ports), np.int64)
         self.previous_grants = [None] * ports
         self.random_matching = list(self.identity)
+        self.fill = Fill(ports)
+        self.heads = [None] * ports
 
     def ledger_update(self, slot, enq, deq, grants, returns, config):
         for i, event in enumerate(enq):
@@ -384,15 +580,10 @@ class SchedulerModel:
                 chosen_index = index
         chosen = candidates[chosen_index]
 
-        # Fill against ledger k
-        config = self.config
-        avail = self.occ - self.gif
-        grants = [None] * ports
-        for i in range(ports):
-            j = chosen[i]
-            if ((config['in_en'] >> i) & 1 and (config['out_en'] >> j) & 1
-                    and avail[i, j] > 0 and self.credit[j] > 0):
-                grants[i] = j
+        # Fill against ledger k and the heads after the update of slot k
+        fill = self.fill.run(chosen, self.occ - self.gif, self.credit, self.config,
+                             self.heads, slot + 1)
+        grants = fill['grants']
 
         result = {
             'candidates': candidates, 'sums': sums, 'raw_sums': raw_sums,
@@ -400,7 +591,7 @@ class SchedulerModel:
             'corrected_valid': corrected_valid, 'corrected_output': corrected_output,
             'corrected_weight': corrected_weight, 'grants': grants,
             'held_zero_credit': any(self.credit[j] == 0 for j in self.held),
-            'pairings': list(self.pairings),
+            'pairings': list(self.pairings), 'fill': fill,
         }
         self.start = self.held
         self.held = list(chosen)
@@ -420,19 +611,51 @@ class SchedulerModel:
             self.searchers.advance()
 
 
-def make_arrivals(args, rng, ports, slots):
-    """Per-slot offered cells (output, class) or None per input."""
+def make_arrivals(args, rng, ports, slots, timeline=None):
+    """Per-slot offered cells per input: None, a unicast cell (output, class)
+    or a multicast cell {'cls', 'group', 'cont'}.
+
+    A multicast packet takes the next 1 to --mcast-cells arrivals of its input,
+    so its cells follow each other in the class queue. A packet to a group
+    whose mask is zero in its first slot is dropped, as at the ingress.
+    """
     offered = []
     hot = args.hot % ports
+    mcast_rate = args.mcast_rate
+    mcast_inputs = parse_int(args.mcast_inputs) if args.mcast_inputs else (1 << ports) - 1
+    groups = sorted(int(item.split('=')[0]) for item in args.groups.split(',')) \
+        if args.groups else [0]
+    packet = [None] * ports
     for slot in range(slots):
         row = []
         draw = rng.random(ports)
         pick = rng.random(ports)
         classes = rng.integers(0, NUM_CLASSES, ports)
         dests = rng.integers(0, ports, ports)
+        if mcast_rate > 0:
+            mcast_draw = rng.random(ports)
+            mcast_group = rng.integers(0, len(groups), ports)
+            mcast_cells = rng.integers(1, args.mcast_cells + 1, ports)
+            table = timeline.line(slot)['value']['groups']
         for i in range(ports):
             if draw[i] >= args.load:
                 row.append(None)
+                continue
+            if mcast_rate > 0 and packet[i] is None and (mcast_inputs >> i) & 1 \
+                    and mcast_draw[i] < mcast_rate:
+                group = groups[int(mcast_group[i])]
+                if table[group] == 0:
+                    row.append(None)
+                    continue
+                packet[i] = {'cls': int(classes[i]) if args.classes == 'all' else int(args.classes),
+                             'group': group, 'left': int(mcast_cells[i]), 'cont': 0}
+            if packet[i] is not None:
+                state = packet[i]
+                row.append({'cls': state['cls'], 'group': state['group'], 'cont': state['cont']})
+                state['cont'] = 1
+                state['left'] -= 1
+                if state['left'] == 0:
+                    packet[i] = None
                 continue
             if args.traffic == 'uniform':
                 j = int(dests[i])
@@ -497,11 +720,11 @@ def make_egress(args, rng, ports, slots):
 
 def run_scheduler(args, ports, slots, rng, sink=None):
     events = parse_events(args.event, slots)
-    timeline = ConfigTimeline(ports, slots, events)
+    timeline = ConfigTimeline(ports, slots, events, parse_groups(args.groups, ports))
     if args.mode == 'quality':
         offered = harness_arrivals(args, ports, slots)
     else:
-        offered = make_arrivals(args, rng, ports, slots)
+        offered = make_arrivals(args, rng, ports, slots, timeline)
     drain, return_phase = make_egress(args, rng, ports, slots)
     cells_cap = args.cells or CELLS_PER_INPUT[ports]
 
@@ -513,11 +736,16 @@ def run_scheduler(args, ports, slots, rng, sink=None):
     egress_count = np.zeros(ports, np.int64)
     late_returns = np.zeros(ports, np.int64)
     presented = [None] * ports
-    grant_history = []
+    presented_fill = {'kind': [GRANT_NONE] * ports, 'free': [0] * ports, 'copies': [0] * ports}
+    select_history = []
     records = []
     stats = {'offered': 0, 'accepted': 0, 'refused': 0, 'served': 0, 'null': 0,
              'r1_flips': 0, 'chosen_random': 0, 'chosen_searcher': 0, 'ties': 0,
-             'tie_nonzero': 0, 'creditless_held_lost': 0, 'grants': 0}
+             'tie_nonzero': 0, 'creditless_held_lost': 0, 'grants': 0,
+             'mc_offered': 0, 'mc_accepted': 0, 'mc_grants': 0, 'mc_copies': 0,
+             'mc_free': 0, 'releases': 0, 'round_grants': 0, 'aged_heads': 0,
+             'reserved_outputs': 0, 'reserved_from_matching': 0,
+             'release_while_matched': 0, 'creditless_aged': 0, 'group_changed_in_packet': 0}
 
     for slot in range(slots + 3):
         line = timeline.line(slot)
@@ -546,13 +774,21 @@ def run_scheduler(args, ports, slots, rng, sink=None):
         # Buffer manager: enqueue, dequeue of the previous grant, events
         arrivals = [None] * ports
         enq_edges = [None] * ports
+        mcast_cells = [None] * ports
         for i in range(ports):
             cell = offered[slot][i] if in_range else None
             if cell is None:
                 continue
             stats['offered'] += 1
+            stats['mc_offered'] += isinstance(cell, dict)
             if bm.stored[i] >= cells_cap:
                 stats['refused'] += 1
+                continue
+            if isinstance(cell, dict):
+                stats['mc_accepted'] += 1
+                stats['accepted'] += 1
+                arrivals[i] = cell
+                mcast_cells[i] = dict(cell, slot=slot)
                 continue
             j, cls = cell
             stats['accepted'] += 1
@@ -585,6 +821,22 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 bm.pending[i] = (j, bm.pick(i, j, ledger_config['class_weight']))
                 stats['grants'] += 1
 
+        # Multicast heads after the update, and the credits of multicast copies
+        for i in range(ports):
+            kind = presented_fill['kind'][i]
+            leave = kind == GRANT_RELEASE or (kind == GRANT_MULTICAST and presented_fill['free'][i])
+            before = bm.current[i]
+            bm.multicast_update(i, mcast_cells[i], leave, ledger_config['groups'])
+            head = bm.current[i]
+            if (head is not None and head is not before and head['cell']['cont']
+                    and head['fanout'] != ledger_config['groups'][head['cell']['group']]):
+                stats['group_changed_in_packet'] += 1
+            for j in range(ports):
+                if (presented_fill['copies'][i] >> j) & 1:
+                    sched.credit[j] -= 1
+        sched.heads = list(bm.current)
+        heads = [(bm.current[i], bm.next[i]) for i in range(ports)]
+
         # Ledger, snapshot k + 1 and computation k
         next_snapshot = sched.ledger_update(slot, enq, deq, presented, returns, ledger_config)
         snapshot = sched.snapshot
@@ -601,6 +853,18 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 stats['r1_flips'] += 1
             if result['held_zero_credit']:
                 stats['creditless_held_lost'] += 1
+        fill = result['fill']
+        if in_range:
+            stats['round_grants'] += fill['round']
+            stats['aged_heads'] += fill['aged']
+            stats['reserved_outputs'] += fill['reserved']
+            stats['reserved_from_matching'] += fill['stolen']
+            stats['release_while_matched'] += fill['preempted']
+            stats['creditless_aged'] += fill['creditless_aged']
+            stats['mc_grants'] += fill['kind'].count(GRANT_MULTICAST)
+            stats['releases'] += fill['kind'].count(GRANT_RELEASE)
+            stats['mc_free'] += sum(fill['free'])
+            stats['mc_copies'] += sum(bin(mask).count('1') for mask in fill['copies'])
         rivals = [c for c in range(1, len(sums)) if sums[c] == sums[0]]
         if chosen_index == 0 and rivals:
             stats['ties'] += 1
@@ -609,19 +873,25 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 stats['tie_nonzero'] += 1
 
         # Crossbar selects of this slot and egress arrivals
-        xsel = [None] * ports
-        if slot >= 2:
-            for i, j in enumerate(grant_history[slot - 2]):
-                if j is not None:
-                    xsel[j] = i
+        xsel = select_history[slot - 2] if slot >= 2 else [None] * ports
         for j in range(ports):
             if xsel[j] is not None:
                 egress_count[j] += 1
         assert (egress_count <= EGRESS_FIFO_CELLS).all(), f'egress overflow in slot {slot}'
 
-        grant_history.append(list(presented))
+        selects = [None] * ports
+        for i in range(ports):
+            if presented[i] is not None:
+                selects[presented[i]] = i
+            for j in range(ports):
+                if (presented_fill['copies'][i] >> j) & 1:
+                    assert selects[j] is None, f'two grants of output {j} in slot {slot}'
+                    selects[j] = i
+        select_history.append(selects)
         record = {
             'arrivals': arrivals, 'enq': enq, 'deq': deq, 'grants': list(presented),
+            'grant_kind': list(presented_fill['kind']), 'grant_free': list(presented_fill['free']),
+            'heads': heads,
             'xsel': xsel, 'snapshot': snapshot, 'result': result, 'line': line,
             'credit_events': credit_events, 'stored': int(bm.stored.sum()),
             'offered': sum(cell is not None for cell in offered[slot]) if in_range else 0,
@@ -631,6 +901,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
         elif in_range:
             sink(slot, record)
         presented = result['grants']
+        presented_fill = fill
         sched.end_of_slot(line['seed_load'], line['value']['rnd_seed'],
                           line['value']['search_seed'])
 
@@ -662,7 +933,14 @@ def config_word(line):
     word |= line['seed_phase'] << 173
     word |= value['rnd_seed'] << 176
     word |= value['search_seed'] << 208
+    word |= value['mc_age_threshold'] << 240
     return word
+
+
+def head_word(head, ports):
+    if head is None:
+        return 0
+    return 1 | (head['cls'] << 1) | ((head['slot'] % TS_MOD) << 16) | (head['fanout'] << 64)
 
 
 def write_sched_vectors(run, out):
@@ -679,13 +957,20 @@ def write_sched_vectors(run, out):
     egress = []
     grants = []
     xsel = []
+    mchead = []
     snapshot = []
     compute = []
     compute_row = []
     for slot, record in enumerate(records):
         for i in range(ports):
             cell = record['arrivals'][i]
-            arrivals.append(0 if cell is None else 1 | (cell[1] << 1) | (cell[0] << 8))
+            if cell is None:
+                arrivals.append(0)
+            elif isinstance(cell, dict):
+                arrivals.append(1 | (cell['cls'] << 1) | (1 << 3) | (cell['cont'] << 4)
+                                | (cell['group'] << 8))
+            else:
+                arrivals.append(1 | (cell[1] << 1) | (cell[0] << 8))
             word = 0
             if record['enq'][i] is not None:
                 j, head = record['enq'][i]
@@ -695,7 +980,10 @@ def write_sched_vectors(run, out):
                 word |= (1 << 32) | (null << 33) | (j << 40) | (head << 48)
             qevt.append(word)
             grant = record['grants'][i]
-            grants.append(0 if grant is None else 0x100 | grant)
+            grants.append((0 if grant is None else grant) | (record['grant_kind'][i] << 8)
+                          | (record['grant_free'][i] << 12))
+            current, following = record['heads'][i]
+            mchead.append(head_word(current, ports) | (head_word(following, ports) << 128))
         for j in range(ports):
             word = int(run['phase'][slot, j]) | (int(run['drain'][slot, j]) << 3)
             word |= record['credit_events'][j] << 4
@@ -723,6 +1011,7 @@ def write_sched_vectors(run, out):
     hex_lines(os.path.join(out, 'egress.hex'), egress, 2)
     hex_lines(os.path.join(out, 'grant.hex'), grants, 4)
     hex_lines(os.path.join(out, 'xsel.hex'), xsel, 4)
+    hex_lines(os.path.join(out, 'mchead.hex'), mchead, 64)
     hex_lines(os.path.join(out, 'snapshot.hex'), snapshot, 2 * ports)
     hex_lines(os.path.join(out, 'compute.hex'), compute, 64)
     hex_lines(os.path.join(out, 'compute_row.hex'), compute_row, 32)
@@ -995,6 +1284,9 @@ def build_parser():
     parser.add_argument('--format-error-rate', type=float, default=0.0)
     parser.add_argument('--dest-error-rate', type=float, default=0.0)
     parser.add_argument('--mcast-rate', type=float, default=0.0)
+    parser.add_argument('--mcast-cells', type=int, default=1)
+    parser.add_argument('--mcast-inputs', default='')
+    parser.add_argument('--groups', default='', metavar='G=HEX,...')
     parser.add_argument('--disable-output', default='')
     return parser
 

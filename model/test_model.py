@@ -244,8 +244,10 @@ def test_argmax_tie_keeps_held_and_fill_rules():
     sched.random_matching = [1, 0, 3, 2]
     result = sched.compute(0, weights)
     assert result['sums'] == [4, 4] and result['chosen_index'] == 0
-    # Identity: input 0 disabled, edge (2, 2) empty, output 3 without credit
-    assert result['grants'] == [None, 1, None, None]
+    # Identity: input 0 disabled, edge (2, 2) empty, output 3 without credit.
+    # Inputs 2 and 3 are free and take outputs 0 and 2 in the round.
+    assert result['grants'] == [None, 1, 0, 2]
+    assert result['fill']['kind'] == [0, 1, 1, 1]
 
 
 def test_corrected_weights_replace_granted_edges():
@@ -264,6 +266,198 @@ def test_corrected_weights_replace_granted_edges():
     assert result['sums'] == [0, 4] and result['chosen_index'] == 1
     assert result['corrected_valid'] == [1, 1, 1, 1]
     assert result['corrected_weight'] == [0, 0, 0, 0]
+
+# =============================================================================
+# Fill: residuals, release, reservations, round and multicast fanout
+# =============================================================================
+
+
+def _head(fanout, slot=0):
+    return {'fanout': fanout, 'slot': slot}
+
+
+def _fill_run(fill, chosen, avail, heads, credit=(64, 64, 64, 64), slot_count=1, **config):
+    changes = {'mc_age_threshold': 0x400}
+    changes.update(config)
+    return fill.run(chosen, np.array(avail), np.array(credit), _config(4, **changes),
+                    heads, slot_count)
+
+
+def test_fill_release_and_dropped_outputs():
+    fill = model.Fill(4)
+    avail = [[1, 0, 0, 0], [0, 1, 0, 0], [0, 0, 0, 0], [0, 0, 0, 0]]
+    heads = [None, _head(0b0100), None, None]
+    # Output 2 disabled empties the residual of input 1, which is released
+    # and loses its open edge (1, 1)
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, out_en=0b1011)
+    assert result['kind'] == [1, 3, 0, 0]
+    assert result['grants'] == [0, None, None, None]
+    assert result['copies'] == [0, 0, 0, 0] and not fill.loaded[1]
+    # A release of a disabled input is not given
+    fill = model.Fill(4)
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, out_en=0b1011, in_en=0b1101)
+    assert result['kind'] == [1, 0, 0, 0]
+    # An output dropped from a residual stays dropped once enabled again
+    fill = model.Fill(4)
+    heads = [None, _head(0b0110), None, None]
+    result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads,
+                       credit=(64, 0, 64, 64), out_en=0b1011)
+    assert result['kind'] == [0, 0, 0, 0] and list(fill.residual[1]) == [0, 1, 0, 0]
+    result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads)
+    assert result['kind'] == [0, 2, 0, 0] and result['copies'] == [0, 0b0010, 0, 0]
+    assert result['free'] == [0, 1, 0, 0] and not fill.loaded[1]
+
+
+def test_fill_aged_head_takes_reserved_outputs():
+    fill = model.Fill(4)
+    fill.mcast_pointer[3] = 3
+    avail = np.ones((4, 4), int)
+    # Input 0 is aged (age 20 against 10) and reserves outputs 1 and 3 that
+    # the identity gives to inputs 1 and 3. Input 3 holds output 3 as well but
+    # is younger and comes first in the order of m(3).
+    heads = [_head(0b1010, slot=1), None, None, _head(0b1000, slot=15)]
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, slot_count=21, mc_age_threshold=10)
+    assert result['aged'] == 1 and result['reserved'] == 2 and result['stolen'] == 2
+    # Inputs 1 and 3 lose their edges, only output 0 is free and g(0) = 0
+    # gives it to input 1
+    assert result['grants'] == [None, 0, 2, None]
+    assert result['kind'] == [2, 1, 1, 0]
+    assert result['copies'] == [0b1010, 0, 0, 0] and result['free'] == [1, 0, 0, 0]
+    assert list(fill.mcast_pointer) == [0, 1, 0, 1]
+    assert list(fill.grant_pointer) == [2, 0, 0, 0]
+    assert list(fill.accept_pointer) == [0, 1, 0, 0]
+    assert list(fill.residual[3]) == [0, 0, 0, 1] and fill.loaded[3]
+
+
+def test_fill_aged_head_without_credit_reserves_nothing():
+    fill = model.Fill(4)
+    avail = np.eye(4, dtype=int)
+    heads = [_head(0b0110), None, None, None]
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, credit=(64, 0, 0, 64),
+                       slot_count=50, mc_age_threshold=10)
+    assert result['aged'] == 1 and result['reserved'] == 0 and result['creditless_aged'] == 1
+    assert result['grants'] == [0, None, None, 3]
+    assert result['kind'] == [1, 0, 0, 1]
+    # One credit at output 2 makes it reserve output 2 and drop its edge
+    fill = model.Fill(4)
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, credit=(64, 0, 1, 64),
+                       slot_count=50, mc_age_threshold=10)
+    assert result['kind'] == [2, 0, 0, 1] and result['copies'][0] == 0b0100
+    assert result['free'] == [0, 0, 0, 0] and list(fill.residual[0]) == [0, 1, 0, 0]
+
+
+def test_fill_head_age_saturates():
+    fill = model.Fill(4)
+    heads = [_head(0b0010, slot=0), None, None, None]
+    avail = np.eye(4, dtype=int)
+    # 65,541 slots wrap to 5 modulo 2^16 but the age is held at 65,535
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, slot_count=65541,
+                       mc_age_threshold=0xFFFF)
+    assert result['aged'] == 1 and result['kind'] == [2, 0, 1, 1]
+    fill = model.Fill(4)
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, slot_count=65534,
+                       mc_age_threshold=0xFFFF)
+    assert result['aged'] == 0 and result['kind'] == [1, 1, 1, 1]
+
+
+def test_fill_round_grant_and_pointers():
+    fill = model.Fill(4)
+    fill.grant_pointer[1] = 2
+    avail = [[0, 1, 1, 0], [1, 0, 1, 0], [0, 0, 1, 0], [0, 1, 0, 0]]
+    # Input 2 keeps (2, 2). Output 1 has requests from inputs 0 and 3 and
+    # g(1) = 2 grants input 3. Output 0 grants input 1.
+    result = _fill_run(fill, [0, 1, 2, 3], avail, [None] * 4)
+    assert result['grants'] == [None, 0, 2, 1] and result['round'] == 2
+    assert list(fill.grant_pointer) == [2, 0, 0, 0]
+    assert list(fill.accept_pointer) == [0, 1, 0, 2]
+    # Input 0 is granted outputs 1 and 3 and a(0) = 2 accepts output 3. The
+    # grant of output 1 is not accepted, so g(1) stays.
+    fill = model.Fill(4)
+    fill.accept_pointer[0] = 2
+    fill.grant_pointer[1] = 3
+    avail = [[0, 1, 0, 1], [0, 0, 0, 0], [0, 0, 1, 0], [0, 0, 0, 0]]
+    result = _fill_run(fill, [0, 1, 2, 3], avail, [None] * 4)
+    assert result['grants'] == [3, None, 2, None]
+    assert list(fill.grant_pointer) == [0, 3, 0, 1]
+    assert list(fill.accept_pointer) == [0, 0, 0, 0]
+
+
+def test_fill_fanout_split_over_two_slots():
+    fill = model.Fill(4)
+    heads = [_head(0b1110, slot=3), None, None, None]
+    avail = np.zeros((4, 4), int)
+    avail[1, 1] = 1
+    # Slot one: output 1 is kept by input 1, outputs 2 and 3 go to the head
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, slot_count=5)
+    assert result['kind'] == [2, 1, 0, 0] and result['copies'][0] == 0b1100
+    assert result['free'] == [0, 0, 0, 0] and list(fill.residual[0]) == [0, 1, 0, 0]
+    assert list(fill.mcast_pointer) == [0, 0, 1, 1]
+    # Slot two: output 1 remains and the residual empties with free set
+    result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads, slot_count=6)
+    assert result['kind'] == [2, 0, 0, 0] and result['copies'][0] == 0b0010
+    assert result['free'] == [1, 0, 0, 0] and not fill.loaded[0]
+    # Slot three: the next head is loaded from its own fanout
+    heads = [_head(0b0001, slot=4), None, None, None]
+    result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads, slot_count=7)
+    assert result['copies'][0] == 0b0001 and result['free'][0] == 1
+
+
+def test_fill_multicast_pointer_order():
+    fill = model.Fill(4)
+    fill.mcast_pointer[2] = 2
+    heads = [_head(0b0100), None, _head(0b0100), _head(0b0100)]
+    zero = np.zeros((4, 4), int)
+    order = []
+    for _ in range(3):
+        result = _fill_run(fill, [0, 1, 2, 3], zero, heads)
+        order.append(result['kind'].index(2))
+        heads[order[-1]] = None
+    assert order == [2, 3, 0]
+
+
+# =============================================================================
+# Buffer manager multicast heads
+# =============================================================================
+
+
+def _mcell(cls, group, cont, slot):
+    return {'cls': cls, 'group': group, 'cont': cont, 'slot': slot}
+
+
+def test_multicast_heads_class_order_and_fanout():
+    bm = model.BufferManagers(4)
+    groups = [0] * model.NUM_GROUPS
+    groups[5] = 0b0110
+    groups[9] = 0b1001
+    # A cell enqueued into empty queues is current at the end of its slot
+    bm.multicast_update(0, _mcell(1, 5, 0, 10), False, groups)
+    assert bm.current[0]['fanout'] == 0b0110 and bm.next[0] is None
+    # A continuation cell of class 1 inherits, one of class 2 opens with group 9
+    bm.multicast_update(0, _mcell(1, 9, 1, 11), False, groups)
+    assert bm.next[0]['cls'] == 1 and bm.next[0]['fanout'] == 0b0110
+    bm.multicast_update(0, _mcell(2, 9, 0, 12), False, groups)
+    # The next head follows the class order after class 1
+    assert bm.next[0]['cls'] == 2 and bm.next[0]['fanout'] == 0b1001
+    # A group write between the cells of a packet leaves the continuation
+    # cell with the latched fanout
+    groups[5] = 0b1111
+    bm.multicast_update(0, None, True, groups)
+    assert bm.current[0]['cls'] == 2 and bm.current[0]['slot'] == 12
+    assert bm.next[0]['cls'] == 1 and bm.next[0]['fanout'] == 0b0110
+    bm.multicast_update(0, None, True, groups)
+    assert bm.current[0]['cls'] == 1 and bm.current[0]['fanout'] == 0b0110
+    bm.multicast_update(0, None, True, groups)
+    assert bm.current[0] is None and bm.stored[0] == 0
+    # After reset class 0 comes first, and the head latches the table of the
+    # update in which it becomes current
+    bm = model.BufferManagers(4)
+    bm.multicast_update(1, _mcell(3, 5, 0, 1), False, groups)
+    bm.multicast_update(1, _mcell(0, 9, 0, 2), False, groups)
+    assert bm.current[1]['cls'] == 3 and bm.next[1]['cls'] == 0
+    groups[9] = 0b0001
+    bm.multicast_update(1, None, True, groups)
+    assert bm.current[1]['cls'] == 0 and bm.current[1]['fanout'] == 0b0001
+
 
 # =============================================================================
 # Searchers
@@ -471,11 +665,21 @@ def _summary(folder):
     return values
 
 
-def test_single_cell_queues_need_corrections():
+def test_single_cell_queues_go_to_the_round():
+    # The fill sees a cell in the ledger of its enqueue slot, one slot before
+    # any snapshot, so the round serves nearly every single-cell queue
     folder = _run(['--mode', 'sched', '--ports', '16', '--traffic', 'single',
                    '--load', '0.95', '--slots', '400', '--seed', '2'])
     stats = _summary(folder)
-    assert stats['r1_flips'] > 0
+    assert stats['round_grants'] > 0.9 * stats['grants']
+    assert stats['null'] == 0
+
+
+def test_uniform_traffic_needs_corrections():
+    folder = _run(['--mode', 'sched', '--ports', '16', '--traffic', 'uniform',
+                   '--load', '0.9', '--slots', '400', '--seed', '2'])
+    stats = _summary(folder)
+    assert stats['r1_flips'] > 0 and stats['round_grants'] > 0
     assert stats['null'] == 0
 
 
@@ -487,6 +691,39 @@ def test_scheduler_run_conserves_cells():
     assert stats['served'] <= stats['accepted'] and stats['served'] > 0
     lines = open(os.path.join(folder, 'snapshot.hex')).read().split()
     assert len(lines) == 600 * 8 and all(int(x, 16) == 0 for x in lines[:8])
+
+
+def test_multicast_run_delivers_every_fanout_once():
+    run = _scheduler_records(['--mode', 'sched', '--ports', '8', '--traffic', 'uniform',
+                              '--load', '0.6', '--slots', '800', '--seed', '5',
+                              '--stall-prob', '0.1', '--mcast-rate', '0.05',
+                              '--mcast-cells', '4', '--groups', '0=ff,1=81,2=0c,3=70',
+                              '--event', '0:0:mc_age_threshold=20',
+                              '--event', '300:2:group1=3'])
+    stats = run['stats']
+    assert stats['mc_free'] > 100 and stats['reserved_outputs'] > 0
+    assert stats['round_grants'] > 0 and stats['group_changed_in_packet'] > 0
+    gathered = [0] * 8
+    for k, record in enumerate(run['records']):
+        fill = record['result']['fill']
+        for i in range(8):
+            head = record['heads'][i][0]
+            copies = fill['copies'][i]
+            assert gathered[i] & copies == 0
+            gathered[i] |= copies
+            if copies:
+                assert head is not None and copies & ~head['fanout'] == 0
+            if fill['free'][i]:
+                assert gathered[i] == head['fanout'], (k, i)
+                gathered[i] = 0
+            if k + 1 < len(run['records']):
+                after = run['records'][k + 1]
+                assert after['grant_kind'][i] == fill['kind'][i]
+                for j in range(8):
+                    selected = run['records'][k + 3]['xsel'][j] if k + 3 < 800 else None
+                    if (copies >> j) & 1 and k + 3 < 800:
+                        assert selected == i
+    assert stats['mc_free'] + stats['releases'] <= stats['mc_accepted']
 
 
 def test_stalled_output_loses_credit():
