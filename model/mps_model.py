@@ -839,6 +839,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
 
         # Ledger, snapshot k + 1 and computation k
         next_snapshot = sched.ledger_update(slot, enq, deq, presented, returns, ledger_config)
+        credit_zero = [int(c == 0) for c in sched.credit]
         snapshot = sched.snapshot
         result = sched.compute(slot, next_snapshot)
 
@@ -893,7 +894,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
             'grant_kind': list(presented_fill['kind']), 'grant_free': list(presented_fill['free']),
             'heads': heads,
             'xsel': xsel, 'snapshot': snapshot, 'result': result, 'line': line,
-            'credit_events': credit_events, 'stored': int(bm.stored.sum()),
+            'credit_events': credit_events, 'credit_zero': credit_zero,
+            'stored': int(bm.stored.sum()),
             'offered': sum(cell is not None for cell in offered[slot]) if in_range else 0,
         }
         if sink is None:
@@ -987,6 +989,7 @@ def write_sched_vectors(run, out):
         for j in range(ports):
             word = int(run['phase'][slot, j]) | (int(run['drain'][slot, j]) << 3)
             word |= record['credit_events'][j] << 4
+            word |= record['credit_zero'][j] << 5
             egress.append(word)
             source = record['xsel'][j]
             xsel.append(0 if source is None else 0x100 | source)

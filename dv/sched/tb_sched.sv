@@ -52,16 +52,18 @@ module tb_sched #(
     .obs    (obs_if)
   );
 
-  // No multicast heads in this harness
+  // Multicast heads as the model's buffer managers present them
+  logic [255:0] head_word [NUM_PORTS];
+
   for (genvar h = 0; h < NUM_PORTS; h++) begin : g_mchead
-    assign mchead_if[h].cur_valid   = 1'b0;
-    assign mchead_if[h].cur_class   = '0;
-    assign mchead_if[h].cur_fanout  = '0;
-    assign mchead_if[h].cur_ts      = '0;
-    assign mchead_if[h].next_valid  = 1'b0;
-    assign mchead_if[h].next_class  = '0;
-    assign mchead_if[h].next_fanout = '0;
-    assign mchead_if[h].next_ts     = '0;
+    assign mchead_if[h].cur_valid   = head_word[h][0];
+    assign mchead_if[h].cur_class   = head_word[h][2:1];
+    assign mchead_if[h].cur_ts      = head_word[h][31:16];
+    assign mchead_if[h].cur_fanout  = head_word[h][64+:NUM_PORTS];
+    assign mchead_if[h].next_valid  = head_word[h][128];
+    assign mchead_if[h].next_class  = head_word[h][130:129];
+    assign mchead_if[h].next_ts     = head_word[h][159:144];
+    assign mchead_if[h].next_fanout = head_word[h][192+:NUM_PORTS];
   end
 
   // --------------------------------------------------------------------------
@@ -77,6 +79,8 @@ module tb_sched #(
   logic [NUM_PORTS-1:0]             credit_ret;
   grant_kind_e                      grant_kind   [NUM_PORTS];
   logic [PORT_W-1:0]                grant_output [NUM_PORTS];
+  logic                             grant_free   [NUM_PORTS];
+  logic [NUM_PORTS-1:0]             no_credit;
 
   for (genvar g = 0; g < NUM_PORTS; g++) begin : g_port
     assign qevt_if[g].enq_valid   = enq_valid[g];
@@ -89,6 +93,8 @@ module tb_sched #(
     assign credit_if[g].ret       = credit_ret[g];
     assign grant_kind[g]          = grant_if[g].kind;
     assign grant_output[g]        = grant_if[g].output_port;
+    assign grant_free[g]          = grant_if[g].free;
+    assign no_credit[g]           = stat_if[g].no_credit;
   end
 
   // --------------------------------------------------------------------------
@@ -101,6 +107,7 @@ module tb_sched #(
   logic [7:0]       egress_mem      [0:ROWS-1];
   logic [15:0]      grant_mem       [0:ROWS-1];
   logic [15:0]      xsel_mem        [0:ROWS-1];
+  logic [255:0]     mchead_mem      [0:ROWS-1];
   logic [ROW_W-1:0] snapshot_mem    [0:ROWS-1];
   logic [255:0]     compute_mem     [0:MAX_SLOTS-1];
   logic [127:0]     compute_row_mem [0:ROWS-1];
@@ -131,6 +138,11 @@ module tb_sched #(
   int          results_this_slot;
   int          checked_results;
   int          checked_grants;
+  int          multicast_grants;
+  int          release_grants;
+  int          no_credit_seen   [NUM_PORTS];
+  int          no_credit_model  [NUM_PORTS];
+  int          no_credit_last   [NUM_PORTS];
   int          latency_min;
   int          latency_max;
   int          latency_count;
@@ -213,6 +225,9 @@ module tb_sched #(
       pick_class[i]     = 0;
       egress_count[i]   = 0;
       egress_arrival[i] = 0;
+      no_credit_seen[i]  = 0;
+      no_credit_model[i] = 0;
+      no_credit_last[i]  = 0;
     end
     for (int k = 0; k < MAX_SLOTS; k++) snap_seen[k] = -1;
     result_count      = 0;
@@ -232,6 +247,7 @@ module tb_sched #(
     cfg_if.age_threshold     = 16'h0400;
     cfg_if.age_boost         = 8'h40;
     cfg_if.mc_age_threshold  = 16'h0400;
+    cfg_if.group_mask        = '0;
     cfg_if.pack_timeout      = 16'h0040;
     cfg_if.rnd_seed          = 32'h2545F491;
     cfg_if.search_seed       = 32'h9E3779B9;
@@ -241,6 +257,7 @@ module tb_sched #(
     deq_null                 = '0;
     credit_ret               = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
+      head_word[i]   = '0;
       enq_output[i]  = PORT_W'($urandom);
       enq_head_ts[i] = TS_W'($urandom);
       deq_output[i]  = PORT_W'($urandom);
@@ -275,8 +292,16 @@ module tb_sched #(
       cfg_if.weight_mode   = weight_mode_e'(line[168]);
       cfg_if.rnd_seed      = line[207:176];
       cfg_if.search_seed   = line[239:208];
+      cfg_if.mc_age_threshold = line[255:240];
     end
     cfg_if.seed_load = line[172] && (phase == int'(line[175:173]));
+
+    // Multicast heads after the update of the slot, from phase 7 on
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (phase == SLOT_CYCLES - 1) head_word[i] = mchead_mem[slot * NUM_PORTS + i];
+      else if (slot == 0) head_word[i] = '0;
+      else head_word[i] = mchead_mem[(slot - 1) * NUM_PORTS + i];
+    end
 
     // Egress drain and credit return
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -290,6 +315,10 @@ module tb_sched #(
         if (credit_ret[o] != egress[4])
           env_fail($sformatf("slot %0d output %0d credit return %0b, model %0b",
                              slot, o, credit_ret[o], egress[4]));
+      end
+      if (phase == int'(PHASE_EVENT)) begin
+        no_credit_last[o] = no_credit_model[o];
+        no_credit_model[o] += int'(egress[5]);
       end
     end
 
@@ -312,7 +341,7 @@ module tb_sched #(
       for (int i = 0; i < NUM_PORTS; i++) begin
         row     = slot * NUM_PORTS + i;
         arrival = arrival_mem[row];
-        if (arrival[0]) begin
+        if (arrival[0] && !arrival[3]) begin
           j = int'(arrival[15:8]);
           c = int'(arrival[2:1]);
           stamp_q[i][j][c].push_back(TS_W'(slot));
@@ -363,10 +392,13 @@ module tb_sched #(
     bit          match_next;
     bit          select_ok;
     bit          select_any;
+    grant_kind_e expected_kind;
     int          k;
 
     phase = cycle % SLOT_CYCLES;
     slot  = cycle / SLOT_CYCLES;
+
+    for (int o = 0; o < NUM_PORTS; o++) if (no_credit[o]) no_credit_seen[o]++;
 
     // Snapshot k throughout slot k
     match_now  = 1;
@@ -439,16 +471,17 @@ module tb_sched #(
                        slot, slot - 1));
       checked_grants++;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        row      = slot * NUM_PORTS + i;
-        expected = grant_mem[row];
-        if (expected[8]) begin
-          if (grant_kind[i] != GRANT_UNICAST || grant_output[i] != PORT_W'(expected[7:0]))
-            fail($sformatf("slot %0d input %0d grant %s to %0d, expected unicast to %0d", slot, i,
-                           grant_kind[i].name(), grant_output[i], expected[7:0]));
-        end else if (grant_kind[i] != GRANT_NONE) begin
-          fail($sformatf("slot %0d input %0d grant %s to %0d, expected none", slot, i,
-                         grant_kind[i].name(), grant_output[i]));
-        end
+        row           = slot * NUM_PORTS + i;
+        expected      = grant_mem[row];
+        expected_kind = grant_kind_e'(expected[9:8]);
+        if (grant_kind[i] != expected_kind
+            || (expected_kind == GRANT_UNICAST && grant_output[i] != PORT_W'(expected[7:0]))
+            || (expected_kind == GRANT_MULTICAST && grant_free[i] != expected[12]))
+          fail($sformatf("slot %0d input %0d grant %s to %0d free %0b, expected %s to %0d free %0b",
+                         slot, i, grant_kind[i].name(), grant_output[i], grant_free[i],
+                         expected_kind.name(), expected[7:0], expected[12]));
+        if (expected_kind == GRANT_MULTICAST) multicast_grants++;
+        if (expected_kind == GRANT_RELEASE) release_grants++;
         if (grant_kind[i] == GRANT_UNICAST) begin
           pick_valid[i]  = 1;
           pick_output[i] = int'(grant_output[i]);
@@ -543,6 +576,8 @@ module tb_sched #(
     env_errors  = 0;
     checked_results = 0;
     checked_grants  = 0;
+    multicast_grants = 0;
+    release_grants   = 0;
     latency_min   = 1 << 30;
     latency_max   = -1;
     latency_count = 0;
@@ -571,16 +606,19 @@ module tb_sched #(
       reset_phase = reset_phase % SLOT_CYCLES;
       compute_row_mem[slots * NUM_PORTS - 1] = '1;
       grant_mem[slots * NUM_PORTS - 1]       = '1;
+      mchead_mem[slots * NUM_PORTS - 1]      = '1;
       $readmemh({vector_dir, "/config.hex"}, config_mem);
       $readmemh({vector_dir, "/arrivals.hex"}, arrival_mem);
       $readmemh({vector_dir, "/qevt.hex"}, qevt_mem);
       $readmemh({vector_dir, "/egress.hex"}, egress_mem);
       $readmemh({vector_dir, "/grant.hex"}, grant_mem);
       $readmemh({vector_dir, "/xsel.hex"}, xsel_mem);
+      $readmemh({vector_dir, "/mchead.hex"}, mchead_mem);
       $readmemh({vector_dir, "/snapshot.hex"}, snapshot_mem);
       $readmemh({vector_dir, "/compute.hex"}, compute_mem);
       $readmemh({vector_dir, "/compute_row.hex"}, compute_row_mem);
-      if (compute_row_mem[slots * NUM_PORTS - 1] == '1 || grant_mem[slots * NUM_PORTS - 1] == '1)
+      if (compute_row_mem[slots * NUM_PORTS - 1] == '1 || grant_mem[slots * NUM_PORTS - 1] == '1
+          || mchead_mem[slots * NUM_PORTS - 1] == '1)
         $fatal(1, "TEST FAILED: vector files of %s are short", vector_dir);
 
       drive_reset_values();
@@ -603,6 +641,11 @@ module tb_sched #(
                latency_min, latency_max, latency_count);
       $display("computations won: held %0d, searchers %0d, random %0d", wins[0], searcher_wins,
                wins[RANDOM_INDEX]);
+      $display("multicast grants %0d, release grants %0d", multicast_grants, release_grants);
+      for (int o = 0; o < NUM_PORTS; o++)
+        if (no_credit_seen[o] < no_credit_last[o] || no_credit_seen[o] > no_credit_model[o])
+          fail($sformatf("output %0d: %0d no-credit events, expected %0d (%0d before the last update)",
+                         o, no_credit_seen[o], no_credit_model[o], no_credit_last[o]));
       if (searcher_wins < min_searcher_wins)
         fail($sformatf("%0d computations won by a searcher, the run needs %0d", searcher_wins,
                        min_searcher_wins));
