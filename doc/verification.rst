@@ -11,8 +11,9 @@ runs the scheduler slot by slot with its environment, and the ingress, cell
 packing and egress reassembly packet by packet. It needs Python 3.11 and NumPy.
 The scheduler part is bit-exact to the specification's stage LFSRs and seeds,
 Benes network, searchers with their LFSRs and seeds, weight function, ledger
-timing, corrected weights, argmax, fill, credit rule and class round robin
-(sections 6 to 9). The packet part gives the
+timing, corrected weights, argmax, fill with its request-grant-accept round and
+multicast fanout, credit rule, class round robin and multicast heads (sections
+6 to 9). The packet part gives the
 outcome of every packet (delivered bytes, error flag, order per tid) and the
 statistics counters, which do not depend on timing.
 
@@ -45,7 +46,12 @@ Option                   Default           Meaning
 ``--event``              none              SLOT:PHASE:KEY=HEX, a configuration change (section 1.2)
 ``--format-error-rate``  0                 Share of packets with a format error on a random beat
 ``--dest-error-rate``    0                 Share of packets to a destination the build lacks
-``--mcast-rate``         0                 Share of multicast packets
+``--mcast-rate``         0                 Share of multicast packets, or in the scheduler the share of
+                                           arrivals that start a multicast packet
+``--mcast-cells``        1                 Cells of a multicast packet in the scheduler, drawn from 1 to this
+``--mcast-inputs``       all               Hexadecimal mask of the inputs that send multicast packets
+``--groups``             none              G=HEX,..., group masks written before traffic, and the groups
+                                           that multicast packets are drawn from
 ``--disable-output``     none              Comma-separated outputs disabled before traffic
 ======================== ================= ==========================================================
 
@@ -85,6 +91,21 @@ below. The scheduler testbench implements the same rules on its own.
   flag is set and the FIFO holds a cell, one cell is removed and credit ``ret``
   is high for the single cycle of phase p of slot t.
 
+Multicast cells follow the rules of section 9.1 of the specification. A
+multicast packet takes the next 1 to ``--mcast-cells`` arrivals of its input,
+so its cells are consecutive in one class queue, and only its first cell has
+cont clear. Its group and class are drawn when it starts, and a packet to a
+group whose mask is zero in that slot is dropped, as at the ingress. At the
+update of every slot the buffer manager first enqueues the multicast cell of
+the slot, then removes the current head after a multicast grant with free set
+or a release grant presented in that slot, and then makes a new head current
+in the class order. The group table is the one on the configuration timeline
+at the ledger sample (section 1.2). The fill of computation k works on the
+current heads after the update of slot k, and a head's age is taken from the
+absolute slot count, held at 65,535. Every output of a multicast grant takes
+one credit at the update of its grant slot and receives one crossbar select
+two slots later.
+
 1.2 Configuration timeline
 --------------------------
 
@@ -99,19 +120,25 @@ configuration interface holds the reset values of the registers.
 
 The following table lists the keys of ``--event``.
 
-================== =================== =============================
-Key                Field               Register
-================== =================== =============================
-``in_en``          input_enable        INPUT_ENABLE_LO and _HI
-``out_en``         output_enable       OUTPUT_ENABLE_LO and _HI
-``class_weight``   class_weight        CLASS_WEIGHT
-``weight_mode``    weight_mode         WEIGHT_MODE
-``age_threshold``  age_threshold       AGE_THRESHOLD
-``age_boost``      age_boost           AGE_BOOST
-``rnd_seed``       rnd_seed            RND_SEED
-``search_seed``    search_seed         SEARCH_SEED
-``seed_load``      seed_load           CONTROL.SEED_LOAD
-================== =================== =============================
+====================== =================== =============================
+Key                    Field               Register
+====================== =================== =============================
+``in_en``              input_enable        INPUT_ENABLE_LO and _HI
+``out_en``             output_enable       OUTPUT_ENABLE_LO and _HI
+``class_weight``       class_weight        CLASS_WEIGHT
+``weight_mode``        weight_mode         WEIGHT_MODE
+``age_threshold``      age_threshold       AGE_THRESHOLD
+``age_boost``          age_boost           AGE_BOOST
+``mc_age_threshold``   mc_age_threshold    MC_AGE_THRESHOLD
+``rnd_seed``           rnd_seed            RND_SEED
+``search_seed``        search_seed         SEARCH_SEED
+``seed_load``          seed_load           CONTROL.SEED_LOAD
+``groupG``             group_mask[G]       GROUP_LO[G] and GROUP_HI[G]
+====================== =================== =============================
+
+The multicast age threshold is taken with ledger k, like the enables. The group
+table does not reach ``mps_sched`` and acts only through the heads of the
+model's buffer managers.
 
 1.3 Packet outcome
 ------------------
@@ -136,7 +163,17 @@ the seed and step rules, that the Benes network reaches all 24 permutations at
 four ports, the points of the compression table, both weight modes and the zero
 rules, the held matching winning a tie, the corrected weights, the fill rules,
 the class round robin, and the packet outcome of format errors and disabled
-outputs. For the searchers it checks the seed states (with the forced bit 0 of
+outputs. For the fill it works hand cases at four ports: a release when
+disabled outputs empty a residual (and none for a disabled input), an output
+that stays dropped once enabled again, an aged head that takes two reserved
+outputs from the matching ahead of a younger head first in the order of m(j),
+an aged head whose outputs all lack credit and so reserves nothing, a held age
+of 65,535, round grants with the moves of g(j) and a(i) and a grant that is not
+accepted, and a fanout split over two slots with free. For the multicast heads
+it checks the class order after the last head, the next head, and a group
+write between the cells of a packet. A 16-port multicast run must deliver
+every head's fanout exactly once, with every copy selected two slots after its
+grant. For the searchers it checks the seed states (with the forced bit 0 of
 the reset SEARCH_SEED for searcher 0), the step of taps 31 and 28, hand-worked
 pairing draws and exchanges at four ports (a gain of exactly 0 keeps the pair),
 that a draw is never 0 and covers 1 to N - 1, that no iteration lowers the
@@ -162,13 +199,21 @@ File                Digits     Lines                 Fields
                                                      [143:128] class_weight, [159:144] age_threshold,
                                                      [167:160] age_boost, [168] weight_mode, [171:169] phase
                                                      of the values, [172] seed_load, [175:173] its phase,
-                                                     [207:176] rnd_seed, [239:208] search_seed
-``arrivals.hex``    4          slot, input           [0] cell, [2:1] class, [15:8] output
+                                                     [207:176] rnd_seed, [239:208] search_seed,
+                                                     [255:240] mc_age_threshold
+``arrivals.hex``    4          slot, input           [0] cell, [2:1] class, [3] multicast, [4] cont,
+                                                     [15:8] output or group
 ``qevt.hex``        16         slot, input           [0] enq_valid, [15:8] enq_output, [31:16] enq_head_ts,
                                                      [32] deq_valid, [33] deq_null, [47:40] deq_output,
                                                      [63:48] deq_head_ts
-``egress.hex``      2          slot, output          [2:0] return phase, [3] drain, [4] credit returned
-``grant.hex``       4          slot, input           [8] grant in phase 6, [7:0] output
+``egress.hex``      2          slot, output          [2:0] return phase, [3] drain, [4] credit returned,
+                                                     [5] credit counter zero after the ledger update
+``grant.hex``       4          slot, input           Grant in phase 6: [9:8] kind (0 none, 1 unicast,
+                                                     2 multicast, 3 release), [12] free, [7:0] output
+``mchead.hex``      64         slot, input           Heads after the update of the slot: [0] cur_valid,
+                                                     [2:1] cur_class, [31:16] cur_ts, [127:64]
+                                                     cur_fanout, and the next head at [128] upwards in
+                                                     the same layout
 ``xsel.hex``        4          slot, output          [8] select in phase 0, [7:0] input
 ``snapshot.hex``    2N         slot, input           Snapshot of the slot, weight of output j at [8j+7:8j]
 ``compute.hex``     64         computation           [7:0] chosen index, [16c+31:16c+16] sum of candidate c
@@ -188,7 +233,13 @@ null dequeues, the computations won by a searcher (``chosen_searcher``) and by
 the random candidate (``chosen_random``), ties kept by the held matching, and
 the computations in which the corrected weights reversed the choice of the
 uncorrected ones (``r1_flips``) or a held matching through an output without
-credit lost (``creditless_held_lost``).
+credit lost (``creditless_held_lost``). For the fill it counts round grants,
+multicast grants, copies, grants with free, releases, aged heads, reserved
+outputs, outputs that an aged head reserved from another input's edge of the
+matching (``reserved_from_matching``), releases of inputs whose edge would
+otherwise have been kept (``release_while_matched``), aged heads without
+credit (``creditless_aged``) and continuation cells that became current with
+a fanout that the group table no longer holds (``group_changed_in_packet``).
 
 2.2 Top-level vectors
 ---------------------
@@ -248,7 +299,10 @@ NUM_CANDIDATES of NUM_SEARCHERS + 2 on the observation interface. It stops at
 once when the candidate count of ``meta.hex`` differs. It drives the phase and slot counter itself (both 0 in the first
 cycle after reset, the slot counter incrementing at phase 0), drives the
 configuration interface from ``config.hex``, and plays the buffer managers and
-egresses by the rules of section 1.1 in its own SystemVerilog. Inputs change
+egresses by the rules of section 1.1 in its own SystemVerilog. The multicast
+heads are driven from ``mchead.hex``: the heads after the update of slot s
+from phase 7 of slot s to phase 6 of slot s + 1, and none before the first
+update. The group table on the configuration interface stays zero. Inputs change
 one time unit after the rising edge and outputs are sampled on the falling edge.
 Outside phase 6 the queue-event valids are low and the other event fields carry
 random values. With ``+valid_noise`` the valids are random outside phase 6 as
@@ -276,13 +330,17 @@ Snapshot                       ``obs.snapshot`` equals snapshot k in every cycle
 Computation                    At every ``obs.result_valid``, in order from computation 0: every
                                candidate and its sum, the chosen index and matching, and the
                                corrected valid flags, with output and weight where valid
-Grants                         Kind and output of every input in phase 6 of every slot
+Grants                         Kind of every input in phase 6 of every slot, with the output of a
+                               unicast grant and the free bit of a multicast grant
 Crossbar selects               Valid and input of every output in phase 0 of every slot
 Rate                           Exactly one ``result_valid`` in every slot from slot 1 on, and the
                                result of computation k before the grants of slot k + 1
 Latency                        Cycles from the first cycle that shows snapshot k to the select of
                                computation k, exactly 24
 Egress                         No egress FIFO above 64 cells
+No-credit events               Pulses of ``stat.no_credit`` per output over the run, between the
+                               updates that left the counter at zero before the last slot and all
+                               of them
 Environment                    Queue events and credit returns equal ``qevt.hex`` and ``egress.hex``
 ============================== ==================================================================
 
@@ -298,8 +356,9 @@ Run                Ports Stimulus
 uniform16_s1       16    Uniform traffic at 0.9, 3,000 slots, egress stalls at 5%
 diagonal16_s2      16    Diagonal traffic at 0.95, 3,000 slots, egress stalls at 5%
 uniform64_s3       64    Uniform traffic at 0.9, 1,200 slots, egress stalls at 2%
-single16_s4        16    Traffic single at 0.95, mostly single-cell queues, so the corrected
-                         weights must let a derangement beat the held matching
+single16_s4        16    Traffic single at 0.95, mostly single-cell queues. The fill sees
+                         each cell in the ledger of its enqueue slot, so the round grants
+                         nearly all of them before a snapshot weighs them
 tie16_s5           16    Outputs disabled for 400 slots while every queue fills, then an age
                          threshold of 0 and a boost of 255 make every nonempty edge weigh 255,
                          so most computations are ties that the held matching must win
@@ -326,13 +385,46 @@ seed16_s14         16    SEARCH_SEED changed and loaded in phases 0, 2, 5 and 7,
                          reload of an unchanged seed
 seed64_s15         64    Uniform traffic at 0.9, 600 slots, seed loads of SEARCH_SEED 0x71BBCDC8
                          (all-zero seed of searcher 7) and 0, the latter written in phase 7
+mcast16_s21        16    Uniform unicast at 0.65 with 2% of arrivals starting multicast
+                         packets of 1 to 6 cells, fanouts of 1, 2, 4, 8, 15 and 16 outputs,
+                         egress stalls at 5% and output 4 stalled for 300 slots
+agedmc16_s22       16    Every input to output 5 at 0.9 with multicast to groups that hold
+                         output 5 and MC_AGE_THRESHOLD of 32, so aged heads reserve output 5
+                         from the input that the matching gives it to
+release16_s23      16    Diagonal traffic at 0.95 with multicast to outputs 3 and 7 (and 9),
+                         both disabled in slots 500 to 899, so residuals empty and matched
+                         inputs get releases instead of their unicast grants
+groupwrite16_s24   16    Multicast packets of up to 8 cells with eight group writes, two of
+                         them to zero, so continuation cells keep the fanout of their first
+                         cell and heads that latch an empty group are released
+b2b16_s25          16    Input 0 sends only single-cell multicast packets, the other inputs
+                         uniform unicast at 0.45, so new heads become current in consecutive
+                         slots
+round16_s26        16    Traffic single at 1.0 with egress stalls at 10%, so the matching
+                         drops many edges and the round refills them
 ================== ===== ======================================================================
 
-Every run checks the searcher candidates, and a searcher wins in every run, in
-225 computations of tie16_s5 and nearly all of the uniform runs. The slot
-counter is driven from 0 after every reset, so no run wraps it (65,536 slots
-would be needed). Multicast and release grants are not in this release and are
-not driven.
+Every run checks the searcher candidates. A searcher wins in every run except
+single16_s4, where the round grants the cells before any snapshot weighs them
+and every computation ties on zero corrected sums. The slot counter is driven
+from 0 after every reset, so no run wraps it (65,536 slots would be needed).
+The following table gives the fill events of the multicast runs, counted by
+the model over the run, with reserved outputs summed over the computations.
+
+================== ========= ========== ======== ========== ============ ==========
+Run                Round     Multicast  Releases Reserved   Reserved     Release
+                   grants    grants              outputs    from the     while
+                                                            matching     matched
+================== ========= ========== ======== ========== ============ ==========
+mcast16_s21        15,241    4,733      0        1,898      687          0
+agedmc16_s22       1         1,196      0        2,586      594          0
+release16_s23      937       193        84       107        104          31
+groupwrite16_s24   9,580     6,002      48       214        24           5
+b2b16_s25          10,051    1,027      0        0          0            0
+round16_s26        7,874     0          0        0          0            0
+================== ========= ========== ======== ========== ============ ==========
+
+The continuation cells of groupwrite16_s24 met a changed group 242 times.
 
 4. Quality Run
 ==============
