@@ -387,7 +387,8 @@ seed64_s15         64    Uniform traffic at 0.9, 600 slots, seed loads of SEARCH
                          (all-zero seed of searcher 7) and 0, the latter written in phase 7
 mcast16_s21        16    Uniform unicast at 0.65 with 2% of arrivals starting multicast
                          packets of 1 to 6 cells, fanouts of 1, 2, 4, 8, 15 and 16 outputs,
-                         egress stalls at 5% and output 4 stalled for 300 slots
+                         egress stalls at 5%, output 4 stalled for 300 slots and inputs 2
+                         and 9 disabled in slots 1,600 to 1,899
 agedmc16_s22       16    Every input to output 5 at 0.9 with multicast to groups that hold
                          output 5 and MC_AGE_THRESHOLD of 32, so aged heads reserve output 5
                          from the input that the matching gives it to
@@ -402,6 +403,11 @@ b2b16_s25          16    Input 0 sends only single-cell multicast packets, the o
                          slots
 round16_s26        16    Traffic single at 1.0 with egress stalls at 10%, so the matching
                          drops many edges and the round refills them
+mcast64_s27        64    Uniform unicast at 0.6 with multicast to groups in both halves of
+                         the masks, up to all 64 outputs, MC_AGE_THRESHOLD of 64 and a
+                         group write in slot 300, 600 slots
+mcage16_s28        16    Uniform unicast at 0.8 with multicast, MC_AGE_THRESHOLD changed
+                         between 2, 0 and 65,535 in phases 0, 3, 6 and 7
 ================== ===== ======================================================================
 
 Every run checks the searcher candidates. A searcher wins in every run except
@@ -416,12 +422,14 @@ Run                Round     Multicast  Releases Reserved   Reserved     Release
                    grants    grants              outputs    from the     while
                                                             matching     matched
 ================== ========= ========== ======== ========== ============ ==========
-mcast16_s21        15,241    4,733      0        1,898      687          0
+mcast16_s21        14,848    4,720      0        1,831      680          0
 agedmc16_s22       1         1,196      0        2,586      594          0
 release16_s23      937       193        84       107        104          31
 groupwrite16_s24   9,580     6,002      48       214        24           5
 b2b16_s25          10,051    1,027      0        0          0            0
 round16_s26        7,874     0          0        0          0            0
+mcast64_s27        15,484    1,673      0        4,412      1,361        0
+mcage16_s28        1,929     3,860      0        9,303      22           0
 ================== ========= ========== ======== ========== ============ ==========
 
 The continuation cells of groupwrite16_s24 met a changed group 242 times.
