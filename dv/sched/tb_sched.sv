@@ -644,8 +644,8 @@ module tb_sched #(
       $display("multicast grants %0d, release grants %0d", multicast_grants, release_grants);
       for (int o = 0; o < NUM_PORTS; o++)
         if (no_credit_seen[o] < no_credit_last[o] || no_credit_seen[o] > no_credit_model[o])
-          fail($sformatf("output %0d: %0d no-credit events, expected %0d (%0d before the last update)",
-                         o, no_credit_seen[o], no_credit_model[o], no_credit_last[o]));
+          fail($sformatf("output %0d: %0d no-credit events, expected %0d to %0d", o,
+                         no_credit_seen[o], no_credit_last[o], no_credit_model[o]));
       if (searcher_wins < min_searcher_wins)
         fail($sformatf("%0d computations won by a searcher, the run needs %0d", searcher_wins,
                        min_searcher_wins));
