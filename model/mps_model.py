@@ -771,6 +771,17 @@ def run_quality(args, ports, out):
 # Packet-level model of the whole block
 # =============================================================================
 
+BASIC_COUNTERS = ('RX_PACKETS', 'RX_DROPS', 'TX_PACKETS', 'TX_ERRORS')
+EXTENDED_COUNTERS = ('RX_BYTES_LO', 'RX_BYTES_HI', 'RX_MCAST_PACKETS', 'RX_DROP_DEST',
+                     'RX_DROP_FORMAT', 'RX_DROP_DISABLED', 'RX_DROP_GROUP', 'RX_CELLS',
+                     'BUF_CELLS', 'BUF_HWM', 'TX_BYTES_LO', 'TX_BYTES_HI', 'TX_MCAST_PACKETS',
+                     'EGR_FIFO_HWM', 'TX_NO_CREDIT_SLOTS', 'TX_NULL_CELLS')
+COUNTER_NAMES = BASIC_COUNTERS + EXTENDED_COUNTERS
+NUM_GROUPS = 64
+ADDR_OUTPUT_ENABLE_LO = 0x0048
+ADDR_OUTPUT_ENABLE_HI = 0x004C
+ADDR_GROUP = 0x0800
+
 
 def length_sampler(spec, rng):
     parts = spec.split(':')
@@ -786,21 +797,56 @@ def length_sampler(spec, rng):
     raise SystemExit(f'unknown length distribution {spec}')
 
 
+def port_list(text, ports):
+    if not text:
+        return []
+    values = sorted(set(int(x) for x in text.split(',')))
+    if any(not 0 <= v < ports for v in values):
+        raise SystemExit(f'port list {text} names a port the build does not have')
+    return values
+
+
+def group_table(args):
+    """Group masks before traffic, and the writes made while it runs."""
+    groups = {}
+    for item in args.group or []:
+        group, mask = item.split(':')
+        groups[int(group)] = parse_int(mask) & ((1 << 64) - 1)
+    writes = []
+    for item in args.write or []:
+        cycle, address, data = (int(x, 0) for x in item.split(':'))
+        if address & 3 or not 0 <= cycle < 1 << 16 or not 0 <= data <= MASK32:
+            raise SystemExit(f'--write {item} is malformed')
+        writes.append((cycle, address, data))
+    return groups, writes
+
+
 def make_packets(args, rng, ports):
     length = length_sampler(args.lengths, rng)
-    disabled = set(int(x) for x in args.disable_output.split(',')) if args.disable_output else set()
+    disabled = set(port_list(args.disable_output, ports))
+    held = set(port_list(args.held_output, ports))
+    senders = port_list(args.inputs, ports) if args.inputs else list(range(ports))
+    groups, _ = group_table(args)
+    mcast_groups = [int(x) for x in args.mcast_groups.split(',')] if args.mcast_groups \
+        else list(range(NUM_GROUPS))
     bytes_per_cycle = args.load * PORT_BYTES_PER_CYCLE
     budget = args.slots * SLOT_CYCLES
     packets = []
-    for p in range(ports):
+    for p in senders:
         cycles = 0
         debt = 0.0
         n = 0
+        order = []
         while cycles < budget:
             size = length()
             beats = -(-size // BEAT_BYTES)
             if args.traffic == 'uniform':
                 dest = int(rng.integers(0, ports))
+            elif args.traffic == 'permutation':
+                # Each input walks a fresh random permutation of the outputs
+                if not order:
+                    order = [int(x) for x in rng.permutation(ports)]
+                dest = order.pop()
             elif args.traffic == 'diagonal':
                 dest = p if rng.random() < 2.0 / 3.0 else (p + 1) % ports
             elif args.traffic == 'incast':
@@ -813,11 +859,17 @@ def make_packets(args, rng, ports):
             kind = rng.random()
             if kind < args.mcast_rate:
                 mcast = 1
-                dest = int(rng.integers(0, 64))
+                dest = mcast_groups[int(rng.integers(0, len(mcast_groups)))]
+                if args.format_error_rate and rng.random() < args.format_error_rate \
+                        and groups.get(dest, 0) & ((1 << ports) - 1):
+                    error_beat = int(rng.integers(0, beats))
             elif kind < args.mcast_rate + args.dest_error_rate:
                 dest = int(rng.integers(ports, 64)) if ports < 64 else dest
             elif kind < args.mcast_rate + args.dest_error_rate + args.format_error_rate:
-                error_beat = int(rng.integers(0, beats))
+                if dest not in disabled:
+                    error_beat = int(rng.integers(0, beats))
+            if not mcast and dest in held:
+                raise SystemExit(f'unicast packet to held output {dest}')
             debt += size / bytes_per_cycle - beats
             idle = min(max(int(debt), 0), 255)
             debt -= idle
@@ -829,52 +881,108 @@ def make_packets(args, rng, ports):
     return packets, disabled
 
 
-def ingress_outcome(packet, ports):
-    """Fate at the ingress: ('drop', None) or ('pass', bytes, error)."""
-    if packet['mcast'] or packet['dest'] >= ports or packet['disabled']:
-        return ('drop', 0, 0)
+def fanouts(packet, ports, groups, written, excluded):
+    """Outputs that may receive the packet: one list, or two when its group is
+    written while traffic runs (the old and the new table entry)."""
+    build = (1 << ports) - 1
+    masks = [groups.get(packet['dest'], 0) & build]
+    if packet['dest'] in written:
+        masks.append(written[packet['dest']] & build)
+    return [[j for j in range(ports) if mask >> j & 1 and j not in excluded] for mask in masks]
+
+
+def ingress_outcome(packet, ports, groups=None, written=None, excluded=()):
+    """Fate at the ingress: (kind, drop cause, bytes placed, error, fanouts)."""
+    groups = groups or {}
+    written = written or {}
+    cause = None
+    outputs = []
+    if packet['mcast']:
+        build = (1 << ports) - 1
+        if packet['dest'] in written:
+            if not groups.get(packet['dest'], 0) & build or not written[packet['dest']] & build:
+                raise SystemExit('a group written under traffic must hold outputs before and after')
+        elif not groups.get(packet['dest'], 0) & build:
+            cause = 'group'
+        outputs = fanouts(packet, ports, groups, written, excluded)
+    elif packet['dest'] >= ports:
+        cause = 'dest'
+    elif packet['disabled']:
+        cause = 'disabled'
+    else:
+        outputs = [[packet['dest']]]
+    if cause and packet['error_beat'] != 0xFF:
+        raise SystemExit(f'packet {packet["n"]} of input {packet["port"]} has two drop causes')
+    if cause:
+        return ('drop', cause, 0, 0, [])
     if packet['error_beat'] == 0:
-        return ('drop', 0, 0)
+        return ('drop', 'format', 0, 0, [])
     if packet['error_beat'] != 0xFF:
-        return ('pass', BEAT_BYTES * packet['error_beat'], 1)
-    return ('pass', packet['length'], 0)
+        return ('pass', 'format', BEAT_BYTES * packet['error_beat'], 1, outputs)
+    return ('pass', None, packet['length'], 0, outputs)
 
 
-def segment_and_reassemble(packets, ports):
-    """Cells by the packing rules, then egress contexts, as a cross-check."""
+def segment_and_reassemble(packets, ports, outcomes=None):
+    """Cells by the packing rules, then egress contexts, as a cross-check.
+    Multicast cells follow the first fanout of their packet."""
+    if outcomes is None:
+        outcomes = [ingress_outcome(packet, ports) for packet in packets]
     queues = {}
+    cells_per_input = [0] * ports
     for p in range(ports):
         open_cell = None
-        for packet in (x for x in packets if x['port'] == p):
-            fate, size, error = ingress_outcome(packet, ports)
+
+        def close(cell):
+            queues.setdefault(cell['queue'], []).append(cell)
+            cells_per_input[p] += 1
+
+        for packet, outcome in zip(packets, outcomes):
+            if packet['port'] != p:
+                continue
+            fate, _, size, error, outputs = outcome
             if fate == 'drop':
                 continue
-            key = (packet['dest'], packet['cls'])
+            mcast = packet['mcast']
+            key = (mcast, packet['dest'], packet['cls'])
+            queue = ('m', packet['cls'], p) if mcast else ('u', packet['dest'], packet['cls'], p)
             if open_cell is not None and open_cell['key'] != key:
-                queues.setdefault(open_cell['key'] + (p,), []).append(open_cell)
+                close(open_cell)
                 open_cell = None
             placed = 0
             cont = 0
             while placed < size:
                 if open_cell is None:
-                    open_cell = {'key': key, 'bytes': 0, 'ends': [], 'cont': cont}
+                    open_cell = {'key': key, 'queue': queue, 'bytes': 0, 'ends': [],
+                                 'cont': cont, 'outputs': outputs[0]}
                 take = min(PAYLOAD_BYTES - open_cell['bytes'], size - placed)
                 open_cell['bytes'] += take
                 placed += take
                 if placed == size:
                     open_cell['ends'].append((open_cell['bytes'] - 1, error, packet['n']))
                 full = open_cell['bytes'] == PAYLOAD_BYTES or len(open_cell['ends']) == MAX_ENDS
+                if mcast and open_cell['cont'] and open_cell['ends']:
+                    full = True
                 if full:
-                    queues.setdefault(key + (p,), []).append(open_cell)
+                    close(open_cell)
                     open_cell = None
                     cont = 1 if placed < size else 0
         if open_cell is not None:
-            queues.setdefault(open_cell['key'] + (p,), []).append(open_cell)
+            close(open_cell)
+
+    # Every output of a cell's fanout takes it into the context of its queue
+    contexts = {}
+    for queue, cells in queues.items():
+        for cell in cells:
+            for out in cell['outputs']:
+                contexts.setdefault((out,) + queue, []).append(cell)
 
     delivered = []
     terminations = 0
     orphans = 0
-    for (dest, cls, source), cells in queues.items():
+    for context, cells in contexts.items():
+        out = context[0]
+        mcast = 1 if context[1] == 'm' else 0
+        cls, source = context[-2], context[-1]
         in_packet = False
         count = 0
         for cell in cells:
@@ -892,39 +1000,126 @@ def segment_and_reassemble(packets, ports):
                 ends = ends[1:]
             for offset, error, n in ends:
                 count += offset + 1 - position
-                delivered.append((dest, cls, source, n, count, error))
+                delivered.append((out, cls, source, mcast, n, count, error))
                 position = offset + 1
                 count = 0
             count += cell['bytes'] - position
             in_packet = cell['bytes'] > position
-    return delivered, terminations, orphans
+    return delivered, terminations, orphans, cells_per_input
 
 
 def run_top(args, ports, rng):
     packets, disabled = make_packets(args, rng, ports)
-    counters = [[0, 0, 0, 0] for _ in range(ports)]
-    expected = []
-    for packet in packets:
-        p = packet['port']
-        fate, size, error = ingress_outcome(packet, ports)
-        if fate == 'drop' or error:
-            counters[p][1] += 1
-        else:
-            counters[p][0] += 1
-        if fate == 'pass':
-            out = packet['dest']
-            counters[out][3 if error else 2] += 1
-            expected.append((out, packet['cls'], p, packet['n'], size, error))
+    groups, writes = group_table(args)
+    held = set(port_list(args.held_output, ports))
 
-    delivered, terminations, orphans = segment_and_reassemble(packets, ports)
-    direct = sorted((o, c, p, n, size, e) for o, c, p, n, size, e in expected)
+    # Writes under traffic: group entries, and output disables of held outputs only
+    written = {}
+    for _, address, data in writes:
+        if ADDR_GROUP <= address < ADDR_GROUP + 8 * NUM_GROUPS:
+            group = (address - ADDR_GROUP) // 8
+            old = written.get(group, groups.get(group, 0))
+            shift = 32 if address & 4 else 0
+            written[group] = (old & ~(MASK32 << shift)) | (data << shift)
+        elif address in (ADDR_OUTPUT_ENABLE_LO, ADDR_OUTPUT_ENABLE_HI):
+            base = 32 if address == ADDR_OUTPUT_ENABLE_HI else 0
+            for j in range(base, min(base + 32, ports)):
+                if not data >> (j - base) & 1 and j not in held and j not in disabled:
+                    raise SystemExit(f'output {j} is disabled under traffic but not held')
+        else:
+            raise SystemExit(f'--write to {address:#06x} has no model')
+
+    outcomes = [ingress_outcome(packet, ports, groups, written, held | disabled)
+                for packet in packets]
+    expected = []
+    direct = []
+    low = [[0] * len(COUNTER_NAMES) for _ in range(ports)]
+    high = [[0] * len(COUNTER_NAMES) for _ in range(ports)]
+    index = {name: k for k, name in enumerate(COUNTER_NAMES)}
+    rx_bytes = [0] * ports
+    beats_placed = [0] * ports
+    out_bytes_low = [0] * ports
+    out_bytes_high = [0] * ports
+
+    def count(port, name, sure, maybe=0):
+        low[port][index[name]] += sure
+        high[port][index[name]] += sure + maybe
+
+    for packet, (fate, cause, size, error, outputs) in zip(packets, outcomes):
+        p = packet['port']
+        if fate == 'drop' or error:
+            count(p, 'RX_DROPS', 1)
+            count(p, 'RX_DROP_' + cause.upper(), 1)
+        else:
+            count(p, 'RX_PACKETS', 1)
+            if packet['mcast']:
+                count(p, 'RX_MCAST_PACKETS', 1)
+        if fate == 'drop':
+            continue
+        rx_bytes[p] += size
+        beats_placed[p] += -(-size // BEAT_BYTES)
+        every = set(outputs[0]).intersection(*outputs[1:])
+        either = set().union(*outputs)
+        for out in sorted(either):
+            sure = 1 if out in every else 0
+            maybe = 1 - sure
+            count(out, 'TX_ERRORS' if error else 'TX_PACKETS', sure, maybe)
+            if packet['mcast']:
+                count(out, 'TX_MCAST_PACKETS', sure, maybe)
+            out_bytes_low[out] += size * sure
+            out_bytes_high[out] += size
+            expected.append((out, packet['cls'], p, packet['mcast'], packet['n'], size, error,
+                             maybe))
+        for out in outputs[0]:
+            direct.append((out, packet['cls'], p, packet['mcast'], packet['n'], size, error))
+
+    delivered, terminations, orphans, cells = segment_and_reassemble(packets, ports, outcomes)
+    direct = sorted(direct)
     rebuilt = sorted(delivered)
     if direct != rebuilt or terminations or orphans:
         raise SystemExit('packet model: cell reassembly disagrees with the ingress outcome')
-    return packets, expected, counters, disabled
+
+    # Byte counters are exact, split into words; levels and marks get the
+    # bounds that the specification implies
+    cell_capacity = CELLS_PER_INPUT[ports]
+    cells_to = [0] * ports
+    beats_to = [0] * ports
+    for packet, (fate, _, size, _, outputs) in zip(packets, outcomes):
+        if fate == 'pass':
+            for out in set().union(*outputs):
+                cells_to[out] += -(-size // PAYLOAD_BYTES) + 1
+                beats_to[out] += -(-size // BEAT_BYTES)
+    for p in range(ports):
+        for word, value in (('RX_BYTES_LO', rx_bytes[p] & MASK32),
+                            ('RX_BYTES_HI', rx_bytes[p] >> 32)):
+            low[p][index[word]] = high[p][index[word]] = value
+        for word, shift in (('TX_BYTES_LO', 0), ('TX_BYTES_HI', 32)):
+            low[p][index[word]] = (out_bytes_low[p] >> shift) & MASK32
+            high[p][index[word]] = (out_bytes_high[p] >> shift) & MASK32
+        if out_bytes_low[p] >> 32 != out_bytes_high[p] >> 32:
+            low[p][index['TX_BYTES_LO']], high[p][index['TX_BYTES_LO']] = 0, MASK32
+        # A cell closed early by the timeout only adds cells, at most one per beat
+        low[p][index['RX_CELLS']] = cells[p]
+        high[p][index['RX_CELLS']] = cells[p] + beats_placed[p]
+        high[p][index['BUF_HWM']] = min(cell_capacity, cells[p] + beats_placed[p])
+        low[p][index['BUF_HWM']] = 1 if cells[p] else 0
+        # Every output that sends a packet has held a cell; none holds more than its FIFO
+        low[p][index['EGR_FIFO_HWM']] = 1 if out_bytes_low[p] and p not in held else 0
+        high[p][index['EGR_FIFO_HWM']] = EGRESS_FIFO_CELLS
+        # Credits reach zero only after 64 cells have been granted to the output
+        most_cells = cells_to[p] + beats_to[p]
+        if p in held or most_cells >= RESET_CREDITS:
+            high[p][index['TX_NO_CREDIT_SLOTS']] = MASK32
+        if p in held:
+            for name in ('TX_PACKETS', 'TX_ERRORS', 'TX_MCAST_PACKETS', 'TX_BYTES_LO',
+                         'TX_BYTES_HI'):
+                low[p][index[name]] = high[p][index[name]] = 0
+    counters = [[(high[p][k] << 32) | low[p][k] for k in range(len(COUNTER_NAMES))]
+                for p in range(ports)]
+    return packets, expected, counters, disabled, groups, writes
 
 
-def write_top_vectors(args, ports, packets, expected, counters, disabled, out):
+def write_top_vectors(args, ports, packets, expected, counters, disabled, groups, writes, out):
     os.makedirs(out, exist_ok=True)
 
     def write(name, words):
@@ -940,10 +1135,11 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, out):
     write('stim.hex', stim)
 
     expect = []
-    for out_port, cls, source, n, size, error in sorted(
-            expected, key=lambda e: (e[0], (e[1] << 6) | e[2], e[3])):
-        tid = source | (cls << 6)
-        expect.append(size | (error << 16) | (out_port << 24) | (tid << 32) | (n << 48))
+    for out_port, cls, source, mcast, n, size, error, maybe in sorted(
+            expected, key=lambda e: (e[0], (e[3] << 8) | (e[1] << 6) | e[2], e[4])):
+        tid = source | (cls << 6) | (mcast << 8)
+        expect.append(size | (error << 16) | (maybe << 17) | (out_port << 24) | (tid << 32)
+                      | (n << 48))
     write('expect.hex', expect)
 
     words = []
@@ -955,18 +1151,28 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, out):
     regs = []
     mask = ((1 << ports) - 1) & ~sum(1 << j for j in disabled)
     if disabled:
-        regs.append(0x0048 | ((mask & MASK32) << 32))
+        regs.append(ADDR_OUTPUT_ENABLE_LO | ((mask & MASK32) << 32))
         if ports > 32:
-            regs.append(0x004C | ((mask >> 32) << 32))
+            regs.append(ADDR_OUTPUT_ENABLE_HI | ((mask >> 32) << 32))
+    for group in sorted(groups):
+        for half in range(2):
+            value = (groups[group] >> (32 * half)) & MASK32
+            if value:
+                regs.append((ADDR_GROUP + 8 * group + 4 * half) | (value << 32))
     write('regs.hex', regs)
+
+    # Writes at a cycle counted from the start of traffic
+    write('events.hex', [address | (cycle << 16) | (data << 32)
+                         for cycle, address, data in sorted(writes)])
 
     offered = sum(p['length'] for p in packets)
     with open(os.path.join(out, 'top_summary.txt'), 'w') as handle:
         handle.write(f'packets                  {len(packets)}\n')
+        handle.write(f'multicast                {sum(p["mcast"] for p in packets)}\n')
         handle.write(f'delivered                {len(expected)}\n')
         handle.write(f'offered_bytes            {offered}\n')
-        handle.write(f'rx_drops                 {sum(c[1] for c in counters)}\n')
-        handle.write(f'tx_errors                {sum(c[3] for c in counters)}\n')
+        handle.write(f'rx_drops                 {sum(c[1] & MASK32 for c in counters)}\n')
+        handle.write(f'tx_errors                {sum(c[3] & MASK32 for c in counters)}\n')
 
 # =============================================================================
 # Command line
@@ -977,7 +1183,7 @@ def build_parser():
     parser = argparse.ArgumentParser(description='Mariposite-IQS reference model')
     parser.add_argument('--ports', type=int, default=16, choices=sorted(STAGE_LENGTHS))
     parser.add_argument('--traffic', default='uniform',
-                        choices=['uniform', 'diagonal', 'incast', 'single'])
+                        choices=['uniform', 'diagonal', 'incast', 'single', 'permutation'])
     parser.add_argument('--load', type=float, default=0.9)
     parser.add_argument('--slots', type=int, default=4000)
     parser.add_argument('--seed', type=int, default=1)
@@ -996,6 +1202,11 @@ def build_parser():
     parser.add_argument('--dest-error-rate', type=float, default=0.0)
     parser.add_argument('--mcast-rate', type=float, default=0.0)
     parser.add_argument('--disable-output', default='')
+    parser.add_argument('--inputs', default='')
+    parser.add_argument('--mcast-groups', default='')
+    parser.add_argument('--group', action='append', metavar='G:MASK')
+    parser.add_argument('--write', action='append', metavar='CYCLE:ADDR:DATA')
+    parser.add_argument('--held-output', default='')
     return parser
 
 
@@ -1022,9 +1233,10 @@ def main(argv=None):
         if args.traffic == 'single':
             raise SystemExit('single traffic has no top-level form')
         folder = os.path.join(args.out, 'top') if args.mode == 'both' else args.out
-        packets, expected, counters, disabled = run_top(
+        packets, expected, counters, disabled, groups, writes = run_top(
             args, ports, np.random.default_rng(args.seed + 0x5EED))
-        write_top_vectors(args, ports, packets, expected, counters, disabled, folder)
+        write_top_vectors(args, ports, packets, expected, counters, disabled, groups, writes,
+                          folder)
         print(f'top: packets={len(packets)} delivered={len(expected)}')
     return 0
 

@@ -521,6 +521,117 @@ def test_top_truncation_and_drops():
             assert error_beat in (1, 2, 3) and (size, flag) == (32 * error_beat, 1)
 
 
+def _words(folder, name):
+    words = [int(x, 16) for x in open(os.path.join(folder, name)).read().split()]
+    assert words[0] == len(words) - 1
+    return words[1:]
+
+
+def _counters(folder, ports):
+    words = _words(folder, 'counters.hex')
+    names = model.COUNTER_NAMES
+    assert len(words) == len(names) * ports
+    return [{name: (words[len(names) * p + k] & model.MASK32, words[len(names) * p + k] >> 32)
+             for k, name in enumerate(names)} for p in range(ports)]
+
+
+def test_top_multicast_fanout_and_group_drop():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.5',
+                   '--slots', '200', '--seed', '3', '--lengths', 'imix', '--mcast-rate', '0.4',
+                   '--mcast-groups', '1,2,3', '--group', '1:0x8005', '--group', '2:0x10000'])
+    stim = _words(folder, 'stim.hex')
+    expect = _words(folder, 'expect.hex')
+    counters = _counters(folder, 16)
+    sent = {}
+    for word in stim:
+        port = (word >> 32) & 0xFF
+        sent.setdefault(port, []).append(word)
+    copies = {}
+    order = {}
+    for word in expect:
+        out, tid, n = (word >> 24) & 0xFF, (word >> 32) & 0x1FF, word >> 48
+        source = tid & 0x3F
+        packet = sent[source][n]
+        user = (packet >> 16) & 0x1FF
+        assert tid >> 8 == user >> 8 and (tid >> 6) & 3 == (user >> 6) & 3
+        if user >> 8:
+            copies.setdefault((source, n), set()).add(out)
+        assert order.get((out, tid), -1) < n
+        order[(out, tid)] = n
+    group_drops = [0] * 16
+    for port, packets in sent.items():
+        for n, word in enumerate(packets):
+            user = (word >> 16) & 0x1FF
+            if user >> 8 and user & 0x3F == 1:
+                assert copies[(port, n)] == {0, 2, 15}
+            elif user >> 8:
+                assert (port, n) not in copies
+                group_drops[port] += 1
+    assert sum(group_drops) > 0
+    for port in range(16):
+        c = counters[port]
+        assert c['RX_DROP_GROUP'] == (group_drops[port],) * 2
+        assert c['RX_DROPS'][0] == sum(c[k][0] for k in ('RX_DROP_DEST', 'RX_DROP_FORMAT',
+                                                         'RX_DROP_DISABLED', 'RX_DROP_GROUP'))
+        assert c['BUF_CELLS'] == (0, 0) and c['TX_NULL_CELLS'] == (0, 0)
+        assert c['RX_CELLS'][0] <= c['RX_CELLS'][1]
+        assert c['EGR_FIFO_HWM'][1] == 64 and c['BUF_HWM'][1] <= 512
+    assert counters[0]['TX_MCAST_PACKETS'][0] == sum(1 for s in copies.values() if 0 in s)
+
+
+def test_top_multicast_cell_closes_at_first_end():
+    packets = [{'port': 0, 'n': n, 'length': size, 'dest': 4, 'cls': 1, 'mcast': 1,
+                'error_beat': 0xFF, 'idle': 0, 'disabled': False}
+               for n, size in enumerate((200, 100, 50, 30, 300))]
+    groups = {4: 0b110}
+    outcomes = [model.ingress_outcome(p, 4, groups) for p in packets]
+    delivered, terminations, orphans, cells = model.segment_and_reassemble(packets, 4, outcomes)
+    # 200 + 40 of 100 fill cell 0; cell 1 (cont) ends at packet 1; 50, 30 and
+    # 160 of 300 share cell 2; cell 3 (cont) holds the last 140
+    assert cells[0] == 4 and not terminations and not orphans
+    assert sorted(d for d in delivered if d[0] == 1) == \
+        [(1, 1, 0, 1, n, size, 0) for n, size in enumerate((200, 100, 50, 30, 300))]
+    assert {d[0] for d in delivered} == {1, 2}
+
+
+def test_top_group_write_gives_optional_copies():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.5',
+                   '--slots', '200', '--seed', '5', '--lengths', 'imix', '--mcast-rate', '0.5',
+                   '--mcast-groups', '1', '--group', '1:0x0003', '--write', '800:0x0808:0x0006'])
+    expect = _words(folder, 'expect.hex')
+    events = _words(folder, 'events.hex')
+    assert events == [0x0808 | (800 << 16) | (0x6 << 32)]
+    flags = {}
+    for word in expect:
+        if (word >> 40) & 1:
+            flags.setdefault((word >> 24) & 0xFF, set()).add((word >> 17) & 1)
+    assert flags == {0: {1}, 1: {0}, 2: {1}}
+    counters = _counters(folder, 16)
+    assert counters[1]['TX_PACKETS'][0] == counters[1]['TX_PACKETS'][1]
+    assert counters[0]['TX_PACKETS'][0] < counters[0]['TX_PACKETS'][1]
+
+
+def test_top_two_drop_causes_refused():
+    packet = {'port': 0, 'n': 0, 'length': 64, 'dest': 20, 'cls': 0, 'mcast': 0,
+              'error_beat': 0, 'idle': 0, 'disabled': False}
+    try:
+        model.ingress_outcome(packet, 16)
+    except SystemExit:
+        return
+    raise AssertionError('a packet with two drop causes was given an outcome')
+
+
+def test_top_permutation_traffic_balances_outputs():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'permutation', '--load', '0.9',
+                   '--slots', '400', '--seed', '2', '--lengths', 'uniform:64:1500'])
+    per_input = {}
+    for word in _words(folder, 'stim.hex'):
+        per_input.setdefault((word >> 32) & 0xFF, []).append((word >> 16) & 0x3F)
+    for dests in per_input.values():
+        for start in range(0, len(dests) - 15, 16):
+            assert sorted(dests[start:start + 16]) == list(range(16))
+
+
 if __name__ == '__main__':
     failures = 0
     for name, function in sorted(globals().items()):
