@@ -25,6 +25,7 @@ module mps_top_scoreboard
   typedef struct {
     int unsigned bytes;
     bit          error;
+    bit          optional;
     int unsigned index;
   } expected_t;
 
@@ -46,18 +47,31 @@ module mps_top_scoreboard
   longint      packets_delivered;
   longint      bytes_delivered;
   longint      error_packets_delivered;
+  longint      window_start;
   longint      window_end;
   longint      window_bytes;
+  longint      window_mcast_bytes;
   longint      window_packets;
   longint      last_packet_cycle;
   longint      port_packets[NUM_PORTS];
+  longint      port_good_packets[NUM_PORTS];
+  longint      port_error_packets[NUM_PORTS];
+  longint      port_mcast_packets[NUM_PORTS];
   longint      port_bytes[NUM_PORTS];
   longint      window_port_bytes[NUM_PORTS];
+  longint      mcast_bytes;
+  longint      unicast_bytes;
+  longint      first_beat_cycle;
+
+  // Outputs reached by each packet that may take one of two fanouts, by
+  // (tid without the output, index)
+  logic [NUM_PORTS-1:0] optional_outputs[int unsigned];
 
   initial begin
     errors       = 0;
     index_offset = 0;
     cycle        = 0;
+    window_start = 0;
     window_end   = 64'h7FFF_FFFF_FFFF_FFFF;
     clear();
   end
@@ -71,10 +85,18 @@ module mps_top_scoreboard
         data_reported[o][t] = 1'b0;
         beat_index[o][t]    = 0;
       end
-      port_packets[o]      = 0;
-      port_bytes[o]        = 0;
-      window_port_bytes[o] = 0;
+      port_packets[o]       = 0;
+      port_good_packets[o]  = 0;
+      port_error_packets[o] = 0;
+      port_mcast_packets[o] = 0;
+      port_bytes[o]         = 0;
+      window_port_bytes[o]  = 0;
     end
+    optional_outputs.delete();
+    mcast_bytes             = 0;
+    unicast_bytes           = 0;
+    first_beat_cycle        = -1;
+    window_mcast_bytes      = 0;
     outstanding             = 0;
     packets_expected        = 0;
     packets_delivered       = 0;
@@ -86,15 +108,33 @@ module mps_top_scoreboard
   endtask
 
   task automatic add(input int unsigned port, input int unsigned stream_id,
-                     input int unsigned bytes, input bit error, input int unsigned index);
+                     input int unsigned bytes, input bit error, input int unsigned index,
+                     input bit optional = 1'b0);
     expected_t item;
-    item.bytes = bytes;
-    item.error = error;
-    item.index = index;
+    item.bytes    = bytes;
+    item.error    = error;
+    item.optional = optional;
+    item.index    = index;
     expected[port][stream_id].push_back(item);
-    outstanding++;
-    packets_expected++;
+    if (!optional) begin
+      outstanding++;
+      packets_expected++;
+    end
   endtask
+
+  function automatic int unsigned optional_key(input int unsigned stream_id,
+                                               input int unsigned index);
+    return (stream_id << 16) | index;
+  endfunction
+
+  // True when the first beat holds the leading bytes of this packet
+  function automatic bit first_beat_matches(input int unsigned source, input expected_t item,
+                                            input logic [255:0] data);
+    for (int k = 0; k < 32 && k < int'(item.bytes); k++) begin
+      if (data[8*k+:8] !== pattern_byte(source, item.index + index_offset, k)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   task automatic fail(input string message);
     errors++;
@@ -138,8 +178,22 @@ module mps_top_scoreboard
         discard[o][t] = !last;
         return;
       end
+      // Optional packets went to the other fanout when the arriving one is later
+      for (int k = 0; k < expected[o][t].size() && expected[o][t][k].optional; k++) begin
+        if (first_beat_matches(source, expected[o][t][k], data)) begin
+          repeat (k) void'(expected[o][t].pop_front());
+          break;
+        end
+      end
       current[o][t]       = expected[o][t].pop_front();
       in_packet[o][t]     = 1'b1;
+      if (current[o][t].optional) begin
+        outstanding++;
+        packets_expected++;
+        if (optional_outputs.exists(optional_key(t, current[o][t].index)))
+          optional_outputs[optional_key(t, current[o][t].index)] |= NUM_PORTS'(1) << o;
+        else optional_outputs[optional_key(t, current[o][t].index)] = NUM_PORTS'(1) << o;
+      end
       beat_index[o][t]    = 0;
       data_reported[o][t] = 1'b0;
     end
@@ -190,9 +244,20 @@ module mps_top_scoreboard
       bytes_delivered += item.bytes;
       port_packets[o]++;
       port_bytes[o] += item.bytes;
-      if (item.error) error_packets_delivered++;
+      if (item.error) begin
+        error_packets_delivered++;
+        port_error_packets[o]++;
+      end else begin
+        port_good_packets[o]++;
+      end
+      if (t[8]) begin
+        port_mcast_packets[o]++;
+        mcast_bytes += item.bytes;
+      end else begin
+        unicast_bytes += item.bytes;
+      end
       last_packet_cycle = cycle;
-      if (cycle <= window_end) window_packets++;
+      if (cycle >= window_start && cycle < window_end) window_packets++;
     end else if (b == beats - 1) begin
       fail($sformatf("out %0d tid %03h n %0d: no tlast on beat %0d", o, t, item.index, b));
       in_packet[o][t] = 1'b0;
@@ -215,9 +280,11 @@ module mps_top_scoreboard
     if (rst_n) begin
       for (int o = 0; o < NUM_PORTS; o++) begin
         if (tvalid[o] && tready[o]) begin
-          if (cycle <= window_end) begin
+          if (first_beat_cycle < 0) first_beat_cycle = cycle;
+          if (cycle >= window_start && cycle < window_end) begin
             window_bytes += keep_bytes(tkeep[o]);
             window_port_bytes[o] += keep_bytes(tkeep[o]);
+            if (tid[o][8]) window_mcast_bytes += keep_bytes(tkeep[o]);
           end
           check_beat(o, tdata[o], tkeep[o], tlast[o], tid[o], tuser[o]);
         end
@@ -235,9 +302,12 @@ module mps_top_scoreboard
           fail($sformatf("out %0d tid %03h n %0d: packet not finished (beat %0d)", o, t,
                          current[o][t].index, beat_index[o][t]));
         end
-        if (expected[o][t].size() != 0) begin
-          fail($sformatf("out %0d tid %03h: %0d packets missing, first n %0d", o, t,
-                         expected[o][t].size(), expected[o][t][0].index));
+        foreach (expected[o][t][k]) begin
+          if (!expected[o][t][k].optional) begin
+            fail($sformatf("out %0d tid %03h: packet n %0d missing, %0d entries left", o, t,
+                           expected[o][t][k].index, expected[o][t].size()));
+            break;
+          end
         end
       end
     end

@@ -32,6 +32,11 @@ module tb_top
   localparam logic [15:0] ADDR_OUTPUT_ENABLE_LO = 16'h0048;
   localparam logic [15:0] ADDR_OUTPUT_ENABLE_HI = 16'h004C;
   localparam logic [15:0] ADDR_STATISTICS       = 16'h0100;
+  localparam logic [15:0] ADDR_GROUP            = 16'h0800;
+  localparam logic [15:0] ADDR_EXTENDED         = 16'h1000;
+  localparam int          NUM_GROUPS            = 64;
+  localparam int          NUM_COUNTERS          = 20;
+  localparam int          EGRESS_FIFO_CELLS     = 64;
 
   localparam logic [31:0] ID_VALUE    = 32'h4D50_5331;
   localparam logic [31:0] BUILD_VALUE = {16'(NUM_CELLS), 8'(NUM_SEARCHERS), 8'(NUM_PORTS)};
@@ -41,9 +46,34 @@ module tb_top
                                          (NUM_PORTS <= 32) ? 32'h0 :
                                                              ((32'd1 << (NUM_PORTS - 32)) - 32'd1);
 
-  localparam int INT_DEST      = 0;
-  localparam int INT_FORMAT    = 1;
-  localparam int INT_MULTICAST = 2;
+  localparam int INT_DEST     = 0;
+  localparam int INT_FORMAT   = 1;
+  localparam int INT_GROUP    = 2;
+  localparam int INT_DISABLED = 3;
+  localparam int INT_BITS     = 4;
+
+  // Counter words of counters.hex: the first statistics block, then the
+  // extended block in offset order
+  localparam int RX_PACKETS         = 0;
+  localparam int RX_DROPS           = 1;
+  localparam int TX_PACKETS         = 2;
+  localparam int TX_ERRORS          = 3;
+  localparam int RX_BYTES_LO        = 4;
+  localparam int RX_BYTES_HI        = 5;
+  localparam int RX_MCAST_PACKETS   = 6;
+  localparam int RX_DROP_DEST       = 7;
+  localparam int RX_DROP_FORMAT     = 8;
+  localparam int RX_DROP_DISABLED   = 9;
+  localparam int RX_DROP_GROUP      = 10;
+  localparam int RX_CELLS           = 11;
+  localparam int BUF_CELLS          = 12;
+  localparam int BUF_HWM            = 13;
+  localparam int TX_BYTES_LO        = 14;
+  localparam int TX_BYTES_HI        = 15;
+  localparam int TX_MCAST_PACKETS   = 16;
+  localparam int EGR_FIFO_HWM       = 17;
+  localparam int TX_NO_CREDIT_SLOTS = 18;
+  localparam int TX_NULL_CELLS      = 19;
 
   // --------------------------------------------------------------------------
   // Design ports
@@ -140,6 +170,9 @@ module tb_top
   bit          measure;
   bit          envelope;
   bit          check_interrupts;
+  bit          keep_held;
+  longint      warmup_cycles;
+  longint      measure_cycles;
 
   // --------------------------------------------------------------------------
   // Vectors
@@ -151,11 +184,22 @@ module tb_top
   int unsigned  expect_bytes[$];
   bit           expect_error[$];
   int unsigned  expect_index[$];
-  logic [31:0]  expect_counter[$];
+  bit           expect_optional[$];
+  logic [31:0]  counter_low[$];
+  logic [31:0]  counter_high[$];
   logic [15:0]  setup_address[$];
   logic [31:0]  setup_data[$];
-  logic [2:0]   status_must;
-  logic [2:0]   status_may;
+  logic [15:0]  event_address[$];
+  logic [31:0]  event_data[$];
+  int unsigned  event_cycle[$];
+  logic [INT_BITS-1:0] status_must;
+  logic [INT_BITS-1:0] status_may;
+
+  // Group table and output enables as the vectors leave them before traffic,
+  // and the group entries that traffic-time writes give
+  logic [63:0]  group_before[NUM_GROUPS];
+  logic [63:0]  group_after[NUM_GROUPS];
+  logic [63:0]  output_enabled;
 
   int unsigned  tb_errors;
 
@@ -353,13 +397,40 @@ module tb_top
     axis_packet_t item;
     int unsigned port;
     int unsigned beats;
+    int unsigned group;
     bit          format_error;
     bit          multicast;
     bit          bad_dest;
+    bit          empty_group;
+    bit          disabled_dest;
 
     for (int p = 0; p < NUM_PORTS; p++) next_index[p] = 0;
     status_must = '0;
     status_may  = '0;
+
+    // Register writes applied before traffic, and a shadow of what they set
+    for (int g = 0; g < NUM_GROUPS; g++) group_before[g] = '0;
+    output_enabled = 64'(PORT_MASK) | (64'(PORT_MASK_HI) << 32);
+    read_words({vec_dir, "/regs.hex"}, words);
+    foreach (words[i]) begin
+      if (words[i][31:16] != 0 || words[i][1:0] != 0)
+        $fatal(1, "TEST FAILED regs.hex entry %0d malformed: %h", i, words[i]);
+      setup_address.push_back(words[i][15:0]);
+      setup_data.push_back(words[i][63:32]);
+      shadow_write(words[i][15:0], words[i][63:32], group_before);
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) group_after[g] = group_before[g];
+
+    // Writes made while traffic runs
+    read_words({vec_dir, "/events.hex"}, words);
+    foreach (words[i]) begin
+      if (words[i][1:0] != 0) $fatal(1, "TEST FAILED events.hex entry %0d malformed: %h", i, words[i]);
+      event_address.push_back(words[i][15:0]);
+      event_cycle.push_back(words[i][31:16]);
+      event_data.push_back(words[i][63:32]);
+      if (words[i][15:0] >= ADDR_GROUP && words[i][15:0] < ADDR_GROUP + 16'(8 * NUM_GROUPS))
+        shadow_write(words[i][15:0], words[i][63:32], group_after);
+    end
 
     // Stimulus
     read_words({vec_dir, "/stim.hex"}, words);
@@ -379,28 +450,37 @@ module tb_top
       stim_port.push_back(port);
 
       // INT_STATUS bits this packet must or may set
-      beats        = beat_count(item.length);
-      format_error = item.error_beat != NO_ERROR && item.error_beat < int'(beats);
-      multicast    = item.user[8];
-      bad_dest     = !multicast && item.user[5:0] >= NUM_PORTS;
-      if (multicast && !format_error) status_must[INT_MULTICAST] = 1'b1;
-      if (bad_dest && !format_error) status_must[INT_DEST] = 1'b1;
-      if (!multicast && !bad_dest && format_error) status_must[INT_FORMAT] = 1'b1;
-      if ((multicast || bad_dest) && format_error) begin
-        status_may[INT_FORMAT] = 1'b1;
-        status_may[multicast ? INT_MULTICAST : INT_DEST] = 1'b1;
+      beats         = beat_count(item.length);
+      group         = item.user[5:0];
+      format_error  = item.error_beat != NO_ERROR && item.error_beat < int'(beats);
+      multicast     = item.user[8];
+      bad_dest      = !multicast && item.user[5:0] >= NUM_PORTS;
+      disabled_dest = !multicast && !bad_dest && !output_enabled[item.user[5:0]];
+      empty_group   = multicast && (group_before[group] & build_mask()) == 0;
+      if (!format_error) begin
+        if (bad_dest) status_must[INT_DEST] = 1'b1;
+        if (empty_group) status_must[INT_GROUP] = 1'b1;
+        if (disabled_dest) status_must[INT_DISABLED] = 1'b1;
+      end else if (bad_dest || empty_group || disabled_dest) begin
+        status_may[INT_FORMAT]   = 1'b1;
+        status_may[INT_DEST]     |= bad_dest;
+        status_may[INT_GROUP]    |= empty_group;
+        status_may[INT_DISABLED] |= disabled_dest;
+      end else begin
+        status_must[INT_FORMAT] = 1'b1;
       end
     end
 
     // Expected output packets
     read_words({vec_dir, "/expect.hex"}, words);
     foreach (words[i]) begin
-      if (words[i][23:17] != 0 || words[i][47:41] != 0 || words[i][31:24] >= NUM_PORTS ||
+      if (words[i][23:18] != 0 || words[i][47:41] != 0 || words[i][31:24] >= NUM_PORTS ||
           words[i][37:32] >= NUM_PORTS) begin
         $fatal(1, "TEST FAILED expect.hex entry %0d malformed: %h", i, words[i]);
       end
       expect_bytes.push_back(words[i][15:0]);
       expect_error.push_back(words[i][16]);
+      expect_optional.push_back(words[i][17]);
       expect_port.push_back(words[i][31:24]);
       expect_tid.push_back(words[i][40:32]);
       expect_index.push_back(words[i][63:48]);
@@ -410,29 +490,42 @@ module tb_top
       end
     end
 
-    // Counters at the end
+    // Counters at the end, each as a range
     read_words({vec_dir, "/counters.hex"}, words);
-    if (words.size() != 4 * NUM_PORTS) begin
+    if (words.size() != NUM_COUNTERS * NUM_PORTS) begin
       $fatal(1, "TEST FAILED counters.hex holds %0d entries, expected %0d", words.size(),
-             4 * NUM_PORTS);
+             NUM_COUNTERS * NUM_PORTS);
     end
     foreach (words[i]) begin
-      if (words[i][63:32] != 0) $fatal(1, "TEST FAILED counters.hex entry %0d too wide", i);
-      expect_counter.push_back(words[i][31:0]);
+      if (words[i][31:0] > words[i][63:32])
+        $fatal(1, "TEST FAILED counters.hex entry %0d has its low bound above its high", i);
+      counter_low.push_back(words[i][31:0]);
+      counter_high.push_back(words[i][63:32]);
     end
 
-    // Register writes applied before traffic
-    read_words({vec_dir, "/regs.hex"}, words);
-    foreach (words[i]) begin
-      if (words[i][31:16] != 0 || words[i][1:0] != 0)
-        $fatal(1, "TEST FAILED regs.hex entry %0d malformed: %h", i, words[i]);
-      setup_address.push_back(words[i][15:0]);
-      setup_data.push_back(words[i][63:32]);
-    end
-
-    $display("vectors %s: %0d packets in, %0d out, INT_STATUS must %03b may %03b", vec_dir,
-             stim.size(), expect_bytes.size(), status_must, status_may);
+    $display("vectors %s: %0d packets in, %0d out, %0d writes under traffic, INT_STATUS must %04b may %04b",
+             vec_dir, stim.size(), expect_bytes.size(), event_address.size(), status_must,
+             status_may);
   endtask
+
+  function automatic logic [63:0] build_mask();
+    return 64'(PORT_MASK) | (64'(PORT_MASK_HI) << 32);
+  endfunction
+
+  // Group entries and output enables of a register write
+  function automatic void shadow_write(input logic [15:0] address, input logic [31:0] data,
+                                       ref logic [63:0] table_entries[NUM_GROUPS]);
+    int group;
+    if (address >= ADDR_GROUP && address < ADDR_GROUP + 16'(8 * NUM_GROUPS)) begin
+      group = (address - ADDR_GROUP) / 8;
+      if (address[2]) table_entries[group][63:32] = data;
+      else table_entries[group][31:0] = data;
+    end else if (address == ADDR_OUTPUT_ENABLE_LO) begin
+      output_enabled[31:0] = data & PORT_MASK;
+    end else if (address == ADDR_OUTPUT_ENABLE_HI) begin
+      output_enabled[63:32] = data & PORT_MASK_HI;
+    end
+  endfunction
 
   // Schedules the stimulus with packet indices shifted, and loads the scoreboard
   task automatic start_traffic(input int unsigned shift, input bit zero_first_idle);
@@ -440,7 +533,7 @@ module tb_top
     u_scoreboard.index_offset = shift;
     foreach (expect_bytes[i]) begin
       u_scoreboard.add(expect_port[i], expect_tid[i], expect_bytes[i], expect_error[i],
-                       expect_index[i]);
+                       expect_index[i], expect_optional[i]);
     end
     feed_items.delete();
     feed_ports.delete();
@@ -480,16 +573,22 @@ module tb_top
   endtask
 
   function automatic logic [15:0] counter_address(input int port, input int which);
-    return ADDR_STATISTICS + 16'(16 * port + 4 * which);
+    if (which < 4) return ADDR_STATISTICS + 16'(16 * port + 4 * which);
+    return ADDR_EXTENDED + 16'(64 * port + 4 * (which - 4));
   endfunction
 
   function automatic string counter_name(input int which);
-    case (which)
-      0:       return "RX_PACKETS";
-      1:       return "RX_DROPS";
-      2:       return "TX_PACKETS";
-      default: return "TX_ERRORS";
-    endcase
+    string names[NUM_COUNTERS] = '{
+      "RX_PACKETS", "RX_DROPS", "TX_PACKETS", "TX_ERRORS", "RX_BYTES_LO", "RX_BYTES_HI",
+      "RX_MCAST_PACKETS", "RX_DROP_DEST", "RX_DROP_FORMAT", "RX_DROP_DISABLED", "RX_DROP_GROUP",
+      "RX_CELLS", "BUF_CELLS", "BUF_HWM", "TX_BYTES_LO", "TX_BYTES_HI", "TX_MCAST_PACKETS",
+      "EGR_FIFO_HWM", "TX_NO_CREDIT_SLOTS", "TX_NULL_CELLS"
+    };
+    return names[which];
+  endfunction
+
+  function automatic bit is_high_word(input int which);
+    return which == RX_BYTES_HI || which == TX_BYTES_HI;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -519,11 +618,17 @@ module tb_top
     r = '{ADDR_RND_SEED,         32'h2545_F491,    32'hFFFF_FFFF, "RND_SEED"};            registers.push_back(r);
     r = '{ADDR_SEARCH_SEED,      32'h9E37_79B9,    32'hFFFF_FFFF, "SEARCH_SEED"};         registers.push_back(r);
     r = '{ADDR_INT_STATUS,       32'h0,            32'h0,         "INT_STATUS"};          registers.push_back(r);
-    r = '{ADDR_INT_ENABLE,       32'h0,            32'h7,         "INT_ENABLE"};          registers.push_back(r);
+    r = '{ADDR_INT_ENABLE,       32'h0,            32'hF,         "INT_ENABLE"};          registers.push_back(r);
     r = '{ADDR_INPUT_ENABLE_LO,  PORT_MASK,        PORT_MASK,     "INPUT_ENABLE_LO"};     registers.push_back(r);
     r = '{ADDR_INPUT_ENABLE_HI,  PORT_MASK_HI,     PORT_MASK_HI,  "INPUT_ENABLE_HI"};     registers.push_back(r);
     r = '{ADDR_OUTPUT_ENABLE_LO, PORT_MASK,        PORT_MASK,     "OUTPUT_ENABLE_LO"};    registers.push_back(r);
     r = '{ADDR_OUTPUT_ENABLE_HI, PORT_MASK_HI,     PORT_MASK_HI,  "OUTPUT_ENABLE_HI"};    registers.push_back(r);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      r = '{ADDR_GROUP + 16'(8 * g), 32'h0, PORT_MASK, $sformatf("GROUP_LO[%0d]", g)};
+      registers.push_back(r);
+      r = '{ADDR_GROUP + 16'(8 * g + 4), 32'h0, PORT_MASK_HI, $sformatf("GROUP_HI[%0d]", g)};
+      registers.push_back(r);
+    end
   endtask
 
   task automatic check_all_registers(input logic [31:0] values[$], input string when);
@@ -545,8 +650,15 @@ module tb_top
     foreach (registers[i]) values.push_back(registers[i].reset_value);
     check_all_registers(values, "after reset");
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int w = 0; w < 4; w++) reg_expect(counter_address(p, w), 32'h0, counter_name(w));
+      for (int w = 0; w < NUM_COUNTERS; w++) begin
+        reg_expect(counter_address(p, w), 32'h0, $sformatf("%s[%0d] after reset", counter_name(w), p));
+      end
     end
+
+    // A HI word read before any LO read returns the cleared holding register
+    reg_expect(counter_address(0, RX_BYTES_HI), 32'h0, "RX_BYTES_HI[0] with no LO read");
+    reg_expect(counter_address(NUM_PORTS - 1, TX_BYTES_HI), 32'h0,
+               "TX_BYTES_HI with no LO read");
 
     // Every bit of every writable field, and no more, then every byte strobe alone
     $display("register test: write masks and strobes");
@@ -581,11 +693,15 @@ module tb_top
 
     // Unmapped addresses, aliases of mapped ones included
     $display("register test: unmapped addresses");
-    unmapped = '{16'h002C, 16'h0038, 16'h003C, 16'h0050, 16'h00FC, 16'h0800, 16'h1010,
-                 16'h8000, 16'h8034, 16'hFFFC, ADDR_STATISTICS + 16'(16 * NUM_PORTS),
-                 ADDR_STATISTICS + 16'(16 * NUM_PORTS + 12), 16'h0200 + 16'h0010};
+    unmapped = '{16'h002C, 16'h0038, 16'h003C, 16'h0050, 16'h00FC, 16'h0210, 16'h07FC,
+                 16'h0A00, 16'h0A04, 16'h0FFC, 16'h8000, 16'h8034, 16'hFFFC,
+                 ADDR_STATISTICS + 16'(16 * NUM_PORTS), ADDR_STATISTICS + 16'(16 * NUM_PORTS + 12),
+                 ADDR_EXTENDED + 16'(64 * NUM_PORTS), ADDR_EXTENDED + 16'(64 * NUM_PORTS + 4),
+                 ADDR_EXTENDED + 16'(64 * NUM_PORTS + 60), 16'h1FFC, 16'h2000};
     foreach (unmapped[i]) begin
       if (unmapped[i] >= ADDR_STATISTICS && unmapped[i] < ADDR_STATISTICS + 16'(16 * NUM_PORTS))
+        continue;
+      if (unmapped[i] >= ADDR_EXTENDED && unmapped[i] < ADDR_EXTENDED + 16'(64 * NUM_PORTS))
         continue;
       u_apb.read(unmapped[i], data, error);
       check(error, $sformatf("read of unmapped %h completed without pslverr", unmapped[i]));
@@ -602,23 +718,73 @@ module tb_top
     reg_write(ADDR_BUILD, 32'h0);
     reg_expect(ADDR_ID, ID_VALUE, "ID after a write");
     reg_expect(ADDR_BUILD, BUILD_VALUE, "BUILD after a write");
+
+    // BUF_CELLS is read-only, the other words of the extended block clear
+    for (int p = 0; p < NUM_PORTS; p += NUM_PORTS - 1) begin
+      for (int w = 4; w < NUM_COUNTERS; w++) begin
+        u_apb.write(counter_address(p, w), 32'hFFFF_FFFF, error);
+        check(!error, $sformatf("write of %s[%0d] ended with pslverr", counter_name(w), p));
+        reg_expect(counter_address(p, w), 32'h0, $sformatf("%s[%0d] after a write of ones",
+                                                           counter_name(w), p));
+      end
+    end
   endtask
 
   // --------------------------------------------------------------------------
   // End-of-run checks
   // --------------------------------------------------------------------------
   task automatic check_counters();
-    logic [31:0] data;
+    logic [31:0] value[NUM_COUNTERS];
     logic [31:0] again;
+    logic [63:0] tx_bytes;
+    longint      drops;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int w = 0; w < 4; w++) begin
-        reg_read(counter_address(p, w), data);
+      // LO before HI, so the HI word returns the holding register of that read
+      for (int w = 0; w < NUM_COUNTERS; w++) reg_read(counter_address(p, w), value[w]);
+      for (int w = 0; w < NUM_COUNTERS; w++) begin
         reg_read(counter_address(p, w), again);
-        check(data === expect_counter[4 * p + w],
-              $sformatf("%s[%0d] reads %0d, expected %0d", counter_name(w), p, data,
-                        expect_counter[4 * p + w]));
-        check(again === data, $sformatf("%s[%0d] changed on read", counter_name(w), p));
-        if (measure && w == 1) check(data == 0, $sformatf("RX_DROPS[%0d] is %0d", p, data));
+        check(again === value[w], $sformatf("%s[%0d] changed on read", counter_name(w), p));
+      end
+
+      // Model values or bounds
+      for (int w = 0; w < NUM_COUNTERS; w++) begin
+        check(!$isunknown(value[w]) && value[w] >= counter_low[NUM_COUNTERS * p + w] &&
+              value[w] <= counter_high[NUM_COUNTERS * p + w],
+              (counter_low[NUM_COUNTERS * p + w] == counter_high[NUM_COUNTERS * p + w]) ?
+              $sformatf("%s[%0d] reads %0d, expected %0d", counter_name(w), p, value[w],
+                        counter_low[NUM_COUNTERS * p + w]) :
+              $sformatf("%s[%0d] reads %0d, expected %0d to %0d", counter_name(w), p, value[w],
+                        counter_low[NUM_COUNTERS * p + w], counter_high[NUM_COUNTERS * p + w]));
+      end
+
+      // Output counters against the traffic seen at the port
+      tx_bytes = {value[TX_BYTES_HI], value[TX_BYTES_LO]};
+      check(value[TX_PACKETS] == 32'(u_scoreboard.port_good_packets[p]),
+            $sformatf("TX_PACKETS[%0d] %0d, %0d seen", p, value[TX_PACKETS],
+                      u_scoreboard.port_good_packets[p]));
+      check(value[TX_ERRORS] == 32'(u_scoreboard.port_error_packets[p]),
+            $sformatf("TX_ERRORS[%0d] %0d, %0d seen", p, value[TX_ERRORS],
+                      u_scoreboard.port_error_packets[p]));
+      check(value[TX_MCAST_PACKETS] == 32'(u_scoreboard.port_mcast_packets[p]),
+            $sformatf("TX_MCAST_PACKETS[%0d] %0d, %0d seen", p, value[TX_MCAST_PACKETS],
+                      u_scoreboard.port_mcast_packets[p]));
+      check(tx_bytes == 64'(u_scoreboard.port_bytes[p]),
+            $sformatf("TX_BYTES[%0d] %0d, %0d seen", p, tx_bytes, u_scoreboard.port_bytes[p]));
+
+      // RX_DROPS is the sum of the four causes
+      drops = longint'(value[RX_DROP_DEST]) + value[RX_DROP_FORMAT] + value[RX_DROP_DISABLED] +
+              value[RX_DROP_GROUP];
+      check(longint'(value[RX_DROPS]) == drops,
+            $sformatf("RX_DROPS[%0d] %0d is not the sum %0d of its causes", p, value[RX_DROPS],
+                      drops));
+      if (measure) check(value[RX_DROPS] == 0, $sformatf("RX_DROPS[%0d] is %0d", p, value[RX_DROPS]));
+
+      // A held output fills its FIFO and runs out of credit
+      if (hold_cycles != 0 && p == hold_port) begin
+        check(value[EGR_FIFO_HWM] == EGRESS_FIFO_CELLS,
+              $sformatf("EGR_FIFO_HWM[%0d] of the held output is %0d", p, value[EGR_FIFO_HWM]));
+        check(value[TX_NO_CREDIT_SLOTS] != 0,
+              $sformatf("TX_NO_CREDIT_SLOTS[%0d] of the held output is 0", p));
       end
     end
   endtask
@@ -637,19 +803,31 @@ module tb_top
     logic        irq_after;
 
     reg_read(ADDR_INT_STATUS, status);
-    check((status[2:0] & status_must) == status_must && (status[2:0] & ~(status_must | status_may)) == 0 &&
-          status[31:3] == 0,
-          $sformatf("INT_STATUS %03b, expected %03b (and may %03b)", status[2:0], status_must,
-                    status_may));
+    check((status[INT_BITS-1:0] & status_must) == status_must &&
+          (status[INT_BITS-1:0] & ~(status_must | status_may)) == 0 && status[31:INT_BITS] == 0,
+          $sformatf("INT_STATUS %04b, expected %04b (and may %04b)", status[INT_BITS-1:0],
+                    status_must, status_may));
     check(irq === 1'b0, "irq high with INT_ENABLE zero");
 
     // irq follows a change of INT_ENABLE one cycle later
-    reg_write(ADDR_INT_ENABLE, 32'h7);
+    // Each enable alone raises irq for its own bit only
+    for (int b = 0; b < INT_BITS; b++) begin
+      reg_write(ADDR_INT_ENABLE, 32'(1 << b));
+      sample_irq(irq_before, irq_after);
+      check(irq_after === status[b], $sformatf("irq %b with only enable bit %0d and INT_STATUS %04b",
+                                               irq_after, b, status[INT_BITS-1:0]));
+      reg_write(ADDR_INT_ENABLE, 32'h0);
+      @(negedge clk);
+      check(irq === 1'b0, "irq high with INT_ENABLE zero");
+    end
+
+    // irq follows a change of INT_ENABLE one cycle later
+    reg_write(ADDR_INT_ENABLE, 32'hF);
     sample_irq(irq_before, irq_after);
     check(irq_before === 1'b0, "irq changed in the cycle of the INT_ENABLE write");
-    check(irq_after === (status[2:0] != 0), $sformatf("irq %b with INT_STATUS %03b enabled", irq_after,
-                                                  status[2:0]));
-    if (status[2:0] == 0) begin
+    check(irq_after === (status[INT_BITS-1:0] != 0),
+          $sformatf("irq %b with INT_STATUS %04b enabled", irq_after, status[INT_BITS-1:0]));
+    if (status[INT_BITS-1:0] == 0) begin
       reg_write(ADDR_INT_ENABLE, 32'h0);
       return;
     end
@@ -657,36 +835,41 @@ module tb_top
     // Writing zeros clears nothing, each one clears its bit
     reg_write(ADDR_INT_STATUS, 32'h0);
     reg_expect(ADDR_INT_STATUS, status, "INT_STATUS after writing zeros");
-    for (int b = 0; b < 3; b++) begin
+    for (int b = 0; b < INT_BITS; b++) begin
       if (!status[b]) continue;
       reg_write(ADDR_INT_STATUS, 32'(1 << b));
       status[b] = 1'b0;
       sample_irq(irq_before, irq_after);
       check(irq_before === 1'b1, "irq changed in the cycle of the INT_STATUS write");
-      check(irq_after === (status[2:0] != 0), $sformatf("irq %b after clearing bit %0d", irq_after, b));
+      check(irq_after === (status[INT_BITS-1:0] != 0),
+            $sformatf("irq %b after clearing bit %0d", irq_after, b));
       reg_expect(ADDR_INT_STATUS, status, $sformatf("INT_STATUS after clearing bit %0d", b));
     end
     reg_write(ADDR_INT_ENABLE, 32'h0);
   endtask
 
-  // Writes with any value or strobe clear a counter
+  // Writes with any value or strobe clear a counter, and a write to one word
+  // of a 64-bit counter clears both. After the drain a high-water mark loads
+  // a level of zero, and BUF_CELLS ignores the write.
   task automatic check_statistics_clear();
     logic [31:0] data;
     bit          error;
     $display("register test: statistics clear");
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int w = 0; w < 4; w++) begin
+      for (int w = 0; w < NUM_COUNTERS; w++) begin
+        if (w == RX_BYTES_LO || w == TX_BYTES_HI) continue;
         u_apb.access(1'b1, counter_address(p, w), 32'(p * 4 + w), 4'((p + w) % 16), data, error);
         check(!error, $sformatf("write of %s[%0d] ended with pslverr", counter_name(w), p));
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int w = 0; w < 4; w++) reg_expect(counter_address(p, w), 32'h0,
-                                              $sformatf("%s[%0d] after clear", counter_name(w), p));
+      for (int w = 0; w < NUM_COUNTERS; w++) begin
+        reg_expect(counter_address(p, w), 32'h0, $sformatf("%s[%0d] after clear", counter_name(w), p));
+      end
     end
   endtask
 
-  // A packet to a disabled output is dropped and counted, and sets no status bit
+  // A packet to a disabled output is dropped and counted, and sets DISABLED
   task automatic check_disabled_output();
     axis_packet_t item;
     int unsigned  source;
@@ -712,7 +895,12 @@ module tb_top
     repeat (500) @(posedge clk);
     reg_expect(counter_address(source, 1), 32'd1, "RX_DROPS after a packet to a disabled output");
     reg_expect(counter_address(source, 0), 32'd0, "RX_PACKETS after a packet to a disabled output");
-    reg_expect(ADDR_INT_STATUS, 32'h0, "INT_STATUS after a packet to a disabled output");
+    reg_expect(counter_address(source, RX_DROP_DISABLED), 32'd1,
+               "RX_DROP_DISABLED after a packet to a disabled output");
+    reg_expect(ADDR_INT_STATUS, 32'(1 << INT_DISABLED),
+               "INT_STATUS after a packet to a disabled output");
+    reg_write(ADDR_INT_STATUS, 32'(1 << INT_DISABLED));
+    reg_expect(ADDR_INT_STATUS, 32'h0, "INT_STATUS after clearing DISABLED");
 
     // Enabled again, the next packet goes through
     reg_write(ADDR_OUTPUT_ENABLE_LO, PORT_MASK);
@@ -821,9 +1009,67 @@ module tb_top
                     error));
   endtask
 
-  longint traffic_start;
-  longint window_cycles;
-  real    rate_ratio;
+  longint      traffic_start;
+  longint      window_cycles;
+  longint      window_start;
+  longint      window_stop;
+  real         rate_ratio;
+  int unsigned events_applied;
+
+  // --------------------------------------------------------------------------
+  // Writes under traffic
+  // --------------------------------------------------------------------------
+  task automatic apply_events();
+    for (int i = 0; i < event_address.size(); i++) begin
+      while (cycle < traffic_start + longint'(event_cycle[i])) @(posedge clk);
+      $display("event: write %h to %h at cycle %0d, %0d packets delivered", event_data[i],
+               event_address[i], cycle, u_scoreboard.packets_delivered);
+      reg_write(event_address[i], event_data[i]);
+      events_applied++;
+    end
+  endtask
+
+  // A packet whose group was written under traffic reaches exactly the old or
+  // the new fanout, and once a packet of a (source, class) takes the new one
+  // every later packet of that queue does too
+  task automatic check_optional_fanouts();
+    logic [63:0] usable;
+    logic [NUM_PORTS-1:0] old_fanout;
+    logic [NUM_PORTS-1:0] new_fanout;
+    logic [NUM_PORTS-1:0] seen;
+    int unsigned group;
+    int unsigned key;
+    bit          switched[NUM_PORTS][4];
+    int unsigned taken_old;
+    int unsigned taken_new;
+
+    usable = build_mask() & output_enabled;
+    if (keep_held) usable[hold_port] = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) for (int c = 0; c < 4; c++) switched[p][c] = 1'b0;
+    taken_old = 0;
+    taken_new = 0;
+    foreach (stim[i]) begin
+      group = stim[i].user[5:0];
+      if (!stim[i].user[8] || group_before[group] == group_after[group] || stim[i].error_beat == 0)
+        continue;
+      old_fanout = NUM_PORTS'(group_before[group] & usable);
+      new_fanout  = NUM_PORTS'(group_after[group] & usable);
+      key    = u_scoreboard.optional_key({1'b1, stim[i].user[7:6], 6'(stim_port[i])}, stim[i].index);
+      seen   = u_scoreboard.optional_outputs.exists(key) ? u_scoreboard.optional_outputs[key] : '0;
+      if (seen == old_fanout && !switched[stim_port[i]][stim[i].user[7:6]]) begin
+        taken_old++;
+      end else if (seen == new_fanout) begin
+        taken_new++;
+        switched[stim_port[i]][stim[i].user[7:6]] = 1'b1;
+      end else begin
+        check(1'b0, $sformatf("input %0d packet %0d to group %0d reached outputs %h, old fanout %h, new %h%s",
+                              stim_port[i], stim[i].index, group, seen, old_fanout, new_fanout,
+                              switched[stim_port[i]][stim[i].user[7:6]] ? " new_fanout a newer packet" : ""));
+      end
+    end
+    if (taken_old + taken_new != 0)
+      $display("group write: %0d packets took the old fanout, %0d the new", taken_old, taken_new);
+  endtask
 
   // --------------------------------------------------------------------------
   // Watchdog
@@ -833,7 +1079,7 @@ module tb_top
     void'($value$plusargs("max_cycles=%d", max_cycles));
     while (max_cycles == 0 && window_cycles <= 1) begin
       @(posedge clk);
-      if (cycle > 500_000) $fatal(1, "TEST FAILED watchdog before traffic started");
+      if (cycle > 500_000) $fatal(1, "TEST FAILED watchdog old_fanout traffic started");
     end
     if (max_cycles == 0) max_cycles = cycle + 30 * window_cycles + 100_000;
     $display("watchdog: set to cycle %0d", max_cycles);
@@ -846,7 +1092,7 @@ module tb_top
           $display("watchdog: port %2d in %0d packets sent, %0d stall cycles, out %0d packets",
                    p, driver_packets[p], input_stalls[p], u_scoreboard.port_packets[p]);
         end
-        $fatal(1, "TEST FAILED watchdog after %0d cycles", cycle);
+        $fatal(1, "TEST FAILED watchdog new_fanout %0d cycles", cycle);
       end
     end
   end
@@ -861,13 +1107,11 @@ module tb_top
     int unsigned bytes;
   } cell_t;
 
-  // Reference for the egress figure: each output of an ideal output-queued
-  // switch takes the cells of its packets (ceil(L / 240) each) as their bytes
-  // arrive on the planned input schedule, and sends one cell per slot. A
-  // finite random run overloads some outputs for a while, so the design is
-  // held to this rather than to the offered total.
-  task automatic ideal_egress(input longint start, input longint stop, output longint total,
-                              output longint per_port[NUM_PORTS]);
+  // Printed beside the rate: each output of an ideal output-queued switch
+  // takes the cells of its packets (ceil(L / 240) each) as their bytes arrive
+  // on the planned input schedule and sends one cell per slot
+  task automatic ideal_egress(input longint start, input longint from, input longint stop,
+                              output longint total, output longint per_port[NUM_PORTS]);
     cell_t       cells[NUM_PORTS][$];
     cell_t       entry;
     longint      next_start[NUM_PORTS];
@@ -904,57 +1148,78 @@ module tb_top
       per_port[o] = 0;
       for (int k = 0; k < cells[o].size(); k++) begin
         done = ((done > cells[o][k].arrival) ? done : cells[o][k].arrival) + 8;
-        if (done <= stop) per_port[o] += cells[o][k].bytes;
+        if (done > from && done <= stop) per_port[o] += cells[o][k].bytes;
       end
       total += per_port[o];
     end
   endtask
 
+  // Bytes of the planned input schedule, beat by beat, inside [from, stop)
+  task automatic offered_in_window(input longint start, input longint from, input longint stop,
+                                   output longint total, output longint per_output[NUM_PORTS]);
+    longint      when[NUM_PORTS];
+    longint      beat_bytes;
+    axis_packet_t packet;
+    total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      when[p]       = start;
+      per_output[p] = 0;
+    end
+    foreach (stim[i]) begin
+      packet = stim[i];
+      when[stim_port[i]] += packet.idle;
+      for (int b = 0; b < int'(beat_count(packet.length)); b++) begin
+        beat_bytes = (32 * (b + 1) <= int'(packet.length)) ? 32 : packet.length - 32 * b;
+        if (when[stim_port[i]] >= from && when[stim_port[i]] < stop) begin
+          total += beat_bytes;
+          if (!packet.user[8] && packet.user[5:0] < NUM_PORTS)
+            per_output[packet.user[5:0]] += beat_bytes;
+        end
+        when[stim_port[i]]++;
+      end
+    end
+  endtask
+
+  function automatic real gbps(input longint bytes, input longint cycles);
+    return 8.0 * real'(bytes) / (real'(cycles) * CYCLE_NS);
+  endfunction
+
   task automatic report_rates();
     longint offered_bytes;
-    longint offered_packets;
-    longint accepted_bytes;
+    longint offered_port[NUM_PORTS];
     longint ideal_bytes;
     longint ideal_port[NUM_PORTS];
-    real    offered_gbps;
-    real    ideal_gbps;
-    real    window_gbps;
-    real    ratio;
+    longint cycles;
+    longint delivered;
+    longint delivered_mcast;
 
-    offered_bytes   = 0;
-    offered_packets = 0;
-    accepted_bytes  = 0;
-    foreach (stim[i]) begin
-      offered_bytes += stim[i].length;
-      offered_packets++;
-    end
-    for (int p = 0; p < NUM_PORTS; p++) accepted_bytes += driver_bytes[p];
-    ideal_egress(traffic_start, traffic_start + window_cycles, ideal_bytes, ideal_port);
+    cycles = window_stop - window_start;
+    offered_in_window(traffic_start, window_start, window_stop, offered_bytes, offered_port);
+    ideal_egress(traffic_start, window_start, window_stop, ideal_bytes, ideal_port);
+    delivered       = u_scoreboard.window_bytes;
+    delivered_mcast = u_scoreboard.window_mcast_bytes;
 
-    offered_gbps = 8.0 * real'(offered_bytes) / (real'(window_cycles) * CYCLE_NS);
-    ideal_gbps   = 8.0 * real'(ideal_bytes) / (real'(window_cycles) * CYCLE_NS);
-    window_gbps  = 8.0 * real'(u_scoreboard.window_bytes) / (real'(window_cycles) * CYCLE_NS);
-    ratio        = (ideal_bytes == 0) ? 0.0 :
-                   real'(u_scoreboard.window_bytes) / real'(ideal_bytes);
-
-    $display("rate: window of %0d cycles (%.1f us) from cycle %0d", window_cycles,
-             real'(window_cycles) * CYCLE_NS / 1000.0, traffic_start);
-    $display("rate: offered    %8.2f Gb/s, %7.2f Gb/s per port, %0d packets, %0d bytes",
-             offered_gbps, offered_gbps / NUM_PORTS, offered_packets, offered_bytes);
-    $display("rate: ideal      %8.2f Gb/s, %7.2f Gb/s per port, %0d bytes", ideal_gbps,
-             ideal_gbps / NUM_PORTS, ideal_bytes);
+    $display("rate: window of %0d cycles (%.1f us) from cycle %0d, %0d after traffic start", cycles,
+             real'(cycles) * CYCLE_NS / 1000.0, window_start, window_start - traffic_start);
+    $display("rate: offered    %8.2f Gb/s, %7.2f Gb/s per port, %0d bytes",
+             gbps(offered_bytes, cycles), gbps(offered_bytes, cycles) / NUM_PORTS, offered_bytes);
+    $display("rate: ideal      %8.2f Gb/s, %7.2f Gb/s per port, %0d bytes",
+             gbps(ideal_bytes, cycles), gbps(ideal_bytes, cycles) / NUM_PORTS, ideal_bytes);
     $display("rate: delivered  %8.2f Gb/s, %7.2f Gb/s per port, %0d bytes, %0d packets completed",
-             window_gbps, window_gbps / NUM_PORTS, u_scoreboard.window_bytes,
+             gbps(delivered, cycles), gbps(delivered, cycles) / NUM_PORTS, delivered,
              u_scoreboard.window_packets);
-    $display("rate: delivered over ideal %.4f, over offered %.4f, all %0d packets done at cycle %0d",
-             ratio, real'(u_scoreboard.window_bytes) / real'(offered_bytes),
+    $display("rate: delivered unicast %8.2f Gb/s, multicast %8.2f Gb/s (every copy counted)",
+             gbps(delivered - delivered_mcast, cycles), gbps(delivered_mcast, cycles));
+    $display("rate: delivered over offered %.4f, over ideal %.4f, all %0d packets done at cycle %0d",
+             (offered_bytes == 0) ? 0.0 : real'(delivered) / real'(offered_bytes),
+             (ideal_bytes == 0) ? 0.0 : real'(delivered) / real'(ideal_bytes),
              u_scoreboard.packets_delivered, u_scoreboard.last_packet_cycle);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      $display("rate: port %2d in %0d bytes, %0d stall cycles; out %0d bytes in the window, ideal %0d",
+      $display("rate: port %2d in %0d bytes, %0d stall cycles; out %0d bytes in the window, offered %0d, ideal %0d",
                p, driver_bytes[p], input_stalls[p], u_scoreboard.window_port_bytes[p],
-               ideal_port[p]);
+               offered_port[p], ideal_port[p]);
     end
-    rate_ratio = ratio;
+    rate_ratio = (offered_bytes == 0) ? 0.0 : real'(delivered) / real'(offered_bytes);
   endtask
 
   // --------------------------------------------------------------------------
@@ -977,6 +1242,7 @@ module tb_top
     config_generation = 0;
     first_idle_zero = 1'b0;
     window_cycles   = 0;
+    events_applied  = 0;
 
     // Settings
     vec_dir          = "";
@@ -1006,7 +1272,13 @@ module tb_top
     measure          = $test$plusargs("measure");
     envelope         = $test$plusargs("envelope");
     check_interrupts = $test$plusargs("check_int");
+    keep_held        = $test$plusargs("keep_held");
+    warmup_cycles    = 0;
+    measure_cycles   = 0;
+    void'($value$plusargs("warmup=%d", warmup_cycles));
+    void'($value$plusargs("window=%d", measure_cycles));
     if (vec_dir == "") $fatal(1, "TEST FAILED no +vec=DIR given");
+    if (measure && measure_cycles == 0) $fatal(1, "TEST FAILED +measure needs +window=CYCLES");
     if (test_name != "traffic" && test_name != "regs")
       $fatal(1, "TEST FAILED unknown +test=%s", test_name);
     $display("run: test %s, vectors %s, seed %0d, ready %0d%%, gaps %0d%%, hold %0d cycles, reset at %0d",
@@ -1021,6 +1293,8 @@ module tb_top
     busiest = 0;
     for (int p = 1; p < NUM_PORTS; p++) if (count[p] > count[busiest]) busiest = p;
     if (hold_port < 0) hold_port = busiest;
+    if (keep_held && (hold_port < 0 || hold_cycles == 0))
+      $fatal(1, "TEST FAILED +keep_held needs +hold_port and +hold_cycles");
     if (hold_cycles != 0) out_hold[hold_port] = 1'b1;
 
     // Power-on reset
@@ -1061,14 +1335,27 @@ module tb_top
       start_traffic(0, 1'b0);
     end
     traffic_start = cycle;
+    if (event_address.size() != 0) fork apply_events(); join_none
 
-    // Measurement window: the time the inputs need without backpressure
+    // Measurement window: the time the inputs need without backpressure, or
+    // for the rate a steady-state stretch that ends while traffic still runs
     window_cycles = 1;
     for (int p = 0; p < NUM_PORTS; p++) if (driver_planned[p] > window_cycles) window_cycles = driver_planned[p];
-    u_scoreboard.window_end = traffic_start + window_cycles;
+    window_start = traffic_start;
+    window_stop  = traffic_start + window_cycles;
+    if (measure_cycles != 0) begin
+      window_start = traffic_start + warmup_cycles;
+      window_stop  = window_start + measure_cycles;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (traffic_start + driver_planned[p] < window_stop)
+          $fatal(1, "TEST FAILED input %0d ends its traffic inside the measurement window", p);
+      end
+    end
+    u_scoreboard.window_start = window_start;
+    u_scoreboard.window_end   = window_stop;
 
     // Held output
-    if (hold_cycles != 0) begin
+    if (hold_cycles != 0 && !keep_held) begin
       repeat (hold_cycles) @(posedge clk);
       for (int p = 0; p < NUM_PORTS; p++) begin
         hold_stalls[p] = input_stalls[p];
@@ -1086,10 +1373,12 @@ module tb_top
     end
 
     wait_done(idle_timeout);
+    while (events_applied != event_address.size()) @(posedge clk);
     repeat (drain_cycles) @(posedge clk);
     $display("traffic: %0d of %0d packets delivered at cycle %0d", u_scoreboard.packets_delivered,
              u_scoreboard.packets_expected, cycle);
     u_scoreboard.report_missing();
+    check_optional_fanouts();
 
     check_counters();
     if (measure || envelope) report_rates();
@@ -1104,7 +1393,7 @@ module tb_top
 
     // The rate is judged last, so a miss never hides a correctness failure
     if (measure) begin
-      check(rate_ratio >= 0.99, $sformatf("MEASURE MISS: egress %.4f of the ideal, below 0.99",
+      check(rate_ratio >= 0.99, $sformatf("MEASURE MISS: egress %.4f of offered, below 0.99",
                                           rate_ratio));
     end
 
