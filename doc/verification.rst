@@ -117,14 +117,73 @@ Key                Field               Register
 ------------------
 
 The packet part applies the ingress rules of section 10.1 to every packet. A
-packet with a multicast flag, a destination at or above N, a disabled output or
-a format error on beat 0 is dropped whole. A packet with a format error on beat
-e > 0 leaves with its first 32e bytes and the error flag. Every other packet
-leaves whole. The model then packs the surviving packets into cells by the
-rules of section 4.2 (without the timeout, which moves cell boundaries but not
-packet bytes) and reassembles them by the egress rules of section 9.3, and it
-stops with an error when the two results differ or any termination or orphan
-appears. No stimulus of this release loses a cell, so none is expected.
+unicast packet to a destination at or above N or to a disabled output, a
+multicast packet to a group whose entry holds no output of the build, and a
+packet with a format error on beat 0 are dropped whole. A packet with a format
+error on beat e > 0 leaves with its first 32e bytes and the error flag. Every
+other packet leaves whole. A multicast packet leaves once at every enabled
+output of its group entry, with the multicast bit set in its tid. The
+generator never gives a packet two drop causes, because the specification
+does not say which drop counter then counts it, and the model stops when it
+meets one.
+
+The model then packs the surviving packets into cells by the rules of section
+4.2, the multicast close rule included (without the timeout, which moves cell
+boundaries but not packet bytes). Unicast cells go to the queue of their
+(input, output, class), multicast cells to the queue of their (input, class),
+and every output of a multicast cell's fanout takes it into the context of
+that queue. It reassembles every context by the egress rules of section 9.3
+and stops with an error when the result differs from the ingress outcome or
+any termination or orphan appears. No stimulus of this release loses a cell,
+so none is expected.
+
+A group entry written while traffic runs (``--write``) gives every packet of
+that group two possible fanouts, the old and the new entry, because the write
+reaches a packet only when its first cell becomes a head (section 9.1). Such a
+packet is listed at every output of either fanout, marked optional where only
+one of them holds the output. An output disabled while traffic runs must be a
+held output (``--held-output``), whose copies are not expected, because the
+testbench never lets it send a beat. Both must hold an output before and after
+the write, so no packet of the run depends on timing for its drop.
+
+The model gives every counter of the register map at the end of a run as a
+range, which is a single value wherever the specification fixes it. The
+following table gives the ranges that are not single values.
+
+======================== ===================================================================
+Counter                  Range
+======================== ===================================================================
+RX_CELLS                 From the cells of the packing without the timeout, to that number
+                         plus the beats placed. A timeout close only ends a cell early, and
+                         it can add at most one cell per beat.
+BUF_CELLS                0, because every cell has left by the end of the run
+BUF_HWM                  1 to 512 when the input took a cell (at most RX_CELLS), else 0
+EGR_FIFO_HWM             1 to 64 when the output sent a packet, else 0 to 64
+TX_NO_CREDIT_SLOTS       0 when fewer than 64 cells can reach the output, otherwise any value
+TX_NULL_CELLS            0, because a grant is only issued on an edge with avail > 0
+TX_* of a group write    From the copies in both fanouts to the copies in either
+======================== ===================================================================
+
+The testbench adds two checks that the model cannot state. Every output
+counter must equal the packets and bytes that the testbench saw at that
+output, and a held output must end with EGR_FIFO_HWM at 64 and a nonzero
+TX_NO_CREDIT_SLOTS.
+
+The following table lists the options that only the top-level mode reads.
+
+======================== ================= ==========================================================
+Option                   Default           Meaning
+======================== ================= ==========================================================
+``--traffic``            uniform           Also permutation: each input sends to the outputs of a
+                                           fresh random permutation, one packet each, in turn
+``--inputs``             all               Comma-separated inputs that send traffic
+``--mcast-groups``       0 to 63           Groups that multicast packets are drawn from
+``--group``              none              G:MASK, group table entry written before traffic
+``--write``              none              CYCLE:ADDR:DATA, a register write at a cycle counted from
+                                           the start of traffic (group entries and output enables)
+``--held-output``        none              Outputs that never accept a beat and that a ``--write``
+                                           may disable
+======================== ================= ==========================================================
 
 1.4 Self-test
 -------------
@@ -142,7 +201,14 @@ pairing draws and exchanges at four ports (a gain of exactly 0 keeps the pair),
 that a draw is never 0 and covers 1 to N - 1, that no iteration lowers the
 weight of a searcher's matching on its snapshot, that a searcher of computation
 k starts from C_k-2 with the draws of the state held in slot k - 1, and that a
-seed load reloads the searchers at the end of its slot.
+seed load reloads the searchers at the end of its slot. For the packet part it
+checks that a multicast packet reaches exactly the outputs of its group entry
+in order per output and tid, that an empty group is counted in RX_DROP_GROUP,
+that RX_DROPS is the sum of the four causes, a hand-worked packing in which a
+continued multicast cell closes at its first packet end, the optional copies
+and counter ranges of a group write, that a packet with two drop causes is
+refused, and that permutation traffic sends every input to every output once
+in each round of N packets.
 
 2. Vector Formats
 =================
@@ -225,19 +291,24 @@ Bits        Field
 =========== ===================================================================
 [15:0]      Bytes delivered
 [16]        Error flag on the last beat
-[23:17]     Zero
+[17]        Optional copy of a packet whose group was written under traffic
+[23:18]     Zero
 [31:24]     Output port
 [40:32]     tid
 [47:41]     Zero
 [63:48]     n, index of the packet at its input
 =========== ===================================================================
 
-``counters.hex`` holds four lines for every port p in order: RX_PACKETS,
-RX_DROPS, TX_PACKETS and TX_ERRORS at the end of the run. ``regs.hex`` holds
-the register writes that the test applies before the first packet, [15:0]
-address and [63:32] data (the output enables of ``--disable-output``).
-``top_summary.txt`` counts packets, delivered packets, offered bytes, drops and
-errors.
+``counters.hex`` holds 20 lines for every port p in order, each with the
+lowest allowed value in [31:0] and the highest in [63:32]. The first four are
+RX_PACKETS, RX_DROPS, TX_PACKETS and TX_ERRORS, and the other 16 are the words
+of the extended block in offset order, RX_BYTES_LO first and TX_NULL_CELLS
+last. ``regs.hex`` holds the register writes that the test applies before the
+first packet, [15:0] address and [63:32] data (the output enables of
+``--disable-output`` and the group entries of ``--group``). ``events.hex``
+holds the writes of ``--write`` in the same form, with the cycle in [31:16].
+``top_summary.txt`` counts packets, multicast packets, delivered copies,
+offered bytes, drops and errors.
 
 3. Scheduler Testbench
 ======================

@@ -1380,8 +1380,8 @@ module tb_top
     u_scoreboard.report_missing();
     check_optional_fanouts();
 
-    check_counters();
     if (measure || envelope) report_rates();
+    check_counters();
     check_interrupt_status();
     if (check_interrupts) check(status_must != 0, "run expects interrupts but the vectors hold no error");
 
