@@ -956,7 +956,7 @@ module tb_top
     while (drivers_busy() || u_scoreboard.outstanding != 0) begin
       @(posedge clk);
       if (u_scoreboard.packets_delivered != delivered || accepted_beats() != accepted ||
-          out_hold != 0) begin
+          (out_hold != 0 && !keep_held)) begin
         delivered = u_scoreboard.packets_delivered;
         accepted  = accepted_beats();
         quiet     = 0;
@@ -1053,7 +1053,7 @@ module tb_top
       if (!stim[i].user[8] || group_before[group] == group_after[group] || stim[i].error_beat == 0)
         continue;
       old_fanout = NUM_PORTS'(group_before[group] & usable);
-      new_fanout  = NUM_PORTS'(group_after[group] & usable);
+      new_fanout = NUM_PORTS'(group_after[group] & usable);
       key    = u_scoreboard.optional_key({1'b1, stim[i].user[7:6], 6'(stim_port[i])}, stim[i].index);
       seen   = u_scoreboard.optional_outputs.exists(key) ? u_scoreboard.optional_outputs[key] : '0;
       if (seen == old_fanout && !switched[stim_port[i]][stim[i].user[7:6]]) begin
@@ -1064,7 +1064,7 @@ module tb_top
       end else begin
         check(1'b0, $sformatf("input %0d packet %0d to group %0d reached outputs %h, old fanout %h, new %h%s",
                               stim_port[i], stim[i].index, group, seen, old_fanout, new_fanout,
-                              switched[stim_port[i]][stim[i].user[7:6]] ? " new_fanout a newer packet" : ""));
+                              switched[stim_port[i]][stim[i].user[7:6]] ? " after a newer packet" : ""));
       end
     end
     if (taken_old + taken_new != 0)
@@ -1079,7 +1079,7 @@ module tb_top
     void'($value$plusargs("max_cycles=%d", max_cycles));
     while (max_cycles == 0 && window_cycles <= 1) begin
       @(posedge clk);
-      if (cycle > 500_000) $fatal(1, "TEST FAILED watchdog old_fanout traffic started");
+      if (cycle > 500_000) $fatal(1, "TEST FAILED watchdog before traffic started");
     end
     if (max_cycles == 0) max_cycles = cycle + 30 * window_cycles + 100_000;
     $display("watchdog: set to cycle %0d", max_cycles);
@@ -1092,7 +1092,7 @@ module tb_top
           $display("watchdog: port %2d in %0d packets sent, %0d stall cycles, out %0d packets",
                    p, driver_packets[p], input_stalls[p], u_scoreboard.port_packets[p]);
         end
-        $fatal(1, "TEST FAILED watchdog new_fanout %0d cycles", cycle);
+        $fatal(1, "TEST FAILED watchdog after %0d cycles", cycle);
       end
     end
   end
