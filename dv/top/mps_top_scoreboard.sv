@@ -179,11 +179,12 @@ module mps_top_scoreboard
         return;
       end
       // Optional packets went to the other fanout when the arriving one is later
-      for (int k = 0; k < expected[o][t].size() && expected[o][t][k].optional; k++) begin
+      for (int k = 0; k < expected[o][t].size(); k++) begin
         if (first_beat_matches(source, expected[o][t][k], data)) begin
           repeat (k) void'(expected[o][t].pop_front());
           break;
         end
+        if (!expected[o][t][k].optional) break;
       end
       current[o][t]       = expected[o][t].pop_front();
       in_packet[o][t]     = 1'b1;

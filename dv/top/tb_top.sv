@@ -741,9 +741,12 @@ module tb_top
     for (int p = 0; p < NUM_PORTS; p++) begin
       // LO before HI, so the HI word returns the holding register of that read
       for (int w = 0; w < NUM_COUNTERS; w++) reg_read(counter_address(p, w), value[w]);
+      // A held output without credit still counts TX_NO_CREDIT_SLOTS every slot
       for (int w = 0; w < NUM_COUNTERS; w++) begin
         reg_read(counter_address(p, w), again);
-        check(again === value[w], $sformatf("%s[%0d] changed on read", counter_name(w), p));
+        if (keep_held && p == hold_port && w == TX_NO_CREDIT_SLOTS)
+          check(again >= value[w], $sformatf("%s[%0d] fell between reads", counter_name(w), p));
+        else check(again === value[w], $sformatf("%s[%0d] changed on read", counter_name(w), p));
       end
 
       // Model values or bounds
