@@ -154,8 +154,9 @@ following table gives the ranges that are not single values.
 Counter                  Range
 ======================== ===================================================================
 RX_CELLS                 From the cells of the packing without the timeout, to that number
-                         plus the beats placed. A timeout close only ends a cell early, and
-                         it can add at most one cell per beat.
+                         plus the beats placed and the truncated packets. A timeout close
+                         only ends a cell early and adds at most one cell per beat, and a
+                         truncated packet adds at most its error end cell.
 BUF_CELLS                0, because every cell has left by the end of the run
 BUF_HWM                  1 to 512 when the input took a cell (at most RX_CELLS), else 0
 EGR_FIFO_HWM             1 to 64 when the output sent a packet, else 0 to 64

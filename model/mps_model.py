@@ -1038,6 +1038,7 @@ def run_top(args, ports, rng):
     index = {name: k for k, name in enumerate(COUNTER_NAMES)}
     rx_bytes = [0] * ports
     beats_placed = [0] * ports
+    truncated = [0] * ports
     out_bytes_low = [0] * ports
     out_bytes_high = [0] * ports
 
@@ -1058,6 +1059,7 @@ def run_top(args, ports, rng):
             continue
         rx_bytes[p] += size
         beats_placed[p] += -(-size // BEAT_BYTES)
+        truncated[p] += error
         every = set(outputs[0]).intersection(*outputs[1:])
         either = set().union(*outputs)
         for out in sorted(either):
@@ -1098,10 +1100,12 @@ def run_top(args, ports, rng):
             high[p][index[word]] = (out_bytes_high[p] >> shift) & MASK32
         if out_bytes_low[p] >> 32 != out_bytes_high[p] >> 32:
             low[p][index['TX_BYTES_LO']], high[p][index['TX_BYTES_LO']] = 0, MASK32
-        # A cell closed early by the timeout only adds cells, at most one per beat
+        # A cell closed early by the timeout only adds cells, at most one per
+        # beat, and a truncated packet can add an error end cell after one
+        most = cells[p] + beats_placed[p] + truncated[p]
         low[p][index['RX_CELLS']] = cells[p]
-        high[p][index['RX_CELLS']] = cells[p] + beats_placed[p]
-        high[p][index['BUF_HWM']] = min(cell_capacity, cells[p] + beats_placed[p])
+        high[p][index['RX_CELLS']] = most
+        high[p][index['BUF_HWM']] = min(cell_capacity, most)
         low[p][index['BUF_HWM']] = 1 if cells[p] else 0
         # Every output that sends a packet has held a cell; none holds more than its FIFO
         low[p][index['EGR_FIFO_HWM']] = 1 if out_bytes_low[p] and p not in held else 0

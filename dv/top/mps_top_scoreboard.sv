@@ -154,6 +154,8 @@ module mps_top_scoreboard
     int unsigned b;
     int unsigned k;
     logic [31:0] keep_expected;
+    logic        user_expected;
+    bit          empty_end;
     logic [7:0]  byte_expected;
     expected_t   item;
     int unsigned t;
@@ -206,18 +208,26 @@ module mps_top_scoreboard
       fail($sformatf("out %0d tid %03h: source port out of range", o, t));
     end
 
+    // A truncated packet whose good bytes end on a beat boundary may close
+    // with an extra termination beat of tkeep zero, when its end came in a
+    // cell of its own
+    empty_end = item.error && item.bytes != 0 && item.bytes % 32 == 0;
+
     // Form of the beat
     if (b < beats - 1) keep_expected = 32'hFFFF_FFFF;
-    else if (item.bytes == 0) keep_expected = 32'h0;
+    else if (item.bytes == 0 || b >= beats) keep_expected = 32'h0;
     else keep_expected = last_keep(item.bytes);
+    if (last && b >= beats - 1) user_expected = item.error;
+    else if (b == beats - 1 && !empty_end) user_expected = item.error;
+    else user_expected = 1'b0;
 
     if (keep !== keep_expected) begin
       fail($sformatf("out %0d tid %03h n %0d beat %0d: tkeep %h, expected %h (%0d bytes)", o, t,
                      item.index, b, keep, keep_expected, item.bytes));
     end
-    if (user !== ((b == beats - 1) ? item.error : 1'b0)) begin
+    if (user !== user_expected) begin
       fail($sformatf("out %0d tid %03h n %0d beat %0d: tuser %0b, expected %0b", o, t,
-                     item.index, b, user, (b == beats - 1) ? item.error : 1'b0));
+                     item.index, b, user, user_expected));
     end
 
     // Bytes under tkeep
@@ -235,7 +245,7 @@ module mps_top_scoreboard
 
     // Packet end
     if (last) begin
-      if (b != beats - 1) begin
+      if (b != beats - 1 && !(empty_end && b == beats)) begin
         fail($sformatf("out %0d tid %03h n %0d: tlast on beat %0d of %0d", o, t, item.index, b,
                        beats));
       end
@@ -259,7 +269,9 @@ module mps_top_scoreboard
       end
       last_packet_cycle = cycle;
       if (cycle >= window_start && cycle < window_end) window_packets++;
-    end else if (b == beats - 1) begin
+    end else if (b == beats - 1 && empty_end) begin
+      beat_index[o][t] = b + 1;
+    end else if (b >= beats - 1) begin
       fail($sformatf("out %0d tid %03h n %0d: no tlast on beat %0d", o, t, item.index, b));
       in_packet[o][t] = 1'b0;
       discard[o][t]   = 1'b1;
