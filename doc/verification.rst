@@ -13,8 +13,9 @@ The scheduler part is bit-exact to the specification's stage LFSRs and seeds,
 Benes network, searchers with their LFSRs and seeds, weight function, ledger
 timing, corrected weights, argmax, fill, credit rule and class round robin
 (sections 6 to 9). The packet part gives the
-outcome of every packet (delivered bytes, error flag, order per tid) and the
-statistics counters, which do not depend on timing.
+outcome of every packet (delivered bytes, error flag, outputs, order per tid)
+and every statistics counter, as a value or, where it depends on timing, as
+the range that the specification allows (section 1.3).
 
 The model is run as follows.
 
