@@ -375,8 +375,9 @@ cell granted by computation k reaches its egress in phase b + 2 of slot k + 3.
 The scheduler keeps, for every edge (i, j), the occupancy occ (cells of the
 four unicast queues of input i for output j that have been reported enqueued and
 not dequeued), the grants in flight gif (grants issued and not yet answered by a
-dequeue event) and the head timestamp ts (enqueue slot of the oldest head cell
-among the four classes). It keeps a credit counter for every output and samples
+dequeue event) and the head timestamp ts (enqueue slot of the head cell with
+the largest age (T - ts) mod 2^16 among the four classes in the slot of the
+event, the lower class on a tie). It keeps a credit counter for every output and samples
 the configuration. Together these are the ledger. The available occupancy is
 avail = occ - gif, which is never negative.
 

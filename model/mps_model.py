@@ -382,9 +382,15 @@ class BufferManagers:
                 return {'cell': cell, 'cls': cls, 'fanout': fanout, 'slot': cell['slot']}
         return None
 
-    def head_ts(self, i, j):
-        heads = [queue[0] for queue in self.fifo[i][j] if queue]
-        return min(heads) % TS_MOD if heads else 0
+    def head_ts(self, i, j, slot):
+        # Oldest by the 16-bit age at the event, the lower class on a tie
+        best = None
+        for queue in self.fifo[i][j]:
+            if queue:
+                age = (slot - queue[0]) % TS_MOD
+                if best is None or age > best[0]:
+                    best = (age, queue[0])
+        return best[1] % TS_MOD if best else 0
 
     def pick(self, i, j, class_weight):
         queues = self.fifo[i][j]
@@ -822,8 +828,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 bm.stored[i] -= 1
                 deq_edges[i] = (j, 0)
                 stats['served'] += 1
-        enq = [None if j is None else (j, bm.head_ts(i, j)) for i, j in enumerate(enq_edges)]
-        deq = [None if d is None else (d[0], d[1], bm.head_ts(i, d[0]))
+        enq = [None if j is None else (j, bm.head_ts(i, j, slot)) for i, j in enumerate(enq_edges)]
+        deq = [None if d is None else (d[0], d[1], bm.head_ts(i, d[0], slot))
                for i, d in enumerate(deq_edges)]
 
         # Class pick for the grants of this slot
