@@ -23,6 +23,9 @@ rtl/ing/mps_ing.sv
 rtl/sched/mps_rnd.sv
 rtl/sched/mps_sel.sv
 rtl/sched/mps_wgt.sv
+rtl/sched/mps_fill_arb.sv
+rtl/sched/mps_fill_round.sv
+rtl/sched/mps_fill_mcast.sv
 rtl/sched/mps_fill.sv
 rtl/sched/mps_srch.sv
 rtl/sched/mps_sched.sv

@@ -18,19 +18,28 @@ module mps_fill_chk
   input logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] avail_nonzero,
   input logic                                       chosen_valid,
   input logic        [NUM_PORTS-1:0][   PORT_W-1:0] chosen_perm,
+  input logic        [NUM_PORTS-1:0]                head_valid,
+  input logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] residual,
+  input logic        [NUM_PORTS-1:0]                aged,
+  input logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] source_set,
   input grant_kind_e [NUM_PORTS-1:0]                grant_kind,
   input logic        [NUM_PORTS-1:0][   PORT_W-1:0] grant_output,
+  input logic        [NUM_PORTS-1:0]                grant_free,
+  input logic        [NUM_PORTS-1:0]                output_granted,
+  input logic        [NUM_PORTS-1:0][   PORT_W-1:0] output_source,
   input logic        [NUM_PORTS-1:0]                issue_valid,
   input logic        [NUM_PORTS-1:0][   PORT_W-1:0] issue_output,
   input logic        [NUM_PORTS-1:0]                credit_nonzero,
   input logic        [NUM_PORTS-1:0][ CREDIT_W-1:0] credit_q,
   input logic        [NUM_PORTS-1:0][ RETURN_W-1:0] return_count_q,
   input logic        [NUM_PORTS-1:0]                credit_return,
+  input logic        [NUM_PORTS-1:0]                no_credit,
   input logic        [NUM_PORTS-1:0]                xsel_valid,
   input logic        [NUM_PORTS-1:0][   PORT_W-1:0] xsel_input
 );
 
   localparam int CREDIT_MAX = EGR_FIFO_CELLS;
+  localparam logic [PHASE_W-1:0] PHASE_ACCEPT = PHASE_EVENT - 1'b1;
 
   // --------------------------------------------------------------------------
   // Reference state of the checker
@@ -38,26 +47,8 @@ module mps_fill_chk
   logic [NUM_PORTS-1:0]             input_enable_s;
   logic [NUM_PORTS-1:0]             output_enable_s;
   logic [NUM_PORTS-1:0][PORT_W-1:0] chosen_s;
-  logic [NUM_PORTS-1:0]             granted;
-  logic [NUM_PORTS-1:0][PORT_W-1:0] granted_source;
-  logic [NUM_PORTS-1:0]             select_valid_s  [2];
-  logic [NUM_PORTS-1:0][PORT_W-1:0] select_source_s [2];
-  logic [NUM_PORTS-1:0]             expected_grant;
-
-  always_comb begin
-    granted        = '0;
-    granted_source = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      if (grant_kind[i] != GRANT_NONE) begin
-        granted[grant_output[i]]        = 1'b1;
-        granted_source[grant_output[i]] = PORT_W'(unsigned'(i));
-      end
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      expected_grant[i] = input_enable_s[i] && output_enable_s[chosen_s[i]]
-                       && avail_nonzero[i][chosen_s[i]] && credit_nonzero[chosen_s[i]];
-    end
-  end
+  logic [NUM_PORTS-1:0]             select_valid_s [2];
+  logic [NUM_PORTS-1:0][PORT_W-1:0] select_source_s[2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -70,9 +61,9 @@ module mps_fill_chk
     end else if (ledger_update) begin
       input_enable_s     <= input_enable;
       output_enable_s    <= output_enable;
-      select_valid_s[0]  <= granted;
+      select_valid_s[0]  <= output_granted;
       select_valid_s[1]  <= select_valid_s[0];
-      select_source_s[0] <= granted_source;
+      select_source_s[0] <= output_source;
       select_source_s[1] <= select_source_s[0];
     end
   end
@@ -84,70 +75,160 @@ module mps_fill_chk
   end
 
   // --------------------------------------------------------------------------
+  // Release, reservations and open edges of the computation
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0]                releasing;
+  logic [NUM_PORTS-1:0]                reserving;
+  logic [NUM_PORTS-1:0]                reserved;
+  logic [NUM_PORTS-1:0]                chosen_open;
+  logic [NUM_PORTS-1:0][PORT_W-1:0]    chosen_source;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] copy;
+  logic [NUM_PORTS-1:0]                copied;
+
+  always_comb begin
+    reserved = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      releasing[i] = input_enable_s[i] && head_valid[i] && (residual[i] == '0);
+      reserving[i] = aged[i] && ((residual[i] & credit_nonzero) != '0);
+      if (reserving[i]) begin
+        reserved = reserved | (residual[i] & credit_nonzero);
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      chosen_open[i] = input_enable_s[i] && !releasing[i] && !reserving[i]
+                    && output_enable_s[chosen_s[i]] && credit_nonzero[chosen_s[i]]
+                    && !reserved[chosen_s[i]] && avail_nonzero[i][chosen_s[i]];
+      chosen_source[chosen_s[i]] = PORT_W'(unsigned'(i));
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        copy[i][j] = (grant_kind[i] == GRANT_MULTICAST) && output_granted[j]
+                  && (output_source[j] == PORT_W'(unsigned'(i)));
+      end
+      copied[i] = (copy[i] != '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Grants
   // --------------------------------------------------------------------------
   chosen_phase :
   assert property (@(posedge clk) disable iff (!rst_n) chosen_valid |-> (phase == 3'd4))
   else $error("chosen matching arrived outside phase 4");
 
+  // One grant register per input, live in phase 6 only, so every input makes
+  // at most one grant per slot
   grant_phase :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    (phase != PHASE_EVENT) |-> (grant_kind == {NUM_PORTS{GRANT_NONE}})
+    (phase != PHASE_EVENT) |-> (grant_kind == {NUM_PORTS{GRANT_NONE}}) && (output_granted == '0)
   )
   else $error("grant outside phase 6");
 
   grant_source :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    (grant_kind != {NUM_PORTS{GRANT_NONE}}) |-> $past(
+    ((grant_kind != {NUM_PORTS{GRANT_NONE}}) || (output_granted != '0)) |-> $past(
     chosen_valid, 2
   ))
   else $error("grant without a chosen matching");
 
-  grant_complete :
-  assert property (
-    @(posedge clk) disable iff (!rst_n)
-    chosen_valid |-> ##2 (issue_valid == expected_grant)
-  )
-  else $error("grants differ from the chosen matching under the ledger");
-
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
-    grant_legal :
+    kept_complete :
     assert property (
       @(posedge clk) disable iff (!rst_n)
-      (grant_kind[i] != GRANT_NONE) |->
+      ((phase == PHASE_EVENT) && $past(chosen_valid, 2) && chosen_open[i]) |->
         (grant_kind[i] == GRANT_UNICAST) && (grant_output[i] == chosen_s[i])
-        && input_enable_s[i] && output_enable_s[grant_output[i]]
-        && avail_nonzero[i][grant_output[i]] && credit_nonzero[grant_output[i]]
     )
-    else $error("illegal grant at input %0d to output %0d", i, grant_output[i]);
+    else $error("open chosen edge of input %0d not granted", i);
+
+    unicast_legal :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (grant_kind[i] == GRANT_UNICAST) |->
+        input_enable_s[i] && output_enable_s[grant_output[i]]
+        && avail_nonzero[i][grant_output[i]] && credit_nonzero[grant_output[i]]
+        && output_granted[grant_output[i]]
+        && (output_source[grant_output[i]] == PORT_W'(unsigned'(i)))
+        && !releasing[i] && !reserving[i] && !reserved[grant_output[i]]
+    )
+    else $error("illegal unicast grant at input %0d to output %0d", i, grant_output[i]);
+
+    round_between_free :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ((grant_kind[i] == GRANT_UNICAST) && (grant_output[i] != chosen_s[i])) |->
+        !chosen_open[i] && !chosen_open[chosen_source[grant_output[i]]]
+    )
+    else $error("round grant of input %0d to output %0d meets a kept edge", i, grant_output[i]);
+
+    release_empty :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (grant_kind[i] == GRANT_RELEASE) |-> releasing[i]
+    )
+    else $error("release of input %0d with a nonempty residual", i);
+
+    release_complete :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ((phase == PHASE_EVENT) && $past(chosen_valid, 2) && releasing[i]) |->
+        (grant_kind[i] == GRANT_RELEASE)
+    )
+    else $error("input %0d with an empty residual not released", i);
+
+    multicast_legal :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (grant_kind[i] == GRANT_MULTICAST) |->
+        copied[i] && ((copy[i] & ~residual[i]) == '0) && input_enable_s[i] && head_valid[i]
+    )
+    else $error("multicast grant of input %0d outside its residual", i);
+
+    free_exact :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      grant_free[i] == ((grant_kind[i] == GRANT_MULTICAST) && ((residual[i] & ~copy[i]) == '0))
+    )
+    else $error("free bit of input %0d differs from the emptied residual", i);
 
     issue_match :
     assert property (
       @(posedge clk) disable iff (!rst_n)
-      (issue_valid[i] == (grant_kind[i] != GRANT_NONE))
+      (issue_valid[i] == (grant_kind[i] == GRANT_UNICAST))
       && (!issue_valid[i] || (issue_output[i] == grant_output[i]))
     )
     else $error("issued grant of input %0d differs from its grant port", i);
   end
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
-    logic [NUM_PORTS-1:0] column;
-    int                   credit_after;
+    int credit_after;
 
-    always_comb begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        column[i] = (grant_kind[i] != GRANT_NONE) && (grant_output[i] == PORT_W'(j));
-      end
-    end
-
-    assign credit_after = int'(credit_q[j]) - int'(granted[j]) + int'(return_count_q[j])
+    assign credit_after = int'(credit_q[j]) - int'(output_granted[j]) + int'(return_count_q[j])
                         + int'(credit_return[j]);
 
-    grant_one_per_output :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(column))
-    else $error("output %0d granted twice", j);
+    one_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (phase == PHASE_ACCEPT) |-> $onehot0(source_set[j]))
+    else $error("output %0d taken by two inputs", j);
+
+    output_legal :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      output_granted[j] |->
+        output_enable_s[j] && credit_nonzero[j]
+        && (grant_kind[output_source[j]] inside {GRANT_UNICAST, GRANT_MULTICAST})
+    )
+    else $error("output %0d granted without credit or source grant", j);
+
+    reserved_to_aged :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ((phase == PHASE_EVENT) && $past(chosen_valid, 2) && reserved[j]) |->
+        output_granted[j] && aged[output_source[j]]
+        && (grant_kind[output_source[j]] == GRANT_MULTICAST)
+    )
+    else $error("reserved output %0d not taken by an aged head", j);
 
     // ------------------------------------------------------------------------
     // Credits
@@ -163,6 +244,13 @@ module mps_fill_chk
     credit_flag :
     assert property (@(posedge clk) disable iff (!rst_n) credit_nonzero[j] == (credit_q[j] != '0))
     else $error("credit_nonzero of output %0d is wrong", j);
+
+    no_credit_event :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      no_credit[j] == ((phase == PHASE_SNAPSHOT) && (credit_q[j] == '0) && $past(rst_n))
+    )
+    else $error("no-credit event of output %0d is wrong", j);
 
     // ------------------------------------------------------------------------
     // Crossbar selects
@@ -196,14 +284,22 @@ bind mps_fill mps_fill_chk #(
   .avail_nonzero (snap.avail_nonzero),
   .chosen_valid  (chosen.valid),
   .chosen_perm   (chosen.perm),
-  .grant_kind    (grant_kind),
+  .head_valid    (head_valid),
+  .residual      (residual_q),
+  .aged          (aged_q),
+  .source_set    (output_source_set),
+  .grant_kind    (grant_kind_q),
   .grant_output  (grant_output_q),
+  .grant_free    (grant_free_q),
+  .output_granted(output_granted_q),
+  .output_source (output_source_q),
   .issue_valid   (issue.grant_valid),
   .issue_output  (issue.grant_output),
   .credit_nonzero(issue.credit_nonzero),
   .credit_q      (credit_q),
   .return_count_q(return_count_q),
   .credit_return (credit_return),
+  .no_credit     (no_credit_q),
   .xsel_valid    (xsel.valid),
   .xsel_input    (xsel.input_port)
 );
