@@ -1,0 +1,1 @@
+dv/fill/tb_fill.sv

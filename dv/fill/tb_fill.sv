@@ -1,0 +1,578 @@
+// ============================================================================
+// tb_fill.sv : fill round and multicast test against a reference fill
+// ============================================================================
+
+module tb_fill;
+  import mps_pkg::*;
+
+  parameter int NUM_PORTS = 16;
+
+  localparam int PORT_W      = $clog2(NUM_PORTS);
+  localparam int QUEUE_CELLS = 6;
+  localparam int CONFIG_SLOTS = 150;
+  localparam int WATCHDOG    = 4_000_000;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and design
+  // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  mps_slot_if                            slot ();
+  mps_cfg_if    #(.NUM_PORTS(NUM_PORTS)) cfg ();
+  mps_snap_if   #(.NUM_PORTS(NUM_PORTS)) snap ();
+  mps_match_if  #(.NUM_PORTS(NUM_PORTS)) chosen ();
+  mps_issue_if  #(.NUM_PORTS(NUM_PORTS)) issue ();
+  mps_grant_if  #(.NUM_PORTS(NUM_PORTS)) grant  [NUM_PORTS] ();
+  mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead [NUM_PORTS] ();
+  mps_xsel_if   #(.NUM_PORTS(NUM_PORTS)) xsel ();
+  mps_credit_if                          credit [NUM_PORTS] ();
+  mps_stat_if                            stat   [NUM_PORTS] ();
+
+  mps_slot_timer u_timer (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .slot (slot)
+  );
+
+  mps_fill #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_fill (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .slot  (slot),
+    .cfg   (cfg),
+    .snap  (snap),
+    .chosen(chosen),
+    .issue (issue),
+    .grant (grant),
+    .mchead(mchead),
+    .xsel  (xsel),
+    .credit(credit),
+    .stat  (stat)
+  );
+
+  // --------------------------------------------------------------------------
+  // Port signals as arrays
+  // --------------------------------------------------------------------------
+  typedef logic [NUM_PORTS-1:0] port_set_t;
+
+  grant_kind_e                      grant_kind  [NUM_PORTS];
+  logic        [PORT_W-1:0]         grant_output[NUM_PORTS];
+  logic                             grant_free  [NUM_PORTS];
+  logic                             no_credit   [NUM_PORTS];
+  port_set_t                        credit_ret;
+
+  logic                             head_valid_d [NUM_PORTS];
+  port_set_t                        head_fanout_d[NUM_PORTS];
+  logic        [TS_W-1:0]           head_ts_d    [NUM_PORTS];
+  logic                             next_valid_d [NUM_PORTS];
+  port_set_t                        next_fanout_d[NUM_PORTS];
+  logic        [TS_W-1:0]           next_ts_d    [NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign grant_kind[p]         = grant[p].kind;
+    assign grant_output[p]       = grant[p].output_port;
+    assign grant_free[p]         = grant[p].free;
+    assign no_credit[p]          = stat[p].no_credit;
+    assign credit[p].ret         = credit_ret[p];
+    assign mchead[p].cur_valid   = head_valid_d[p];
+    assign mchead[p].cur_class   = '0;
+    assign mchead[p].cur_fanout  = head_fanout_d[p];
+    assign mchead[p].cur_ts      = head_ts_d[p];
+    assign mchead[p].next_valid  = next_valid_d[p];
+    assign mchead[p].next_class  = '0;
+    assign mchead[p].next_fanout = next_fanout_d[p];
+    assign mchead[p].next_ts     = next_ts_d[p];
+  end
+
+  assign snap.weight = '0;
+
+  // --------------------------------------------------------------------------
+  // Buffer manager and egress state of the testbench
+  // --------------------------------------------------------------------------
+  port_set_t queue_fanout[NUM_PORTS][$];
+  int        queue_ts    [NUM_PORTS][$];
+  int        owed        [NUM_PORTS];
+  int        return_percent[NUM_PORTS];
+  int        returns_seen[NUM_PORTS];
+
+  // --------------------------------------------------------------------------
+  // Reference fill state (specification section 8.4)
+  // --------------------------------------------------------------------------
+  port_set_t ref_residual[NUM_PORTS];
+  bit        ref_loaded  [NUM_PORTS];
+  bit        ref_held_max[NUM_PORTS];
+  int        ref_grant_ptr [NUM_PORTS];
+  int        ref_accept_ptr[NUM_PORTS];
+  int        ref_mcast_ptr [NUM_PORTS];
+  int        ref_credit  [NUM_PORTS];
+
+  // Ledger k as the fill sees it
+  port_set_t ledger_input_enable;
+  port_set_t ledger_output_enable;
+  port_set_t ledger_avail[NUM_PORTS];
+  int        ledger_threshold;
+
+  // Expected grants of the pending computation
+  bit          expect_valid;
+  grant_kind_e expect_kind  [NUM_PORTS];
+  int          expect_output[NUM_PORTS];
+  bit          expect_free  [NUM_PORTS];
+  int          expect_source[NUM_PORTS];
+  int          select_history[2][NUM_PORTS];
+
+  int chosen_ref[NUM_PORTS];
+
+  // Counts
+  int errors;
+  int seed;
+  int run_slots;
+  longint cycles;
+  int count_kept, count_round, count_multicast, count_copies, count_free, count_partial;
+  int count_release, count_reserved, count_held_max, count_aged_max, count_dropped, count_no_credit;
+  int count_disabled_input;
+
+  // --------------------------------------------------------------------------
+  // Reference computation
+  // --------------------------------------------------------------------------
+  function automatic int first_from(port_set_t candidates, int start);
+    for (int n = 0; n < NUM_PORTS; n++) begin
+      int p = (start + n) % NUM_PORTS;
+      if (candidates[p]) return p;
+    end
+    return -1;
+  endfunction
+
+  function automatic void compute_fill(int slot_t);
+    bit        release_input[NUM_PORTS];
+    bit        aged         [NUM_PORTS];
+    bit        reserving    [NUM_PORTS];
+    bit        kept         [NUM_PORTS];
+    bit        input_free   [NUM_PORTS];
+    bit        unicast_input[NUM_PORTS];
+    port_set_t reserved;
+    port_set_t has_credit;
+    port_set_t output_free;
+    port_set_t kept_output;
+    port_set_t unicast_output;
+    port_set_t copies       [NUM_PORTS];
+    int        output_grant [NUM_PORTS];
+    int        accepted     [NUM_PORTS];
+
+    for (int j = 0; j < NUM_PORTS; j++) has_credit[j] = ref_credit[j] > 0;
+
+    // 1. Residuals
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (head_valid_d[i] && !ref_loaded[i]) begin
+        ref_residual[i] = head_fanout_d[i];
+        ref_loaded[i]   = 1'b1;
+      end
+      if ((ref_residual[i] & ~ledger_output_enable) != '0) count_dropped++;
+      ref_residual[i] &= ledger_output_enable;
+    end
+
+    // 2. Release
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      release_input[i] = ledger_input_enable[i] && head_valid_d[i] && ref_residual[i] == '0;
+      if (head_valid_d[i] && !ledger_input_enable[i]) count_disabled_input++;
+    end
+
+    // 3. Aged heads
+    reserved = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      int age;
+      age = (slot_t - int'(head_ts_d[i])) & 16'hFFFF;
+      if (head_valid_d[i] && ref_held_max[i]) begin
+        if (age != 16'hFFFF) count_held_max++;
+        age = 16'hFFFF;
+      end
+      ref_held_max[i] = head_valid_d[i] && age == 16'hFFFF;
+      aged[i] = ledger_input_enable[i] && head_valid_d[i] && ref_residual[i] != '0
+             && age >= ledger_threshold;
+      reserving[i] = aged[i] && (ref_residual[i] & has_credit) != '0;
+      if (reserving[i]) reserved |= ref_residual[i] & has_credit;
+      if (aged[i] && ledger_threshold == 16'hFFFF) count_aged_max++;
+    end
+    if (reserved != '0) count_reserved++;
+
+    // 4. Edge drop
+    kept_output = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      int j = chosen_ref[i];
+      kept[i] = ledger_input_enable[i] && !release_input[i] && !reserving[i]
+             && ledger_output_enable[j] && has_credit[j] && !reserved[j] && ledger_avail[i][j];
+      if (kept[i]) kept_output[j] = 1'b1;
+    end
+
+    // 5. Round
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      input_free[i] = ledger_input_enable[i] && !kept[i] && !release_input[i] && !reserving[i];
+      accepted[i]   = -1;
+    end
+    output_free = ledger_output_enable & has_credit & ~kept_output & ~reserved;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      port_set_t requests = '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        requests[i] = input_free[i] && output_free[j] && ledger_avail[i][j];
+      end
+      output_grant[j] = first_from(requests, ref_grant_ptr[j]);
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      port_set_t offers = '0;
+      for (int j = 0; j < NUM_PORTS; j++) offers[j] = output_grant[j] == i;
+      accepted[i] = first_from(offers, ref_accept_ptr[i]);
+      if (accepted[i] >= 0) begin
+        ref_grant_ptr[accepted[i]] = (i + 1) % NUM_PORTS;
+        ref_accept_ptr[i]          = (accepted[i] + 1) % NUM_PORTS;
+      end
+    end
+
+    unicast_output = kept_output;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      unicast_input[i] = kept[i] || accepted[i] >= 0;
+      if (accepted[i] >= 0) unicast_output[accepted[i]] = 1'b1;
+      copies[i] = '0;
+    end
+
+    // 6. Multicast
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      port_set_t candidates = '0;
+      port_set_t aged_candidates = '0;
+      int winner;
+      if (!ledger_output_enable[j] || !has_credit[j] || unicast_output[j]) continue;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        candidates[i] = ledger_input_enable[i] && head_valid_d[i] && ref_residual[i] != '0
+                     && !release_input[i] && !unicast_input[i] && ref_residual[i][j];
+        aged_candidates[i] = candidates[i] && aged[i];
+      end
+      winner = first_from(aged_candidates, ref_mcast_ptr[j]);
+      if (winner < 0) winner = first_from(candidates, ref_mcast_ptr[j]);
+      if (winner >= 0) begin
+        copies[winner][j] = 1'b1;
+        ref_mcast_ptr[j]  = (winner + 1) % NUM_PORTS;
+      end
+    end
+
+    // 7. Residual update and the expected grants
+    for (int j = 0; j < NUM_PORTS; j++) expect_source[j] = -1;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      expect_output[i] = -1;
+      expect_free[i]   = 1'b0;
+      if (release_input[i]) begin
+        expect_kind[i] = GRANT_RELEASE;
+        ref_loaded[i]  = 1'b0;
+        count_release++;
+      end else if (kept[i]) begin
+        expect_kind[i]   = GRANT_UNICAST;
+        expect_output[i] = chosen_ref[i];
+        count_kept++;
+      end else if (accepted[i] >= 0) begin
+        expect_kind[i]   = GRANT_UNICAST;
+        expect_output[i] = accepted[i];
+        count_round++;
+      end else if (copies[i] != '0) begin
+        expect_kind[i]   = GRANT_MULTICAST;
+        ref_residual[i] &= ~copies[i];
+        expect_free[i]   = ref_residual[i] == '0;
+        if (expect_free[i]) begin
+          ref_loaded[i] = 1'b0;
+          count_free++;
+        end else begin
+          count_partial++;
+        end
+        count_multicast++;
+        count_copies += $countones(copies[i]);
+      end else begin
+        expect_kind[i] = GRANT_NONE;
+      end
+      if (expect_kind[i] == GRANT_RELEASE || expect_free[i]) ref_held_max[i] = 1'b0;
+      if (expect_output[i] >= 0) expect_source[expect_output[i]] = i;
+      for (int j = 0; j < NUM_PORTS; j++) if (copies[i][j]) expect_source[j] = i;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+  function automatic bit chance(int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic port_set_t random_set(int percent);
+    port_set_t value;
+    for (int p = 0; p < NUM_PORTS; p++) value[p] = chance(percent);
+    return value;
+  endfunction
+
+  function automatic void new_config();
+    int choice;
+    choice = $urandom_range(6, 0);
+    case (choice)
+      0: cfg.mc_age_threshold <= 16'd0;
+      1: cfg.mc_age_threshold <= 16'd3;
+      2: cfg.mc_age_threshold <= 16'd12;
+      3, 4: cfg.mc_age_threshold <= 16'hFFFF;
+      5: cfg.mc_age_threshold <= 16'h0400;
+      default: cfg.mc_age_threshold <= 16'd40;
+    endcase
+    cfg.output_enable <= chance(50) ? '1 : ~random_set(15);
+    cfg.input_enable  <= chance(60) ? '1 : ~random_set(15);
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      return_percent[j] = chance(20) ? $urandom_range(3, 0) : $urandom_range(90, 30);
+    end
+  endfunction
+
+  function automatic void random_perm();
+    int perm[NUM_PORTS];
+    for (int p = 0; p < NUM_PORTS; p++) perm[p] = p;
+    for (int p = NUM_PORTS - 1; p > 0; p--) begin
+      int k = $urandom_range(p, 0);
+      int swap = perm[p];
+      perm[p] = perm[k];
+      perm[k] = swap;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      chosen_ref[p] = perm[p];
+      chosen.perm[p] <= PORT_W'(perm[p]);
+    end
+  endfunction
+
+  // Heads after the update: pop on free or release, then one arrival
+  function automatic void update_heads(int slot_t);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (expect_valid && (expect_kind[i] == GRANT_RELEASE || expect_free[i])) begin
+        if (queue_ts[i].size() == 0) begin
+          $error("slot %0d input %0d: head leaves an empty queue", slot_t, i);
+          errors++;
+        end else begin
+          void'(queue_fanout[i].pop_front());
+          void'(queue_ts[i].pop_front());
+        end
+      end
+      if (queue_ts[i].size() < QUEUE_CELLS && chance(35)) begin
+        port_set_t fanout;
+        int        stamp;
+        if (chance(4)) fanout = '0;
+        else if (chance(15)) fanout = port_set_t'(1) << $urandom_range(NUM_PORTS - 1, 0);
+        else fanout = random_set(35);
+        stamp = chance(5) ? (slot_t + $urandom_range(40, 1)) & 16'hFFFF : slot_t;
+        queue_fanout[i].push_back(fanout);
+        queue_ts[i].push_back(stamp);
+      end
+      head_valid_d[i]  <= queue_ts[i].size() > 0;
+      head_fanout_d[i] <= (queue_ts[i].size() > 0) ? queue_fanout[i][0] : '0;
+      head_ts_d[i]     <= (queue_ts[i].size() > 0) ? TS_W'(queue_ts[i][0]) : '0;
+      next_valid_d[i]  <= queue_ts[i].size() > 1;
+      next_fanout_d[i] <= (queue_ts[i].size() > 1) ? queue_fanout[i][1] : '0;
+      next_ts_d[i]     <= (queue_ts[i].size() > 1) ? TS_W'(queue_ts[i][1]) : '0;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Checks and drive, at every rising edge
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    int phase;
+    int slot_t;
+    phase  = int'(slot.phase);
+    slot_t = int'(slot.slot);
+    if (rst_n) begin
+      if (cycles == 0) process::self().srandom(seed);
+      cycles++;
+
+      // Credit state, every cycle
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (issue.credit_nonzero[j] != (ref_credit[j] > 0)) begin
+          $error("slot %0d phase %0d output %0d: credit_nonzero %0d, credit %0d", slot_t, phase,
+                 j, issue.credit_nonzero[j], ref_credit[j]);
+          errors++;
+        end
+        if (no_credit[j] != (phase == int'(PHASE_SNAPSHOT) && ref_credit[j] == 0 && cycles > 1))
+        begin
+          $error("slot %0d phase %0d output %0d: no_credit %0d, credit %0d", slot_t, phase, j,
+                 no_credit[j], ref_credit[j]);
+          errors++;
+        end
+        if (no_credit[j]) count_no_credit++;
+        returns_seen[j] += int'(credit_ret[j]);
+      end
+
+      // Grants, phase 6 only
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        grant_kind_e want;
+        want = (phase == int'(PHASE_EVENT) && expect_valid) ? expect_kind[i] : GRANT_NONE;
+        if (grant_kind[i] != want) begin
+          $error("slot %0d phase %0d input %0d: grant %s, expected %s", slot_t, phase, i,
+                 grant_kind[i].name(), want.name());
+          errors++;
+        end else if (want == GRANT_UNICAST && int'(grant_output[i]) != expect_output[i]) begin
+          $error("slot %0d input %0d: unicast grant to %0d, expected %0d", slot_t, i,
+                 grant_output[i], expect_output[i]);
+          errors++;
+        end else if (want == GRANT_MULTICAST && grant_free[i] != expect_free[i]) begin
+          $error("slot %0d input %0d: free %0d, expected %0d", slot_t, i, grant_free[i],
+                 expect_free[i]);
+          errors++;
+        end
+        if (issue.grant_valid[i] != (want == GRANT_UNICAST)
+            || (want == GRANT_UNICAST && int'(issue.grant_output[i]) != expect_output[i])) begin
+          $error("slot %0d phase %0d input %0d: issued grant differs", slot_t, phase, i);
+          errors++;
+        end
+      end
+
+      // Crossbar selects of the grants two updates back
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        bit want_valid;
+        want_valid = (phase == int'(PHASE_SELECT)) && select_history[1][j] >= 0;
+        if (xsel.valid[j] != want_valid
+            || (want_valid && int'(xsel.input_port[j]) != select_history[1][j])) begin
+          $error("slot %0d phase %0d output %0d: select %0d/%0d, expected input %0d", slot_t,
+                 phase, j, xsel.valid[j], xsel.input_port[j], select_history[1][j]);
+          errors++;
+        end
+      end
+
+      // Chosen matching in phase 4, from slot 1 on
+      if (phase == 3 && slot_t >= 1) begin
+        chosen.valid <= 1'b1;
+        random_perm();
+      end else begin
+        chosen.valid <= 1'b0;
+      end
+      if (phase == 4 && chosen.valid) begin
+        compute_fill(slot_t);
+        expect_valid = 1'b1;
+      end
+
+      // Ledger update
+      if (phase == int'(PHASE_EVENT)) begin
+        select_history[1] = select_history[0];
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          select_history[0][j] = expect_valid ? expect_source[j] : -1;
+          if (select_history[0][j] >= 0) begin
+            ref_credit[j]--;
+            owed[j]++;
+          end
+          ref_credit[j] += returns_seen[j];
+          returns_seen[j] = 0;
+        end
+        ledger_input_enable  = cfg.input_enable;
+        ledger_output_enable = cfg.output_enable;
+        ledger_threshold     = int'(cfg.mc_age_threshold);
+        update_heads(slot_t);
+        expect_valid = 1'b0;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          ledger_avail[i]         = random_set(slot_t % 7 == 0 ? 10 : 45);
+          snap.avail_nonzero[i] <= ledger_avail[i];
+        end
+      end
+
+      // Configuration, away from the update
+      if (phase == 2 && slot_t % CONFIG_SLOTS == 0) new_config();
+
+      // Egress returns
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (owed[j] > 0 && chance(return_percent[j])) begin
+          credit_ret[j] <= 1'b1;
+          owed[j]--;
+        end else begin
+          credit_ret[j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  task automatic reset_state();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      queue_fanout[p].delete();
+      queue_ts[p].delete();
+      owed[p]              = 0;
+      returns_seen[p]      = 0;
+      return_percent[p]    = 60;
+      ref_residual[p]      = '0;
+      ref_loaded[p]        = 1'b0;
+      ref_held_max[p]      = 1'b0;
+      ref_grant_ptr[p]     = 0;
+      ref_accept_ptr[p]    = 0;
+      ref_mcast_ptr[p]     = 0;
+      ref_credit[p]        = EGR_FIFO_CELLS;
+      select_history[0][p] = -1;
+      select_history[1][p] = -1;
+      head_valid_d[p]      = 1'b0;
+      head_fanout_d[p]     = '0;
+      head_ts_d[p]         = '0;
+      next_valid_d[p]      = 1'b0;
+      next_fanout_d[p]     = '0;
+      next_ts_d[p]         = '0;
+      ledger_avail[p]      = '0;
+    end
+    credit_ret           = '0;
+    expect_valid         = 1'b0;
+    ledger_input_enable  = '0;
+    ledger_output_enable = '0;
+    ledger_threshold     = 0;
+    snap.avail_nonzero   = '0;
+    chosen.valid         = 1'b0;
+    chosen.perm          = '0;
+  endtask
+
+  initial begin
+    errors = 0;
+    cycles = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("slots=%d", run_slots)) run_slots = 3000;
+    process::self().srandom(seed);
+
+    cfg.input_enable     = '1;
+    cfg.output_enable    = '1;
+    cfg.class_weight     = 16'h1111;
+    cfg.weight_mode      = WEIGHT_QUEUE_LENGTH;
+    cfg.age_threshold    = 16'h0400;
+    cfg.age_boost        = 8'h40;
+    cfg.mc_age_threshold = 16'd12;
+    cfg.pack_timeout     = 16'h0040;
+    cfg.rnd_seed         = 32'h2545F491;
+    cfg.search_seed      = 32'h9E3779B9;
+    cfg.seed_load        = 1'b0;
+    cfg.group_mask       = '0;
+    reset_state();
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    wait (int'(slot.slot) == run_slots);
+    $display("grants: kept %0d, round %0d, multicast %0d (%0d copies, %0d free, %0d partial)",
+             count_kept, count_round, count_multicast, count_copies, count_free, count_partial);
+    $display("releases %0d, reservations %0d, held ages %0d, aged at 65,535 %0d", count_release,
+             count_reserved, count_held_max, count_aged_max);
+    $display("disable drops %0d", count_dropped);
+    $display("no-credit events %0d, heads at disabled inputs %0d", count_no_credit,
+             count_disabled_input);
+    if (count_kept == 0 || count_round == 0 || count_free == 0 || count_partial == 0
+        || count_release == 0 || count_reserved == 0 || count_held_max == 0
+        || count_aged_max == 0
+        || count_dropped == 0 || count_no_credit == 0 || count_disabled_input == 0) begin
+      $error("stimulus missed a case");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycles > WATCHDOG) $fatal(1, "TEST FAILED: watchdog after %0d cycles", cycles);
+    if (errors > 20) $fatal(1, "TEST FAILED with %0d errors", errors);
+  end
+
+endmodule
