@@ -78,7 +78,7 @@ module mps_fill
   // --------------------------------------------------------------------------
   // Residuals, round and multicast
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0][CREDIT_W-1:0]  credit_q;
+  logic [NUM_PORTS-1:0][ CREDIT_W-1:0] credit_q;
   logic [NUM_PORTS-1:0]                credit_nonzero;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] residual_q;
   logic [NUM_PORTS-1:0]                release_q;
@@ -162,11 +162,11 @@ module mps_fill
   // --------------------------------------------------------------------------
   // Grants, loaded at the end of phase 5
   // --------------------------------------------------------------------------
-  grant_kind_e [NUM_PORTS-1:0]              grant_kind;
-  logic        [NUM_PORTS-1:0][PORT_W-1:0]  grant_output;
+  grant_kind_e [NUM_PORTS-1:0]                grant_kind;
+  logic        [NUM_PORTS-1:0][   PORT_W-1:0] grant_output;
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] output_source_set;
-  logic        [NUM_PORTS-1:0]              output_granted;
-  logic        [NUM_PORTS-1:0][PORT_W-1:0]  output_source;
+  logic        [NUM_PORTS-1:0]                output_granted;
+  logic        [NUM_PORTS-1:0][   PORT_W-1:0] output_source;
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -250,7 +250,7 @@ module mps_fill
   logic [NUM_PORTS-1:0]               no_credit_q;
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_return
-    assign credit_return[j] = credit[j].ret;
+    assign credit_return[j]  = credit[j].ret;
     assign stat[j].no_credit = no_credit_q[j];
   end
 

@@ -47,8 +47,8 @@ module mps_fill_chk
   logic [NUM_PORTS-1:0]             input_enable_s;
   logic [NUM_PORTS-1:0]             output_enable_s;
   logic [NUM_PORTS-1:0][PORT_W-1:0] chosen_s;
-  logic [NUM_PORTS-1:0]             select_valid_s [2];
-  logic [NUM_PORTS-1:0][PORT_W-1:0] select_source_s[2];
+  logic [NUM_PORTS-1:0]             select_valid_s  [2];
+  logic [NUM_PORTS-1:0][PORT_W-1:0] select_source_s [2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -81,7 +81,7 @@ module mps_fill_chk
   logic [NUM_PORTS-1:0]                reserving;
   logic [NUM_PORTS-1:0]                reserved;
   logic [NUM_PORTS-1:0]                chosen_open;
-  logic [NUM_PORTS-1:0][PORT_W-1:0]    chosen_source;
+  logic [NUM_PORTS-1:0][   PORT_W-1:0] chosen_source;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] copy;
   logic [NUM_PORTS-1:0]                copied;
 
@@ -135,11 +135,9 @@ module mps_fill_chk
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
     kept_complete :
-    assert property (
-      @(posedge clk) disable iff (!rst_n)
-      ((phase == PHASE_EVENT) && $past(chosen_valid, 2) && chosen_open[i]) |->
-        (grant_kind[i] == GRANT_UNICAST) && (grant_output[i] == chosen_s[i])
-    )
+    assert property (@(posedge clk) disable iff (!rst_n) ((phase == PHASE_EVENT) && $past(
+      chosen_valid, 2
+    ) && chosen_open[i]) |-> (grant_kind[i] == GRANT_UNICAST) && (grant_output[i] == chosen_s[i]))
     else $error("open chosen edge of input %0d not granted", i);
 
     unicast_legal :
@@ -170,11 +168,9 @@ module mps_fill_chk
     else $error("release of input %0d with a nonempty residual", i);
 
     release_complete :
-    assert property (
-      @(posedge clk) disable iff (!rst_n)
-      ((phase == PHASE_EVENT) && $past(chosen_valid, 2) && releasing[i]) |->
-        (grant_kind[i] == GRANT_RELEASE)
-    )
+    assert property (@(posedge clk) disable iff (!rst_n) ((phase == PHASE_EVENT) && $past(
+      chosen_valid, 2
+    ) && releasing[i]) |-> (grant_kind[i] == GRANT_RELEASE))
     else $error("input %0d with an empty residual not released", i);
 
     multicast_legal :
@@ -208,8 +204,9 @@ module mps_fill_chk
                         + int'(credit_return[j]);
 
     one_source :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (phase == PHASE_ACCEPT) |-> $onehot0(source_set[j]))
+    assert property (@(posedge clk) disable iff (!rst_n) (phase == PHASE_ACCEPT) |-> $onehot0(
+      source_set[j]
+    ))
     else $error("output %0d taken by two inputs", j);
 
     output_legal :
@@ -222,12 +219,10 @@ module mps_fill_chk
     else $error("output %0d granted without credit or source grant", j);
 
     reserved_to_aged :
-    assert property (
-      @(posedge clk) disable iff (!rst_n)
-      ((phase == PHASE_EVENT) && $past(chosen_valid, 2) && reserved[j]) |->
-        output_granted[j] && aged[output_source[j]]
-        && (grant_kind[output_source[j]] == GRANT_MULTICAST)
-    )
+    assert property (@(posedge clk) disable iff (!rst_n) ((phase == PHASE_EVENT) && $past(
+      chosen_valid, 2
+    ) && reserved[j]) |-> output_granted[j] && aged[output_source[j]] &&
+      (grant_kind[output_source[j]] == GRANT_MULTICAST))
     else $error("reserved output %0d not taken by an aged head", j);
 
     // ------------------------------------------------------------------------
@@ -248,8 +243,9 @@ module mps_fill_chk
     no_credit_event :
     assert property (
       @(posedge clk) disable iff (!rst_n)
-      no_credit[j] == ((phase == PHASE_SNAPSHOT) && (credit_q[j] == '0) && $past(rst_n))
-    )
+      no_credit[j] == ((phase == PHASE_SNAPSHOT) && (credit_q[j] == '0) && $past(
+      rst_n
+    )))
     else $error("no-credit event of output %0d is wrong", j);
 
     // ------------------------------------------------------------------------

@@ -59,8 +59,8 @@ module mps_fill_mcast
     for (int i = 0; i < NUM_PORTS; i++) begin
       residual[i]    = ((head_valid[i] && !loaded_q[i]) ? head_fanout[i] : held_residual_q[i])
                      & output_enable;
-      age_raw[i]     = slot_count - head_ts[i];
-      age_max[i]     = saturated_q[i] || (age_raw[i] == AGE_MAX);
+      age_raw[i] = slot_count - head_ts[i];
+      age_max[i] = saturated_q[i] || (age_raw[i] == AGE_MAX);
       age_reached[i] = age_max[i] || (age_raw[i] >= age_threshold);
     end
   end
