@@ -10,7 +10,11 @@ module fv_fill (
   input  logic [3:0][3:0]      avail_in,
   input  logic                 chosen_valid,
   input  logic [3:0][1:0]      chosen_perm,
-  input  logic [3:0]           credit_return
+  input  logic [3:0]           credit_return,
+  input  logic [3:0]           head_valid_in,
+  input  logic [3:0][3:0]      head_fanout_in,
+  input  logic [3:0][15:0]     head_ts_in,
+  input  logic [15:0]          mc_age_threshold
 );
   import mps_pkg::*;
 
@@ -66,11 +70,12 @@ module fv_fill (
   assign cfg.weight_mode      = WEIGHT_QUEUE_LENGTH;
   assign cfg.age_threshold    = '0;
   assign cfg.age_boost        = '0;
-  assign cfg.mc_age_threshold = '0;
+  assign cfg.mc_age_threshold = mc_age_threshold;
   assign cfg.pack_timeout     = '0;
   assign cfg.rnd_seed         = '0;
   assign cfg.search_seed      = '0;
   assign cfg.seed_load        = 1'b0;
+  assign cfg.group_mask       = '0;
 
   // Availability is free, but like the ledger it changes only at the end of
   // phase 6. Its start value is free as well.
@@ -104,12 +109,25 @@ module fv_fill (
     .stat   (stat)
   );
 
-  // No multicast heads in this harness
+  // Multicast heads are free, but change only at the end of phase 6 like the
+  // buffer manager's fields. Their start value is free as well.
+  logic [NUM_PORTS-1:0]                 head_valid_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]  head_fanout_q;
+  logic [NUM_PORTS-1:0][15:0]           head_ts_q;
+
+  always_ff @(posedge clk) begin
+    if (slot.phase == PHASE_EVENT) begin
+      head_valid_q  <= head_valid_in;
+      head_fanout_q <= head_fanout_in;
+      head_ts_q     <= head_ts_in;
+    end
+  end
+
   for (genvar h = 0; h < NUM_PORTS; h++) begin : g_mchead
-    assign mchead[h].cur_valid   = 1'b0;
+    assign mchead[h].cur_valid   = head_valid_q[h];
     assign mchead[h].cur_class   = '0;
-    assign mchead[h].cur_fanout  = '0;
-    assign mchead[h].cur_ts      = '0;
+    assign mchead[h].cur_fanout  = head_fanout_q[h];
+    assign mchead[h].cur_ts      = head_ts_q[h];
     assign mchead[h].next_valid  = 1'b0;
     assign mchead[h].next_class  = '0;
     assign mchead[h].next_fanout = '0;
@@ -146,14 +164,7 @@ module fv_fill (
         owed_q[port] <= '0;
       end else begin
         owed_q[port] <= owed_q[port]
-                      + OWED_W'((slot.phase == PHASE_EVENT) && issue.grant_valid[0]
-                                && (issue.grant_output[0] == PORT_W'(port)))
-                      + OWED_W'((slot.phase == PHASE_EVENT) && issue.grant_valid[1]
-                                && (issue.grant_output[1] == PORT_W'(port)))
-                      + OWED_W'((slot.phase == PHASE_EVENT) && issue.grant_valid[2]
-                                && (issue.grant_output[2] == PORT_W'(port)))
-                      + OWED_W'((slot.phase == PHASE_EVENT) && issue.grant_valid[3]
-                                && (issue.grant_output[3] == PORT_W'(port)))
+                      + OWED_W'((slot.phase == PHASE_EVENT) && u_fill.output_granted_q[port])
                       - OWED_W'(credit_return[port]);
       end
     end
@@ -172,10 +183,12 @@ module fv_fill (
   end
 
   // --------------------------------------------------------------------------
-  // Ledger that fill used
+  // Ledger and computation that fill used
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0] input_enable_s;
-  logic [NUM_PORTS-1:0] output_enable_s;
+  logic [NUM_PORTS-1:0]             input_enable_s;
+  logic [NUM_PORTS-1:0]             output_enable_s;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] chosen_s;
+  logic [NUM_PORTS-1:0][1:0]        grants_in_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -187,37 +200,117 @@ module fv_fill (
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (chosen_valid) begin
+      chosen_s <= chosen_perm;
+    end
+  end
+
+  // Grants of every kind counted per input from phase 7 to phase 6
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!rst_n || (slot.phase == PHASE_EVENT)) begin
+        grants_in_slot[i] <= '0;
+      end else if ((grant_kind[i] != GRANT_NONE) && (grants_in_slot[i] != 2'd3)) begin
+        grants_in_slot[i] <= grants_in_slot[i] + 2'd1;
+      end
+    end
+  end
+
+  // Released, reserving and reserved ports from the residuals of the
+  // computation, and the chosen edges that the edge drop keeps
+  logic [NUM_PORTS-1:0]             releasing;
+  logic [NUM_PORTS-1:0]             reserving;
+  logic [NUM_PORTS-1:0]             reserved;
+  logic [NUM_PORTS-1:0]             credited;
+  logic [NUM_PORTS-1:0]             chosen_open;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] chosen_source;
+
+  always_comb begin
+    reserved      = '0;
+    chosen_source = '0;
+    credited = issue.credit_nonzero;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      releasing[i] = input_enable_s[i] && head_valid_q[i] && (u_fill.residual_q[i] == '0);
+      reserving[i] = u_fill.aged_q[i] && ((u_fill.residual_q[i] & credited) != '0);
+      if (reserving[i]) begin
+        reserved = reserved | (u_fill.residual_q[i] & credited);
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      chosen_open[i] = input_enable_s[i] && !releasing[i] && !reserving[i]
+                    && output_enable_s[chosen_s[i]] && credited[chosen_s[i]]
+                    && !reserved[chosen_s[i]] && avail_q[i][chosen_s[i]];
+      chosen_source[chosen_s[i]] = PORT_W'(i);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   always_comb begin
     if (rst_n && !initial_cycle) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        // Grant kind and phase
-        assert ((grant_kind[i] == GRANT_NONE) || (grant_kind[i] == GRANT_UNICAST));
-        assert (issue.grant_valid[i] == (grant_kind[i] != GRANT_NONE));
+        // One grant per input and slot, unicast, multicast or release
+        assert (issue.grant_valid[i] == (grant_kind[i] == GRANT_UNICAST));
         if (slot.phase != PHASE_EVENT) begin
           assert (grant_kind[i] == GRANT_NONE);
         end
+        assert (grants_in_slot[i] <= 2'd1);
+        if ((slot.phase == PHASE_EVENT) && (grant_kind[i] != GRANT_NONE)) begin
+          assert (grants_in_slot[i] == 2'd0);
+        end
 
-        // Enabled, credited and nonempty edge under the ledger
-        if (grant_kind[i] != GRANT_NONE) begin
+        // Unicast grant on an enabled, credited and nonempty edge
+        if (grant_kind[i] == GRANT_UNICAST) begin
           assert (issue.grant_output[i] == grant_output[i]);
           assert (input_enable_s[i]);
           assert (output_enable_s[grant_output[i]]);
           assert (avail_q[i][grant_output[i]]);
           assert (issue.credit_nonzero[grant_output[i]]);
+          assert (u_fill.output_granted_q[grant_output[i]]);
+          assert (u_fill.output_source_q[grant_output[i]] == PORT_W'(i));
         end
 
-        // No output twice
+        // Round grants only between freed ports
+        if ((grant_kind[i] == GRANT_UNICAST) && (grant_output[i] != chosen_s[i])) begin
+          assert (!chosen_open[i]);
+          assert (!chosen_open[chosen_source[grant_output[i]]]);
+          assert (!releasing[i] && !reserving[i]);
+          assert (!reserved[grant_output[i]]);
+        end
+
+        // Multicast and release grants only for a valid head
+        if ((grant_kind[i] == GRANT_MULTICAST) || (grant_kind[i] == GRANT_RELEASE)) begin
+          assert (head_valid_q[i] && input_enable_s[i]);
+        end
+        if (grant_kind[i] == GRANT_RELEASE) begin
+          assert (u_fill.residual_q[i] == '0);
+        end
+
+        // No output twice among the unicast grants
         for (int k = i + 1; k < NUM_PORTS; k++) begin
-          assert (!((grant_kind[i] != GRANT_NONE) && (grant_kind[k] != GRANT_NONE)
+          assert (!((grant_kind[i] == GRANT_UNICAST) && (grant_kind[k] == GRANT_UNICAST)
                     && (grant_output[i] == grant_output[k])));
         end
       end
 
-      // Credits are conserved, so a counter stays within 0 to 64
       for (int j = 0; j < NUM_PORTS; j++) begin
+        // Every output takes at most one source
+        if ((slot.phase == 3'd5) && u_fill.round_valid_q) begin
+          assert ((u_fill.output_source_set[j] & (u_fill.output_source_set[j] - 4'd1)) == '0);
+        end
+
+        // Every copy and unicast grant takes an enabled output with credit
+        if (u_fill.output_granted_q[j]) begin
+          assert (slot.phase == PHASE_EVENT);
+          assert (output_enable_s[j]);
+          assert (issue.credit_nonzero[j]);
+          assert (grant_kind[u_fill.output_source_q[j]] != GRANT_NONE);
+          assert (grant_kind[u_fill.output_source_q[j]] != GRANT_RELEASE);
+        end
+
+        // Credits are conserved, so a counter stays within 0 to 64
         assert (OWED_W'(u_fill.credit_q[j]) + OWED_W'(u_fill.return_count_q[j]) + owed_q[j]
                 == OWED_W'(EGR_FIFO_CELLS));
         assert (u_fill.credit_q[j] <= CREDIT_W'(EGR_FIFO_CELLS));
@@ -239,6 +332,12 @@ module fv_fill (
       cover ((issue.grant_valid != '0) && (issue.grant_valid != '1));
       cover (issue.grant_valid[0] && credit_return[issue.grant_output[0]]);
       cover (xsel.valid == 4'b1111);
+      cover ((grant_kind[0] == GRANT_UNICAST) && (grant_output[0] != chosen_s[0]));
+      cover ((grant_kind[1] == GRANT_MULTICAST) && grant[1].free
+             && u_fill.output_granted_q[0] && (u_fill.output_source_q[0] == 2'd1)
+             && u_fill.output_granted_q[2] && (u_fill.output_source_q[2] == 2'd1));
+      cover (grant_kind[2] == GRANT_RELEASE);
+      cover ((reserved != '0) && (grant_kind[3] == GRANT_MULTICAST) && !grant[3].free);
     end
   end
 
