@@ -12,7 +12,9 @@ Scheduler Weights and Fill (mps_wgt, mps_fill)
 harness. It connects five units through internal interfaces. ``mps_wgt`` keeps
 the per-edge ledger and loads one weight snapshot per slot. ``mps_srch``,
 ``mps_rnd`` and ``mps_sel`` form the candidates and choose a matching. ``mps_fill`` turns the
-chosen matching into grants, keeps the output credits and drives the crossbar
+chosen matching into grants, runs the request-grant-accept round and the
+multicast fanout (in ``mps_fill_round`` and ``mps_fill_mcast``, with the
+arbiter ``mps_fill_arb``), keeps the output credits and drives the crossbar
 selects. The searchers, the random candidate and the selector have a document
 of their own.
 
@@ -47,15 +49,18 @@ Cycle  Slot and phase           Step
 ====== ======================== =========================================================
 6      slot k, phase 6          Ledger k: events, grants of computation k - 1, credits
 7      slot k, phase 7          Weights under ledger k, loaded as snapshot k + 1
-12     slot k + 1, phase 4      C_k arrives on ``chosen`` and is captured
-13     slot k + 1, phase 5      Edge drop against ledger k, grant registers loaded
+9      slot k + 1, phase 1      Residual load, release and head ages of computation k
+10     slot k + 1, phase 2      Aged reservations
+11     slot k + 1, phase 3      Base requests of ledger k
+12     slot k + 1, phase 4      C_k arrives on ``chosen``, edge drop and grant arbiters
+13     slot k + 1, phase 5      Accept and multicast arbiters, grant registers loaded
 14     slot k + 1, phase 6      Grants presented, ledger k + 1, first select stage
 22     slot k + 2, phase 6      Selects move to the second stage
 24     slot k + 3, phase 0      ``xsel.valid`` and ``xsel.input_port`` presented
 ====== ======================== =========================================================
 
-Ledger k holds from the end of cycle 6 to the end of cycle 14, so the edge
-drop in cycle 13 reads the ledger of the specification without a copy.
+Ledger k and the multicast heads after update k hold from the end of cycle 6
+to the end of cycle 14, so every fill step reads them without a copy.
 
 2. Weight Unit
 ==============
@@ -103,36 +108,134 @@ and one 8-bit add in series.
 3. Fill
 =======
 
-3.1 Grants
+3.1 Cycle plan
+--------------
+
+The fill carries out the seven steps of the Interface Specification (section
+8.4) once per computation. Only the edge drop and the later steps depend on the
+chosen matching, so the steps that read ledger k and the heads alone run in
+phases 1 to 3 of slot k + 1, before C_k arrives in phase 4. Each phase ends in
+registers, and every stage loads in its own phase only.
+
+The following table gives the work of each phase of slot k + 1.
+
+====== ===================================================================================
+Phase  Work
+====== ===================================================================================
+1      Residual load for heads with the loaded flag clear, drop of disabled outputs,
+       release, head age and aged flag (``mps_fill_mcast``)
+2      Reservation of the credited outputs of every aged residual, ORed per output
+3      Open inputs (enabled, neither released nor reserving), open outputs (enabled,
+       credited, not reserved) and the base requests, avail AND open input AND open output
+       (``mps_fill_round``)
+4      Kept edge of every input read from the base requests at C_k(i), kept outputs,
+       free ports, requests of the round, one grant arbiter per output
+5      One accept arbiter per input and, beside them, two multicast arbiters per output.
+       Multicast grants masked by the remaining outputs, residual update and free bit.
+       Grant and select registers, pointers, residuals and flags loaded
+6      Grants presented on ``grant`` and ``issue``, ledger k + 1
+====== ===================================================================================
+
+The multicast candidates are known at the start of phase 5, because an input
+that is offered any round grant always accepts one. An input is a candidate
+when it is enabled, has a valid head and a nonempty residual, keeps no edge and
+was offered no round grant. The multicast arbiters therefore run beside the
+accept arbiters, and only the final mask waits for the accepted outputs.
+
+3.2 Arbiters
+------------
+
+Every arbiter picks the first set request at or after its pointer, modulo N.
+It masks the requests with a thermometer of the positions at or above the
+pointer, finds the lowest set bit of the masked and of the unmasked requests
+with a parallel prefix OR of log2(N) levels, and takes the masked result
+when it is not empty. There is no chain through the N positions.
+
+The following table lists the arbiters of one fill.
+
+================ ======= ============= ============= ==============================
+Arbiter          Count   Requests      Pointer       Phase
+================ ======= ============= ============= ==============================
+Grant            N       Inputs        g(j)          4
+Accept           N       Outputs       a(i)          5
+Multicast, aged  N       Inputs        m(j)          5
+Multicast, any   N       Inputs        m(j)          5
+================ ======= ============= ============= ==============================
+
+Output j takes the aged arbiter's choice when any aged candidate holds j in
+its residual, and the other arbiter's choice otherwise.
+
+3.3 Pointers and residual state
+-------------------------------
+
+The following table gives the state that lasts from one computation to the
+next. Every field resets to zero, and it changes only at the end of phase 5 of
+a slot that carries a computation.
+
+================ ============= =========================================================
+State            Bits          Update
+================ ============= =========================================================
+g(j)             log2(N) x N   i + 1 when output j's grant to input i is accepted
+a(i)             log2(N) x N   j + 1 when input i accepts output j
+m(j)             log2(N) x N   i + 1 when output j is a copy granted to input i
+R(i)             N x N         Residual after the step 7 update, disabled outputs dropped
+loaded(i)        N             Set with a valid head, cleared by a free or release grant
+saturated(i)     N             Head age at 65,535, cleared when the head leaves
+================ ============= =========================================================
+
+The head age is T - ts in 16 bits, where T is the slot counter in phase 1 of
+slot k + 1. The saturated flag is set in phase 1 when the age is 65,535 or the
+flag was already set, and it forces the age to 65,535 until a free or release
+grant clears it. Without it, the 16-bit difference would wrap to 0 one slot
+later. The aged flag compares the age with MC_AGE_THRESHOLD as sampled at the
+update of ledger k.
+
+Only the current head is read. The next head is not needed, because the fill
+reads the heads after the update, and the buffer manager has already moved
+next into current by then.
+
+3.4 Grants
 ----------
 
-Fill captures ``chosen.perm`` when ``chosen.valid`` pulses in phase 4. In
-phase 5 input i is granted output j = C_k(i) when input i and output j are
-enabled (as sampled with ledger k), ``snap.avail_nonzero[i][j]`` is set and the
-credit counter of j is above zero. The grant registers load at the end of
-phase 5 and clear at the end of phase 6, so ``grant[i].kind`` is
-GRANT_UNICAST in phase 6 only and GRANT_NONE in every other phase.
-``issue.grant_valid`` and ``issue.grant_output`` carry the same registers and
-are valid in phase 6 only.
+The grant registers load at the end of phase 5 and clear at the end of
+phase 6, so a grant is seen in phase 6 only. The kind is release for a
+released input, unicast for a kept edge or an accepted round grant, and
+multicast for an input granted one or more outputs in step 6. The following
+table gives the grant fields.
 
-Because C_k is a permutation, at most one input is granted each output. Other
-inputs get no grant, because the request-grant-accept round is not built.
+======================== ==================================================================
+Field                    Value
+======================== ==================================================================
+``grant[i].kind``        GRANT_NONE, GRANT_UNICAST, GRANT_MULTICAST or GRANT_RELEASE
+``grant[i].output_port`` Output of a unicast grant, 0 for the other kinds
+``grant[i].free``        Set on a multicast grant that empties the residual
+``issue.grant_valid``    Unicast grants only, kept edges and round grants
+``issue.grant_output``   Same register as ``grant[i].output_port``
+======================== ==================================================================
 
-3.2 Credits
------------
+Multicast and release grants stay out of ``issue``, so the ledger and the
+corrected weights see the unicast grants alone.
+
+3.5 Credits and statistics
+--------------------------
 
 Each output has a 7-bit credit counter, 64 after reset. Returns of phases 7
 to 5 collect in a 3-bit count. At the end of phase 6 the counter takes
-credit - grant + count + the return of phase 6, and the count clears.
-``issue.credit_nonzero`` is the counter after that update.
+credit - grant + count + the return of phase 6, and the count clears. The
+grant term is 1 for a unicast grant or a multicast copy at the output and 0
+otherwise, and a release grant takes no credit. ``issue.credit_nonzero`` is the
+counter after that update. ``stat[j].no_credit`` pulses in phase 7 when the
+update has left the counter of output j at 0.
 
-3.3 Crossbar selects
+3.6 Crossbar selects
 --------------------
 
-In phase 6 every output ORs the indices of the inputs granted to it. The
-result loads into the first of two select stages at the end of phase 6, and
-the stages shift at each such edge. ``xsel.valid`` is the second stage gated
-with phase 0, so the grants of slot k + 1 steer the lanes in slot k + 3.
+In phase 5 every output encodes the input that it is granted to, as a kept
+edge, an accepted round grant or a multicast copy. The result loads into a
+register with the grants, moves into the first of two select stages at the end
+of phase 6, and the stages shift at each such edge. ``xsel.valid`` is the
+second stage gated with phase 0, so the grants of slot k + 1 steer the lanes
+in slot k + 3. One input can feed several outputs.
 
 4. Storage
 ==========
@@ -145,7 +248,7 @@ Storage                                      N = 16      N = 64
 Ledger (avail, gif, age), 29 bits per edge   7,424       118,784
 Snapshot, 8 bits per edge                    2,048       32,768
 Sampled configuration in mps_wgt             57          153
-Fill (capture, grants, credits, selects)     497         2,497
+Fill (state, stages, grants, credits)        2,049       21,457
 ============================================ =========== ===========
 
 5. Assertions and Proof
@@ -163,41 +266,72 @@ avail_range                avail after an update is within 0 and its 11-bit rang
 snapshot_hold              the snapshot changes only at the end of phase 7
 avail_hold                 avail_nonzero changes only at the end of phase 6
 chosen_phase               ``chosen.valid`` only in phase 4
-grant_phase                grant kind GRANT_NONE outside phase 6
+grant_phase                grants and granted outputs in phase 6 only, so every input
+                           makes at most one grant per slot
 grant_source               a grant only two cycles after ``chosen.valid``
-grant_complete             the grants are exactly C_k on open edges of ledger k
-grant_legal                a grant follows C_k on an enabled, credited, nonempty edge
-issue_match                ``issue`` carries the same grants as ``grant``
-grant_one_per_output       at most one grant per output
+kept_complete              every open chosen edge of ledger k is granted
+unicast_legal              a unicast grant is on an enabled, credited, nonempty edge that
+                           is neither released, reserving nor reserved
+round_between_free         a round grant joins an input and an output whose chosen edges
+                           were both dropped
+release_empty,             a release exactly for an enabled input with a valid head and
+release_complete           an empty residual
+multicast_legal            a multicast grant copies only outputs of its residual
+free_exact                 free is set exactly when the copies empty the residual
+issue_match                ``issue`` carries the unicast grants of ``grant``
+one_source                 every output is taken by at most one input
+output_legal               every granted output is enabled and credited
+reserved_to_aged           a reserved output goes to an aged head
 credit_range               the counter stays within 0 and 64
 credit_flag                ``credit_nonzero`` matches the counter
+no_credit_event            ``stat.no_credit`` pulses in phase 7 exactly when the counter is 0
 select_phase, select_match selects in phase 0 only, equal to the grants two slots back
 ========================== ==========================================================
 
 The proof takes ``mps_fill`` at four ports with a reset that is free after
-the first cycle, free enables, a free availability that changes only at the end of phase 6,
-a chosen matching that is any permutation in phase 4, and credit returns only
-for cells granted earlier. It shows that the grants are a partial permutation
-over enabled, credited and nonempty edges of the ledger that fill used, that
-grants appear in phase 6 only and selects in phase 0 only, and that
-credit + pending returns + owed returns stays at 64, so a counter never leaves
-0 to 64. The following table lists the tasks.
+the first cycle, free enables and MC_AGE_THRESHOLD, a free availability and
+free multicast heads (valid, fanout and timestamp) that change only at the
+end of phase 6, a chosen matching that is any permutation in phase 4, and
+credit returns only for cells granted earlier. The heads are not tied to a
+buffer manager, so the proof also covers heads that change without a grant.
+It shows that every input makes at most one grant per slot of any kind, that
+every output is taken by at most one input, that every unicast grant and
+every multicast copy takes an enabled output with credit, that unicast grants
+lie on enabled, nonempty edges, that round grants join only ports whose chosen
+edges were dropped and that are neither released, reserving nor reserved, that
+a release needs an empty residual, and that credit + pending returns + owed
+returns stays at 64, so a counter never leaves 0 to 64. The following table
+lists the tasks.
 
 =============== ======================= ============================================
 Task            Engine                  Result
 =============== ======================= ============================================
-grants_kind     smtbmc yices, depth 24  Proved by k-induction in about 5 s
-grants_pdr      abc pdr                 Proved in two runs, of 80 s and 510 s
+grants_kind     smtbmc yices, depth 24  Proved by k-induction in about 20 s
+grants_pdr      abc pdr                 Proved in about 270 s
 reach           smtbmc yices, cover     Full matching, partial grant, grant with a
-                                        return in the same update, four selects
+                                        return in the same update, four selects,
+                                        round grant, multicast grant with two
+                                        copies and free set, release, reserved
+                                        output with a partial multicast grant
 =============== ======================= ============================================
 
 An output out of credit is not covered in the proof, because the counter
 needs at least 64 slots to drain. The unit test reaches it.
 
+The fill unit test drives ``mps_fill`` alone at 4 and 16 ports for 10,000
+slots per run. It plays the selector with a random permutation every slot,
+the ledger with random availability, enables and MC_AGE_THRESHOLD, the
+egresses with credit returns at varying rates, and the buffer managers with
+multicast queues whose head leaves on a free or release grant. Some cells
+carry timestamps just below a wrap of the age, so that ages reach 65,535 and
+are held. Every grant, issued grant, select, credit flag and no-credit event
+is compared with a reference fill that the testbench computes from the
+Interface Specification (section 8.4), and a run fails when it has not
+reached kept edges, round grants, partial and freeing multicast grants,
+releases, reservations, held ages, residual drops and outputs out of credit.
+
 6. Not Built
 ============
 
-The request-grant-accept round, multicast grants and residuals, the release
-grant and the disable sequences of the Interface Specification (section 13)
-are not built.
+The disable sequences of the Interface Specification (section 13) are not
+built.
