@@ -130,6 +130,8 @@ module tb_fill;
   int errors;
   int seed;
   int run_slots;
+  int reset_slot;
+  bit seeded;
   longint cycles;
   int count_kept, count_round, count_multicast, count_copies, count_free, count_partial;
   int count_release, count_reserved, count_held_max, count_aged_max, count_dropped, count_no_credit;
@@ -380,7 +382,8 @@ module tb_fill;
     phase  = int'(slot.phase);
     slot_t = int'(slot.slot);
     if (rst_n) begin
-      if (cycles == 0) process::self().srandom(seed);
+      if (!seeded) process::self().srandom(seed);
+      seeded = 1'b1;
       cycles++;
 
       // Credit state, every cycle
@@ -528,6 +531,7 @@ module tb_fill;
     cycles = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", run_slots)) run_slots = 3000;
+    if (!$value$plusargs("reset_slot=%d", reset_slot)) reset_slot = -1;
     process::self().srandom(seed);
 
     cfg.input_enable     = '1;
@@ -546,6 +550,17 @@ module tb_fill;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // Reset in mid-traffic, with multicast heads and credits outstanding
+    if (reset_slot > 0) begin
+      wait (int'(slot.slot) == reset_slot && int'(slot.phase) == 5);
+      @(negedge clk);
+      rst_n = 1'b0;
+      reset_state();
+      repeat (5) @(negedge clk);
+      rst_n = 1'b1;
+      cycles = 0;
+    end
 
     wait (int'(slot.slot) == run_slots);
     $display("grants: kept %0d, round %0d, multicast %0d (%0d copies, %0d free, %0d partial)",
