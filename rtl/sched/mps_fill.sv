@@ -91,6 +91,7 @@ module mps_fill
   logic [NUM_PORTS-1:0]                kept_output_q;
   logic [NUM_PORTS-1:0]                offered_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] accept;
+  logic [NUM_PORTS-1:0][   PORT_W-1:0] accept_output;
   logic [NUM_PORTS-1:0]                accepted_input;
   logic [NUM_PORTS-1:0]                accepted_output;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] copy_grant;
@@ -155,6 +156,7 @@ module mps_fill
     .kept_output_q  (kept_output_q),
     .offered_q      (offered_q),
     .accept         (accept),
+    .accept_output  (accept_output),
     .accepted_input (accepted_input),
     .accepted_output(accepted_output)
   );
@@ -179,7 +181,7 @@ module mps_fill
       end else begin
         grant_kind[i] = GRANT_NONE;
       end
-      grant_output[i] = kept_q[i] ? chosen_q[i] : encode(accept[i]);
+      grant_output[i] = kept_q[i] ? chosen_q[i] : accept_output[i];
     end
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int i = 0; i < NUM_PORTS; i++) begin

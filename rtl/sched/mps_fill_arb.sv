@@ -8,7 +8,8 @@ module mps_fill_arb #(
 ) (
   input  logic [  WIDTH-1:0] request,
   input  logic [POINT_W-1:0] pointer,
-  output logic [  WIDTH-1:0] grant
+  output logic [  WIDTH-1:0] grant,
+  output logic [POINT_W-1:0] index
 );
 
   // Lowest set bit through a parallel prefix OR, log2(WIDTH) levels deep
@@ -29,5 +30,16 @@ module mps_fill_arb #(
   assign upper_request = request & upper;
 
   assign grant         = (upper_request != '0) ? lowest(upper_request) : lowest(request);
+
+  // Index of the grant, one OR tree per bit
+  always_comb begin
+    for (int b = 0; b < POINT_W; b++) begin
+      logic [WIDTH-1:0] bit_set;
+      for (int k = 0; k < WIDTH; k++) begin
+        bit_set[k] = k[b];
+      end
+      index[b] = |(grant & bit_set);
+    end
+  end
 
 endmodule

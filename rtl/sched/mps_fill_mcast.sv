@@ -109,6 +109,9 @@ module mps_fill_mcast
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] any_grant;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] aged_grant;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] output_grant;
+  logic [NUM_PORTS-1:0][   PORT_W-1:0] aged_index;
+  logic [NUM_PORTS-1:0][   PORT_W-1:0] any_index;
+  logic [NUM_PORTS-1:0][   PORT_W-1:0] winner;
   logic [NUM_PORTS-1:0][   PORT_W-1:0] pointer_q;
   logic [NUM_PORTS-1:0]                remaining;
 
@@ -127,7 +130,8 @@ module mps_fill_mcast
     ) u_aged_arb (
       .request(aged_request[j]),
       .pointer(pointer_q[j]),
-      .grant  (aged_grant[j])
+      .grant  (aged_grant[j]),
+      .index  (aged_index[j])
     );
 
     mps_fill_arb #(
@@ -135,12 +139,14 @@ module mps_fill_mcast
     ) u_any_arb (
       .request(request[j]),
       .pointer(pointer_q[j]),
-      .grant  (any_grant[j])
+      .grant  (any_grant[j]),
+      .index  (any_index[j])
     );
 
     assign output_grant[j] = !remaining[j] ? '0
                            : (aged_request[j] != '0) ? aged_grant[j] : any_grant[j];
-    assign copy_output[j] = (output_grant[j] != '0);
+    assign winner[j] = (aged_request[j] != '0) ? aged_index[j] : any_index[j];
+    assign copy_output[j] = remaining[j] && (request[j] != '0);
   end
 
   // --------------------------------------------------------------------------
@@ -169,10 +175,8 @@ module mps_fill_mcast
         loaded_q[i] <= (loaded_q[i] || head_valid[i]) && !head_leaves[i];
       end
       for (int j = 0; j < NUM_PORTS; j++) begin
-        for (int i = 0; i < NUM_PORTS; i++) begin
-          if (output_grant[j][i]) begin
-            pointer_q[j] <= PORT_W'(unsigned'(i + 1));
-          end
+        if (copy_output[j]) begin
+          pointer_q[j] <= winner[j] + 1'b1;
         end
       end
     end

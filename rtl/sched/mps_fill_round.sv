@@ -26,6 +26,7 @@ module mps_fill_round
   output logic [NUM_PORTS-1:0]                kept_output_q,
   output logic [NUM_PORTS-1:0]                offered_q,
   output logic [NUM_PORTS-1:0][NUM_PORTS-1:0] accept,
+  output logic [NUM_PORTS-1:0][   PORT_W-1:0] accept_output,
   output logic [NUM_PORTS-1:0]                accepted_input,
   output logic [NUM_PORTS-1:0]                accepted_output
 );
@@ -65,11 +66,17 @@ module mps_fill_round
   logic [NUM_PORTS-1:0]                free_output;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] request;
 
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] kept_column;
+
   always_comb begin
-    kept_output = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       kept[i] = base_request_q[i][chosen_perm[i]];
-      kept_output[chosen_perm[i]] = kept_output[chosen_perm[i]] | kept[i];
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        kept_column[j][i] = kept[i] && (chosen_perm[i] == PORT_W'(unsigned'(j)));
+      end
+      kept_output[j] = (kept_column[j] != '0);
     end
     free_input  = input_open_q & ~kept;
     free_output = output_open_q & ~kept_output;
@@ -84,6 +91,8 @@ module mps_fill_round
   logic [NUM_PORTS-1:0][PORT_W-1:0]    grant_pointer_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] column;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] output_grant;
+  logic [NUM_PORTS-1:0][   PORT_W-1:0] granted_input;
+  logic [NUM_PORTS-1:0][   PORT_W-1:0] granted_input_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] offer;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] offer_q;
 
@@ -98,7 +107,8 @@ module mps_fill_round
     ) u_arb (
       .request(column[j]),
       .pointer(grant_pointer_q[j]),
-      .grant  (output_grant[j])
+      .grant  (output_grant[j]),
+      .index  (granted_input[j])
     );
   end
 
@@ -112,10 +122,11 @@ module mps_fill_round
 
   always_ff @(posedge clk) begin
     if (phase == PHASE_ROUND) begin
-      chosen_q      <= chosen_perm;
-      kept_q        <= kept;
-      kept_output_q <= kept_output;
-      offer_q       <= offer;
+      chosen_q        <= chosen_perm;
+      kept_q          <= kept;
+      kept_output_q   <= kept_output;
+      offer_q         <= offer;
+      granted_input_q <= granted_input;
       for (int i = 0; i < NUM_PORTS; i++) begin
         offered_q[i] <= (offer[i] != '0);
       end
@@ -133,7 +144,8 @@ module mps_fill_round
     ) u_arb (
       .request(offer_q[i]),
       .pointer(accept_pointer_q[i]),
-      .grant  (accept[i])
+      .grant  (accept[i]),
+      .index  (accept_output[i])
     );
   end
 
@@ -153,12 +165,14 @@ module mps_fill_round
       grant_pointer_q  <= '0;
       accept_pointer_q <= '0;
     end else if ((phase == PHASE_ACCEPT) && round_valid_q) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (accepted_output[j]) begin
+          grant_pointer_q[j] <= granted_input_q[j] + 1'b1;
+        end
+      end
       for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int j = 0; j < NUM_PORTS; j++) begin
-          if (accept[i][j]) begin
-            grant_pointer_q[j]  <= PORT_W'(unsigned'(i + 1));
-            accept_pointer_q[i] <= PORT_W'(unsigned'(j + 1));
-          end
+        if (offered_q[i]) begin
+          accept_pointer_q[i] <= accept_output[i] + 1'b1;
         end
       end
     end
