@@ -136,6 +136,10 @@ Phase  Work
 6      Grants presented on ``grant`` and ``issue``, ledger k + 1
 ====== ===================================================================================
 
+Synthesized alone at N = 64, with registered inputs and outputs, the fill
+meets the 425 MHz clock at the slow corner by the estimate of the layout. Its
+latest paths run through phase 5.
+
 The multicast candidates are known at the start of phase 5, because an input
 that is offered any round grant always accepts one. An input is a candidate
 when it is enabled, has a valid head and a nonempty residual, keeps no edge and
@@ -149,7 +153,9 @@ Every arbiter picks the first set request at or after its pointer, modulo N.
 It masks the requests with a thermometer of the positions at or above the
 pointer, finds the lowest set bit of the masked and of the unmasked requests
 with a parallel prefix OR of log2(N) levels, and takes the masked result
-when it is not empty. There is no chain through the N positions.
+when it is not empty. There is no chain through the N positions. The
+arbiter also encodes the index of its grant with one OR tree per bit, and the
+pointer takes that index plus 1.
 
 The following table lists the arbiters of one fill.
 
@@ -248,7 +254,7 @@ Storage                                      N = 16      N = 64
 Ledger (avail, gif, age), 29 bits per edge   7,424       118,784
 Snapshot, 8 bits per edge                    2,048       32,768
 Sampled configuration in mps_wgt             57          153
-Fill (state, stages, grants, credits)        2,049       21,457
+Fill (state, stages, grants, credits)        2,113       21,841
 ============================================ =========== ===========
 
 5. Assertions and Proof
