@@ -32,8 +32,9 @@ The following table lists the findings of the first review.
      - high
      - Every candidate is scored on corrected weights, which take the granted
        edges from the next snapshot (specification 8.2).
-     - ``sched/single16_s4`` and every ``sched`` run, bit for bit against the
-       model; ``make quality``
+     - Every ``sched`` run, bit for bit against the model, with
+       ``sched/uniform16_s1`` and the model test of corrected weights under
+       uniform traffic; ``make quality``
    * - R2
      - An aged multicast head loses its reserved output to the
        request-grant-accept round, a residual emptied by a disable is never
@@ -42,7 +43,11 @@ The following table lists the findings of the first review.
      - The aged input and its credited residual outputs stay out of the round,
        aged heads come first, a release grant closes an emptied residual, and a
        head with no credited output reserves nothing.
-     - Not built (multicast). Rule in specification 13.
+     - Case A: ``sched/agedmc16_s22``. Case B: ``sched/release16_s23`` and
+       ``top/mcast_release``. Case C: the model test of an aged head without
+       credit and the ``fill`` runs, against an independent reading of
+       specification 8.4. The fill proof (``make formal``) shows one source
+       per output and one dequeue per input in every slot.
    * - R3
      - Credits restored on enable overfill the egress FIFO.
      - high
@@ -62,7 +67,8 @@ The following table lists the findings of the first review.
      - A group table write mid-packet splits a multicast packet.
      - medium
      - The fanout is read once, when the packet's first cell becomes the head.
-     - Not built (multicast).
+     - ``vbm/mc_cont_s10``, ``sched/groupwrite16_s24`` and ``top/group_write``,
+       in which every packet arrives whole at the outputs of one fanout only
    * - R6
      - One open cell per input misses the port rate for short packets.
      - high
@@ -81,14 +87,18 @@ The following table lists the findings of the first review.
      - The searcher iteration does not fit two cycles.
      - high
      - Lookahead lookups for both outcomes of the current swap.
-     - ``srch`` runs. The searchers are built without the lookahead, and
-       synthesis of ``mps_srch`` alone estimates 4 ps of slack, with no layout.
+     - ``srch`` runs, and synthesis of ``mps_sched`` at 64 ports
+       (``make synth BUILD=large UNIT=mps_sched``), which meets 425 MHz by the
+       estimate with the worst path in the searchers. The searchers are built
+       without the lookahead, and no layout has been run.
    * - R9
      - The next multicast head is presented too late.
      - medium
      - The group travels in the link word, and the current and next heads are
        presented.
-     - Not built (multicast).
+     - ``vbm/mc_stream_s11``, ``vbm/mc_sustained_s12``,
+       ``vbm/large_mc_sustained_s16`` and ``sched/b2b16_s25``: one head in every
+       slot at one input
    * - R10
      - A 64-bit LFSR cannot reach every permutation.
      - medium
@@ -134,7 +144,9 @@ plan.
      - high
      - The input is taken out of the unicast matching and the round in the slot
        of its release.
-     - Not built (multicast). Rule in specification 13.
+     - ``sched/release16_s23`` (releases while the input is matched),
+       ``top/mcast_release``, ``vbm/mc_mixed_s9`` and the one-dequeue assertion
+       of ``mps_vbm_chk``
    * - C4
      - A stalled output captures an input and starves its traffic to working
        outputs.
@@ -146,4 +158,5 @@ plan.
      - Packed multicast packets may have no cell at which their fanout is read.
      - medium
      - A multicast cell whose cont bit is set closes at its first packet end.
-     - Not built (multicast). Rule in specification 4.2.
+     - ``ing`` multicast runs, ``top/group_write`` and the model test of the
+       close rule
