@@ -132,6 +132,7 @@ module tb_fill;
   int run_slots;
   int reset_slot;
   bit seeded;
+  bit wrap_period;
   longint cycles;
   int count_kept, count_round, count_multicast, count_copies, count_free, count_partial;
   int count_release, count_reserved, count_held_max, count_aged_max, count_dropped, count_no_credit;
@@ -309,21 +310,32 @@ module tb_fill;
     return value;
   endfunction
 
-  function automatic void new_config();
+  // Every fourth period runs at a threshold of 65,535 with every port enabled
+  // and light unicast load, while output 0 gets no credit back. Heads for
+  // output 0 stamped just below a wrap of the age then stay current until
+  // their age reaches 65,535 and holds.
+  function automatic void new_config(int period);
     int choice;
-    choice = $urandom_range(6, 0);
+    wrap_period = (period % 4) == 3;
+    choice = $urandom_range(5, 0);
     case (choice)
       0: cfg.mc_age_threshold <= 16'd0;
       1: cfg.mc_age_threshold <= 16'd3;
       2: cfg.mc_age_threshold <= 16'd12;
-      3, 4: cfg.mc_age_threshold <= 16'hFFFF;
-      5: cfg.mc_age_threshold <= 16'h0400;
+      3: cfg.mc_age_threshold <= 16'hFFFF;
+      4: cfg.mc_age_threshold <= 16'h0400;
       default: cfg.mc_age_threshold <= 16'd40;
     endcase
     cfg.output_enable <= chance(50) ? '1 : ~random_set(15);
     cfg.input_enable  <= chance(60) ? '1 : ~random_set(15);
     for (int j = 0; j < NUM_PORTS; j++) begin
       return_percent[j] = chance(20) ? $urandom_range(3, 0) : $urandom_range(90, 30);
+    end
+    if (wrap_period) begin
+      cfg.mc_age_threshold <= 16'hFFFF;
+      cfg.output_enable    <= '1;
+      cfg.input_enable     <= '1;
+      return_percent[0] = 0;
     end
   endfunction
 
@@ -357,10 +369,17 @@ module tb_fill;
       if (queue_ts[i].size() < QUEUE_CELLS && chance(35)) begin
         port_set_t fanout;
         int        stamp;
-        if (chance(4)) fanout = '0;
+        if (wrap_period && chance(30)) fanout = port_set_t'(1);
+        else if (chance(4)) fanout = '0;
         else if (chance(15)) fanout = port_set_t'(1) << $urandom_range(NUM_PORTS - 1, 0);
         else fanout = random_set(35);
-        stamp = chance(5) ? (slot_t + $urandom_range(40, 1)) & 16'hFFFF : slot_t;
+        if (wrap_period && fanout == port_set_t'(1)) begin
+          stamp = (slot_t + $urandom_range(40, 2)) & 16'hFFFF;
+        end else if (chance(8)) begin
+          stamp = (slot_t + $urandom_range(600, 2)) & 16'hFFFF;
+        end else begin
+          stamp = slot_t;
+        end
         queue_fanout[i].push_back(fanout);
         queue_ts[i].push_back(stamp);
       end
@@ -469,13 +488,13 @@ module tb_fill;
         update_heads(slot_t);
         expect_valid = 1'b0;
         for (int i = 0; i < NUM_PORTS; i++) begin
-          ledger_avail[i]         = random_set(slot_t % 7 == 0 ? 10 : 45);
+          ledger_avail[i]         = random_set((wrap_period || slot_t % 7 == 0) ? 10 : 45);
           snap.avail_nonzero[i] <= ledger_avail[i];
         end
       end
 
       // Configuration, away from the update
-      if (phase == 2 && slot_t % CONFIG_SLOTS == 0) new_config();
+      if (phase == 2 && slot_t % CONFIG_SLOTS == 0) new_config(slot_t / CONFIG_SLOTS);
 
       // Egress returns
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -517,6 +536,7 @@ module tb_fill;
       ledger_avail[p]      = '0;
     end
     credit_ret           = '0;
+    wrap_period          = 1'b0;
     expect_valid         = 1'b0;
     ledger_input_enable  = '0;
     ledger_output_enable = '0;
