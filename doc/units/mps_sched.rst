@@ -325,12 +325,14 @@ An output out of credit is not covered in the proof, because the counter
 needs at least 64 slots to drain. The unit test reaches it.
 
 The fill unit test drives ``mps_fill`` alone at 4 and 16 ports for 10,000
-slots per run. It plays the selector with a random permutation every slot,
+slots per run, and at 64 ports for 3,000 slots. One run resets the fill in
+mid-traffic. It plays the selector with a random permutation every slot,
 the ledger with random availability, enables and MC_AGE_THRESHOLD, the
 egresses with credit returns at varying rates, and the buffer managers with
 multicast queues whose head leaves on a free or release grant. Some cells
-carry timestamps just below a wrap of the age, so that ages reach 65,535 and
-are held. Every grant, issued grant, select, credit flag and no-credit event
+carry timestamps just below a wrap of the age. Every fourth period of 150
+slots runs at an MC_AGE_THRESHOLD of 65,535 while output 0 gets no credit
+back, so that heads for output 0 reach an age of 65,535 and hold it. Every grant, issued grant, select, credit flag and no-credit event
 is compared with a reference fill that the testbench computes from the
 Interface Specification (section 8.4), and a run fails when it has not
 reached kept edges, round grants, partial and freeing multicast grants,

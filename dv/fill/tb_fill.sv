@@ -88,7 +88,11 @@ module tb_fill;
     assign mchead[p].next_ts     = next_ts_d[p];
   end
 
-  assign snap.weight = '0;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] avail_d;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] avail_next;
+
+  assign snap.weight        = '0;
+  assign snap.avail_nonzero = avail_d;
 
   // --------------------------------------------------------------------------
   // Buffer manager and egress state of the testbench
@@ -488,9 +492,10 @@ module tb_fill;
         update_heads(slot_t);
         expect_valid = 1'b0;
         for (int i = 0; i < NUM_PORTS; i++) begin
-          ledger_avail[i]         = random_set((wrap_period || slot_t % 7 == 0) ? 10 : 45);
-          snap.avail_nonzero[i] <= ledger_avail[i];
+          ledger_avail[i] = random_set((wrap_period || slot_t % 7 == 0) ? 10 : 45);
+          avail_next[i]   = ledger_avail[i];
         end
+        avail_d <= avail_next;
       end
 
       // Configuration, away from the update
@@ -541,7 +546,7 @@ module tb_fill;
     ledger_input_enable  = '0;
     ledger_output_enable = '0;
     ledger_threshold     = 0;
-    snap.avail_nonzero   = '0;
+    avail_d              = '0;
     chosen.valid         = 1'b0;
     chosen.perm          = '0;
   endtask
