@@ -312,8 +312,8 @@ lists the tasks.
 =============== ======================= ============================================
 Task            Engine                  Result
 =============== ======================= ============================================
-grants_kind     smtbmc yices, depth 24  Proved by k-induction in about 20 s
-grants_pdr      abc pdr                 Proved in about 270 s
+grants_kind     smtbmc yices, depth 24  Proved by k-induction in under 20 s
+grants_pdr      abc pdr                 Proved in 130 to 270 s
 reach           smtbmc yices, cover     Full matching, partial grant, grant with a
                                         return in the same update, four selects,
                                         round grant, multicast grant with two
