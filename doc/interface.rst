@@ -196,7 +196,8 @@ Offset Name                 Access Counts
 0x2C   TX_BYTES_HI          RC     Bits [63:32] of TX_BYTES, read through the holding register
 0x30   TX_MCAST_PACKETS     RC     Packets of a multicast tid ended at the output, with or without error
 0x34   EGR_FIFO_HWM         RC     Highest egress FIFO occupancy in cells since reset or the last write
-0x38   TX_NO_CREDIT_SLOTS   RC     Ledger updates that leave the output's credit counter at zero
+0x38   TX_NO_CREDIT_SLOTS   RC     Ledger updates that leave the output's credit counter at zero,
+                                   counted in phase 7
 0x3C   TX_NULL_CELLS        RC     Null cells removed from the egress FIFO
 ====== ==================== ====== =====================================================================
 
@@ -582,8 +583,9 @@ order:
    dropped when it is enabled again.
 2. **Release.** An enabled input with a valid head and an empty R(i) gets a
    release grant and no other grant in this computation.
-3. **Aged heads.** The age of a head is (T - ts) mod 2^16, held at 65,535 once
-   it has reached it (section 6.3). An enabled input with a valid head, a
+3. **Aged heads.** The age of the current head is (T - ts) mod 2^16 until a
+   computation finds it at 65,535, and 65,535 from then on until the head
+   leaves. An enabled input with a valid head, a
    nonempty R(i) and an age of at least MC_AGE_THRESHOLD is aged. When R(i)
    holds an output with credit, the input reserves those outputs of R(i) that
    have credit. An aged head whose outputs all lack credit reserves nothing.
@@ -617,7 +619,8 @@ Every output is therefore granted to at most one input, and every input gets
 at most one grant, which is unicast, multicast or release. A multicast grant
 can serve many outputs, and a reserved output always goes to an aged head.
 The free bit is set only on a multicast grant, and output_port is meaningful
-only on a unicast grant. Grants are presented in phase 6 of slot k + 1, and the crossbar select of
+only on a unicast grant. Both are 0 on every other grant and when there is no
+grant. Grants are presented in phase 6 of slot k + 1, and the crossbar select of
 output j is the input granted j in phase 0 of slot k + 3. An output granted to
 no input has no select. The unicast grants of steps 4 and 5 are the grants of
 computation k for the ledger (section 6.2) and for the corrected weights of
