@@ -29,8 +29,8 @@ Egress FIFO per output       64 cells       64 cells
 Egress contexts per output   128            512
 ============================ ============== ===========
 
-Unicast and multicast traffic pass through every unit. Section 13 lists what
-is specified here but not yet built.
+Unicast and multicast traffic pass through every unit, and every port can be
+disabled and enabled again under traffic.
 
 2. Top-Level Ports
 ==================
@@ -156,12 +156,21 @@ Offset     Name                 Access Reset        Fields
 0x0020     PACK_TIMEOUT         RW     0x0040       [15:0] packing timeout in cycles
 0x0024     RND_SEED             RW     0x2545F491   Seed of the random-candidate LFSRs
 0x0028     SEARCH_SEED          RW     0x9E3779B9   Seed of the searcher LFSRs
-0x0030     INT_STATUS           W1C    0            [0] DEST, [1] FORMAT, [2] GROUP, [3] DISABLED
+0x0030     INT_STATUS           W1C    0            [0] DEST, [1] FORMAT, [2] GROUP, [3] DISABLED,
+                                                    [4] INPUT_DONE, [5] OUTPUT_DONE
 0x0034     INT_ENABLE           RW     0            Same bits as INT_STATUS
 0x0040     INPUT_ENABLE_LO      RW     ones         [31:0] enable of inputs 0 to 31
 0x0044     INPUT_ENABLE_HI      RW     ones         [31:0] enable of inputs 32 to 63
 0x0048     OUTPUT_ENABLE_LO     RW     ones         [31:0] enable of outputs 0 to 31
 0x004C     OUTPUT_ENABLE_HI     RW     ones         [31:0] enable of outputs 32 to 63
+0x0050     INPUT_ACTIVE_LO      RO     ones         [31:0] inputs 0 to 31 active
+0x0054     INPUT_ACTIVE_HI      RO     ones         [31:0] inputs 32 to 63 active
+0x0058     OUTPUT_ACTIVE_LO     RO     ones         [31:0] outputs 0 to 31 active
+0x005C     OUTPUT_ACTIVE_HI     RO     ones         [31:0] outputs 32 to 63 active
+0x0060     INPUT_DONE_LO        RO     0            [31:0] disable of inputs 0 to 31 complete
+0x0064     INPUT_DONE_HI        RO     0            [31:0] disable of inputs 32 to 63 complete
+0x0068     OUTPUT_DONE_LO       RO     0            [31:0] disable of outputs 0 to 31 complete
+0x006C     OUTPUT_DONE_HI       RO     0            [31:0] disable of outputs 32 to 63 complete
 0x0100+16p RX_PACKETS[p]        RC     0            Packets accepted whole at input p
 0x0104+16p RX_DROPS[p]          RC     0            Packets dropped or truncated at input p
 0x0108+16p TX_PACKETS[p]        RC     0            Packets sent without error at output p
@@ -187,7 +196,7 @@ Offset Name                 Access Counts
 0x08   RX_MCAST_PACKETS     RC     Multicast packets accepted whole (also counted in RX_PACKETS)
 0x0C   RX_DROP_DEST         RC     Packets dropped for a destination the build does not have
 0x10   RX_DROP_FORMAT       RC     Packets dropped or truncated for a format error
-0x14   RX_DROP_DISABLED     RC     Unicast packets dropped for a disabled output
+0x14   RX_DROP_DISABLED     RC     Packets dropped for an inactive input or output
 0x18   RX_DROP_GROUP        RC     Multicast packets dropped for an empty group
 0x1C   RX_CELLS             RC     Cells taken by the buffer manager, unicast and multicast
 0x20   BUF_CELLS            RO     Cells held by the buffer manager now
@@ -217,7 +226,9 @@ searcher LFSR reloads from its seed register at the end of the current slot
 **INT_STATUS.** A bit is set when any input counts a drop of its kind. DEST is a
 destination port that the build does not have. FORMAT is a format error. GROUP
 is a multicast packet to a group whose mask holds no output of the build.
-DISABLED is a unicast packet to a disabled output. Writing 1 clears a bit. A set and a clear of one bit in the same cycle leave the
+DISABLED is a packet dropped for an inactive input or output (section 10.2).
+INPUT_DONE and OUTPUT_DONE are set when any bit of INPUT_DONE or OUTPUT_DONE
+rises. Writing 1 clears a bit. A set and a clear of one bit in the same cycle leave the
 bit set. ``irq`` is the OR over the bits of INT_STATUS AND INT_ENABLE, taken from a register,
 so it follows a change of either register by one cycle.
 
@@ -241,11 +252,22 @@ group's packets. A write takes effect for every multicast cell that becomes a
 current head after it (section 9.1), so a packet that has started keeps the
 fanout of its first cell.
 
-**Enables.** A write takes effect on the scheduler at the next ledger update
-(section 6.2) and on the ingress drop check at the next packet start. In this
-release an enable gates scheduling, multicast residuals and the drop of
-packets to disabled outputs only. Section 13 lists the disable sequences that
-are not yet built.
+**Enables.** The enable registers hold the requested state of every port and
+read back what was written. The ACTIVE registers give the state that the block
+uses, and every other section that speaks of an enabled or disabled port means
+the ACTIVE bit. A write that clears an enable bit clears the ACTIVE bit in the
+next cycle and starts the disable sequence of section 10.2. A write that sets
+an enable bit of an inactive port makes the port active in the first cycle in
+which its DONE bit is 1, so the enable waits for the sequence to complete.
+While it waits the enable bit reads 1 and the ACTIVE and DONE bits read 0. A
+write that clears the bit again cancels the wait. An ACTIVE change takes
+effect on the scheduler at the next ledger update (section 6.2) and on the
+ingress at the next packet boundary.
+
+**INPUT_DONE, OUTPUT_DONE.** A bit is 1 while its port is inactive and its
+disable sequence has completed, and 0 otherwise. It rises no earlier than 16
+cycles after the port became inactive. Reset leaves every port active and every
+DONE bit 0.
 
 4. Cells
 ========
@@ -298,7 +320,7 @@ these occurs:
 4. PACK_TIMEOUT cycles have passed since its first byte was placed. The count
    starts in the cycle after the first byte is accepted and the cell closes when
    it reaches PACK_TIMEOUT, including bytes of an unfinished packet.
-5. Its input is disabled (not built in this release).
+5. Its input is disabled. The cell is then discarded (section 10.2).
 
 A multicast cell whose cont bit is set also closes at its first packet end, so
 every multicast packet begins in a cell with cont clear.
@@ -379,7 +401,8 @@ dequeue event) and the head timestamp ts (enqueue slot of the head cell with
 the largest age (T - ts) mod 2^16 among the four classes in the slot of the
 event, the lower class on a tie). It keeps a credit counter for every output and samples
 the configuration. Together these are the ledger. The available occupancy is
-avail = occ - gif, which is never negative.
+avail = occ - gif when occ > gif and 0 otherwise. After a flush occ can be
+below gif until the null dequeue events of the grants in flight arrive.
 
 6.2 Ledger update
 -----------------
@@ -396,6 +419,8 @@ every credit 64). The update applies, in any order because they commute:
   output,
 * every credit return received since the previous update, in the cycles from
   phase 7 of slot s - 1 to phase 6 of slot s: credit + 1 at its output,
+* every flush event of slot s: occ becomes 0 on its edge, after the other
+  events of the slot on that edge,
 * the configuration registers as they are in phase 6.
 
 When an enqueue and a dequeue event of one slot name the same edge, the dequeue
@@ -758,12 +783,64 @@ with tuser[0] set on the last beat. The drop decision for dest, group and enable
 is taken on the first beat. A multicast packet is not checked against the
 enables, because the fill drops disabled outputs from its residual.
 
-10.2 Port enables
------------------
+10.2 Port disable and enable
+----------------------------
 
-A disabled input or output gets no grants and its edges weigh 0. Packets to a
-disabled output are dropped at the ingress. Cells already queued for a disabled
-output stay queued and are served after the output is enabled again.
+An inactive input or output gets no grants and its edges weigh 0. Disabling a
+port also removes the cells held for it and ends every packet that it had
+started at an output, in the sequences below. Each sequence ends with its DONE
+bit, and the port becomes active again only after it (section 3.2).
+
+**Input disable.** When input i becomes inactive:
+
+1. The ingress holds ``s_axis_tready`` high, discards the rest of a packet in
+   progress up to its tlast and every later packet, and discards its open cell
+   and the closed cells it holds. The packet in progress and every packet
+   discarded count in RX_DROP_DISABLED. When input i becomes active again, the
+   ingress takes the next beat that follows a tlast as a first beat.
+2. The buffer manager flushes every unicast and multicast queue of the input
+   by splicing it onto the free list, and presents a flush event for every
+   unicast edge (section 6.2). It discards a cell that the ingress hands it
+   while the input is inactive. Grants keep arriving until the ledger has seen
+   the input inactive and the grants of the computation before have been
+   presented, that is up to phase 6 of the slot after the first ledger update
+   that sees it. A grant whose cell is no longer queued drives a null cell and,
+   when unicast, a null dequeue event.
+3. Once its queues are flushed and every grant it received has been answered
+   on its lane, the buffer manager asks every egress to terminate the source.
+   Every egress then ends each packet of source i that is open in one of its
+   contexts, after all cells of source i that reached its FIFO before the
+   request, with a termination beat (section 10.3).
+4. The fill clears the residual and the loaded flag of the input at every
+   ledger update while it is inactive.
+
+INPUT_DONE[i] rises when the ingress holds no cell of the input, the buffer
+manager has completed steps 2 and 3, and every egress has ended the open
+packets of source i.
+
+**Output disable.** When output j becomes inactive:
+
+1. The fill grants nothing to output j and drops it from every residual
+   (section 8.4). A multicast head whose residual empties takes a release
+   grant.
+2. Every buffer manager flushes its four unicast queues for output j, all
+   inputs in parallel, with a flush event for edge (i, j), and discards a
+   unicast cell for output j that the ingress hands it while the output is
+   inactive. The ingress drops new unicast packets to output j (section 10.1).
+3. The egress of output j lets a beat that it already presents complete its
+   handshake, ends every packet open in its contexts with a termination beat,
+   then removes every cell in its FIFO and every cell that arrives while the
+   output is inactive, returning one credit for each, null cells included.
+   After the terminations ``m_axis_tvalid`` stays low until the output is
+   active again.
+
+OUTPUT_DONE[j] rises when every buffer manager has flushed its queues for
+output j, the egress has ended its packets and holds no cell, and the credit
+counter of output j is back at 64, so no grant to it is in flight. Credits are
+never set by an enable, so the counter stays exact across the sequence.
+
+A termination beat needs ``m_axis_tready``, so a disable of an output whose
+sink holds tready low completes only when the sink takes the beats.
 
 10.3 Egress termination
 -----------------------
@@ -835,16 +912,3 @@ fields hold that computation's candidates, candidate sums, corrected weights
 (per input: valid, output and weight of the edge granted by the previous
 computation, with output and weight zero for an input that it did not grant)
 and choice.
-
-13. Not Built in This Release
-=============================
-
-The following features are specified for the block but not built yet. Their
-rules are fixed here so that the model and the tests can grow with them.
-
-=================================== =====================================================================================
-Feature                             Rule
-=================================== =====================================================================================
-Input disable                       Ingress holds tready high and discards up to tlast, the open cell is discarded, every queue of the input is flushed, grants in flight return null cells, and every output terminates started packets of the input. A status bit shows when the flush, the grants in flight and the terminations are all complete, and an enable is accepted only after it and then at a packet boundary.
-Output disable                      No new grants, every input flushes its queues for the output and removes it from multicast residuals, the egress terminates started packets, discards its FIFO and stops. A status bit shows completion and an enable is accepted only after it.
-=================================== =====================================================================================

@@ -116,6 +116,7 @@ module tb_csr #(
 
   mps_cfg_if #(.NUM_PORTS(NUM_PORTS)) cfg ();
   mps_stat_if                         stat [NUM_PORTS] ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state [NUM_PORTS] ();
 
   mps_csr #(
     .NUM_PORTS     (NUM_PORTS),
@@ -136,6 +137,7 @@ module tb_csr #(
     .pslverr (pslverr),
     .cfg     (cfg),
     .stat    (stat),
+    .port    (port_state),
     .irq     (irq)
   );
 

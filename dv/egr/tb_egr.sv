@@ -37,6 +37,7 @@ module tb_egr;
   mps_lane_if                         lane ();
   mps_credit_if                       credit ();
   mps_stat_if                         stat ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state ();
 
   logic                   m_axis_tvalid;
   logic                   m_axis_tready;
@@ -56,6 +57,8 @@ module tb_egr;
     .lane          (lane),
     .credit        (credit),
     .stat          (stat),
+    .port          (port_state),
+    .term_request  ('0),
     .m_axis_tvalid (m_axis_tvalid),
     .m_axis_tready (m_axis_tready),
     .m_axis_tdata  (m_axis_tdata),

@@ -30,6 +30,7 @@ module tb_fill;
   mps_xsel_if   #(.NUM_PORTS(NUM_PORTS)) xsel ();
   mps_credit_if                          credit [NUM_PORTS] ();
   mps_stat_if                            stat   [NUM_PORTS] ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state [NUM_PORTS] ();
 
   mps_slot_timer u_timer (
     .clk  (clk),
@@ -51,7 +52,8 @@ module tb_fill;
     .mchead(mchead),
     .xsel  (xsel),
     .credit(credit),
-    .stat  (stat)
+    .stat  (stat),
+    .port  (port_state)
   );
 
   // --------------------------------------------------------------------------

@@ -45,6 +45,7 @@ module tb_ing
   mps_cfg_if #(.NUM_PORTS(NUM_PORTS))   cfg ();
   mps_cell_if                           cell_bus ();
   mps_stat_if                           stat ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state ();
 
   logic                  s_axis_tvalid;
   logic                  s_axis_tready;
@@ -98,7 +99,8 @@ module tb_ing
     .s_axis_tlast  (s_axis_tlast),
     .s_axis_tuser  (s_axis_tuser),
     .cell_out      (cell_bus),
-    .stat          (stat)
+    .stat          (stat),
+    .port          (port_state)
   );
 
   // --------------------------------------------------------------------------

@@ -27,6 +27,7 @@ module tb_quality #(
   mps_credit_if                                                       credit_if [NUM_PORTS] ();
   mps_mchead_if    #(.NUM_PORTS(NUM_PORTS))                           mchead_if [NUM_PORTS] ();
   mps_stat_if                                                         stat_if [NUM_PORTS] ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_if [NUM_PORTS] ();
   mps_xsel_if      #(.NUM_PORTS(NUM_PORTS))                           xsel_if ();
   mps_sched_obs_if #(.NUM_PORTS(NUM_PORTS), .NUM_CANDIDATES(NUM_CANDIDATES)) obs_if ();
 
@@ -43,6 +44,7 @@ module tb_quality #(
     .mchead (mchead_if),
     .credit (credit_if),
     .stat   (stat_if),
+    .port   (port_if),
     .xsel   (xsel_if),
     .obs    (obs_if)
   );
@@ -77,6 +79,8 @@ module tb_quality #(
     assign qevt_if[g].deq_null    = 1'b0;
     assign qevt_if[g].deq_output  = deq_output[g];
     assign qevt_if[g].deq_head_ts = deq_head_ts[g];
+    assign qevt_if[g].flush_valid  = 1'b0;
+    assign qevt_if[g].flush_output = '0;
     assign credit_if[g].ret       = credit_ret[g];
     assign grant_kind[g]          = grant_if[g].kind;
     assign grant_output[g]        = grant_if[g].output_port;

@@ -32,6 +32,7 @@ module tb_sched #(
   mps_credit_if                                                       credit_if [NUM_PORTS] ();
   mps_mchead_if    #(.NUM_PORTS(NUM_PORTS))                           mchead_if [NUM_PORTS] ();
   mps_stat_if                                                         stat_if [NUM_PORTS] ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_if [NUM_PORTS] ();
   mps_xsel_if      #(.NUM_PORTS(NUM_PORTS))                           xsel_if ();
   mps_sched_obs_if #(.NUM_PORTS(NUM_PORTS), .NUM_CANDIDATES(NUM_CANDIDATES)) obs_if ();
 
@@ -48,6 +49,7 @@ module tb_sched #(
     .mchead (mchead_if),
     .credit (credit_if),
     .stat   (stat_if),
+    .port   (port_if),
     .xsel   (xsel_if),
     .obs    (obs_if)
   );
@@ -90,6 +92,8 @@ module tb_sched #(
     assign qevt_if[g].deq_null    = deq_null[g];
     assign qevt_if[g].deq_output  = deq_output[g];
     assign qevt_if[g].deq_head_ts = deq_head_ts[g];
+    assign qevt_if[g].flush_valid  = 1'b0;
+    assign qevt_if[g].flush_output = '0;
     assign credit_if[g].ret       = credit_ret[g];
     assign grant_kind[g]          = grant_if[g].kind;
     assign grant_output[g]        = grant_if[g].output_port;

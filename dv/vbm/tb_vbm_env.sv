@@ -31,6 +31,7 @@ module tb_vbm_env
   mps_grant_if #(.NUM_PORTS(NUM_PORTS)) grant ();
   mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead ();
   mps_stat_if                          stat ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state ();
   mps_lane_if                          lane ();
 
   mps_vbm #(
@@ -47,6 +48,7 @@ module tb_vbm_env
     .grant   (grant),
     .mchead  (mchead),
     .stat    (stat),
+    .port    (port_state),
     .lane    (lane)
   );
 

@@ -30,6 +30,7 @@ module tb_wgt;
   mps_credit_if                            credit [NUM_PORTS] ();
   mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead [NUM_PORTS] ();
   mps_stat_if                            stat   [NUM_PORTS] ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state [NUM_PORTS] ();
 
   mps_slot_timer u_timer (
     .clk   (clk),
@@ -64,7 +65,8 @@ module tb_wgt;
     .mchead (mchead),
     .xsel   (xsel),
     .credit (credit),
-    .stat   (stat)
+    .stat   (stat),
+    .port   (port_state)
   );
 
   // No multicast heads in this harness
@@ -101,6 +103,8 @@ module tb_wgt;
     assign qevt[p].deq_null    = deq_null[p];
     assign qevt[p].deq_output  = deq_output[p];
     assign qevt[p].deq_head_ts = deq_head_ts[p];
+    assign qevt[p].flush_valid  = 1'b0;
+    assign qevt[p].flush_output = '0;
     assign credit[p].ret       = credit_ret[p];
     assign grant_kind[p]       = grant[p].kind;
     assign grant_port[p]       = grant[p].output_port;

@@ -24,6 +24,7 @@ module mps_csr #(
   output logic                  pslverr,
          mps_cfg_if.csr         cfg,
          mps_stat_if.csr        stat   [NUM_PORTS],
+         mps_port_if.csr        port   [NUM_PORTS],
   output logic                  irq
 );
 

@@ -15,6 +15,10 @@ module mps_egr
          mps_lane_if.dst                     lane,
          mps_credit_if.egr                   credit,
          mps_stat_if.egr                     stat,
+         mps_port_if.egr                     port,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic               [NUM_PORTS-1:0] term_request,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic                               m_axis_tvalid,
   input  logic                               m_axis_tready,
   output logic             [     BEAT_W-1:0] m_axis_tdata,
@@ -390,5 +394,8 @@ module mps_egr
   assign stat.tx_bytes     = tx_bytes_q;
   assign stat.null_cell    = null_cell_q;
   assign stat.fifo_level   = fill_q;
+
+  assign port.egr_quiet    = 1'b0;
+  assign port.term_pending = '0;
 
 endmodule

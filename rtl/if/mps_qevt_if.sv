@@ -2,8 +2,9 @@
 // mps_qevt_if.sv : per-input queue events to the scheduler
 // ============================================================================
 
-// Both events are valid in phase 6 only. The head timestamps are the edge's
-// oldest head cell over the four classes after the event. Reset clears every
+// The events are valid in phase 6 only. The head timestamps are the edge's
+// oldest head cell over the four classes after the event. A flush event names
+// an edge whose four unicast queues have been spliced onto the free list. Reset clears every
 // field, and the fields change only at the start of phase 6, whether or not an
 // event is valid.
 interface mps_qevt_if #(
@@ -21,6 +22,9 @@ interface mps_qevt_if #(
   logic [PORT_W-1:0] deq_output;
   logic [  TS_W-1:0] deq_head_ts;
 
+  logic              flush_valid;
+  logic [PORT_W-1:0] flush_output;
+
   modport vbm(
     output enq_valid,
     output enq_output,
@@ -28,7 +32,9 @@ interface mps_qevt_if #(
     output deq_valid,
     output deq_null,
     output deq_output,
-    output deq_head_ts
+    output deq_head_ts,
+    output flush_valid,
+    output flush_output
   );
   modport sched(
     input enq_valid,
@@ -37,6 +43,8 @@ interface mps_qevt_if #(
     input deq_valid,
     input deq_null,
     input deq_output,
-    input deq_head_ts
+    input deq_head_ts,
+    input flush_valid,
+    input flush_output
   );
 endinterface

@@ -20,7 +20,8 @@ module mps_ing
   input  logic                             s_axis_tlast,
   input  logic            [TUSER_IN_W-1:0] s_axis_tuser,
          mps_cell_if.ing                   cell_out,
-         mps_stat_if.ing                   stat
+         mps_stat_if.ing                   stat,
+         mps_port_if.ing                   port
 );
 
   // --------------------------------------------------------------------------
@@ -671,5 +672,7 @@ module mps_ing
   assign in_ready = ready_q && rst_n;
   assign cell_out.valid   = valid_q;
   assign cell_out.data    = data_q;
+
+  assign port.ing_quiet = 1'b0;
 
 endmodule

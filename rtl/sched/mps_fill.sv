@@ -18,7 +18,8 @@ module mps_fill
         mps_mchead_if.sched mchead[NUM_PORTS],
         mps_xsel_if.sched   xsel,
         mps_credit_if.sched credit[NUM_PORTS],
-        mps_stat_if.fill    stat  [NUM_PORTS]
+        mps_stat_if.fill    stat  [NUM_PORTS],
+        mps_port_if.fill    port  [NUM_PORTS]
 );
 
   localparam int PORT_W = $clog2(NUM_PORTS);
@@ -306,5 +307,9 @@ module mps_fill
 
   assign xsel.valid      = (slot.phase == PHASE_SELECT) ? select_valid_q[1] : '0;
   assign xsel.input_port = select_source_q[1];
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_port_state
+    assign port[j].credit_full = 1'b0;
+  end
 
 endmodule

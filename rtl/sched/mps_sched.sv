@@ -17,6 +17,7 @@ module mps_sched #(
         mps_mchead_if.sched    mchead[NUM_PORTS],
         mps_credit_if.sched    credit[NUM_PORTS],
         mps_stat_if.fill       stat  [NUM_PORTS],
+        mps_port_if.fill       port  [NUM_PORTS],
         mps_xsel_if.sched      xsel,
         mps_sched_obs_if.sched obs
 );
@@ -111,7 +112,8 @@ module mps_sched #(
     .mchead(mchead),
     .xsel  (xsel),
     .credit(credit),
-    .stat  (stat)
+    .stat  (stat),
+    .port  (port)
   );
 
 endmodule

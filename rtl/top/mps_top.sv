@@ -80,6 +80,8 @@ module mps_top
   mps_qevt_if #(.NUM_PORTS(NUM_PORTS)) qevt[NUM_PORTS] ();
   mps_grant_if #(.NUM_PORTS(NUM_PORTS)) grant[NUM_PORTS] ();
   mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead[NUM_PORTS] ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state[NUM_PORTS] ();
+  logic [NUM_PORTS-1:0] term_request;
   mps_lane_if lane_in[NUM_PORTS] ();
   mps_lane_if lane_out[NUM_PORTS] ();
   mps_credit_if credit[NUM_PORTS] ();
@@ -111,6 +113,7 @@ module mps_top
     .pslverr(pslverr),
     .cfg    (cfg),
     .stat   (stat),
+    .port   (port_state),
     .irq    (irq)
   );
 
@@ -135,7 +138,8 @@ module mps_top
       .s_axis_tlast (s_axis_tlast[port]),
       .s_axis_tuser (s_axis_tuser[port]),
       .cell_out     (cells[port]),
-      .stat         (stat[port])
+      .stat         (stat[port]),
+      .port         (port_state[port])
     );
 
     mps_vbm #(
@@ -152,6 +156,7 @@ module mps_top
       .grant  (grant[port]),
       .mchead (mchead[port]),
       .stat   (stat[port]),
+      .port   (port_state[port]),
       .lane   (lane_in[port])
     );
 
@@ -165,6 +170,8 @@ module mps_top
       .lane         (lane_out[port]),
       .credit       (credit[port]),
       .stat         (stat[port]),
+      .port         (port_state[port]),
+      .term_request (term_request),
       .m_axis_tvalid(m_axis_tvalid[port]),
       .m_axis_tready(m_axis_tready[port]),
       .m_axis_tdata (m_axis_tdata[port]),
@@ -173,6 +180,8 @@ module mps_top
       .m_axis_tid   (m_axis_tid[port]),
       .m_axis_tuser (m_axis_tuser[port])
     );
+
+    assign term_request[port] = port_state[port].term_request;
   end
 
   // --------------------------------------------------------------------------
@@ -191,6 +200,7 @@ module mps_top
     .mchead(mchead),
     .credit(credit),
     .stat  (stat),
+    .port  (port_state),
     .xsel  (xsel),
     .obs   (obs)
   );

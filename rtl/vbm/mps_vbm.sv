@@ -21,6 +21,7 @@ module mps_vbm
         mps_grant_if.vbm                          grant,
         mps_mchead_if.vbm                         mchead,
         mps_stat_if.vbm                           stat,
+        mps_port_if.vbm                           port,
         mps_lane_if.src                           lane
 );
 
@@ -604,5 +605,11 @@ module mps_vbm
                             - BUF_COUNT_W'((phase == PHASE_RETIRE) && obs_retire_valid);
     end
   end
+
+  assign port.vbm_flushed     = 1'b0;
+  assign port.term_request    = 1'b0;
+  assign port.output_flushing = 1'b0;
+  assign qevt.flush_valid     = 1'b0;
+  assign qevt.flush_output    = '0;
 
 endmodule

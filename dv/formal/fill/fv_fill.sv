@@ -63,6 +63,7 @@ module fv_fill (
   mps_credit_if                          credit [NUM_PORTS] ();
   mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead [NUM_PORTS] ();
   mps_stat_if                            stat   [NUM_PORTS] ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state [NUM_PORTS] ();
 
   assign cfg.input_enable     = input_enable;
   assign cfg.output_enable    = output_enable;
@@ -106,7 +107,8 @@ module fv_fill (
     .mchead (mchead),
     .xsel   (xsel),
     .credit (credit),
-    .stat   (stat)
+    .stat   (stat),
+    .port   (port_state)
   );
 
   // Multicast heads are free, but change only at the end of phase 6 like the

@@ -27,6 +27,7 @@ module mps_ing_formal
   mps_cfg_if #(.NUM_PORTS(NUM_PORTS)) cfg ();
   mps_cell_if                         cell_bus ();
   mps_stat_if                         stat ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state ();
 
   logic initial_cycle = 1'b1;
   logic s_axis_tready;
@@ -96,7 +97,8 @@ module mps_ing_formal
     .s_axis_tlast  (s_axis_tlast),
     .s_axis_tuser  (s_axis_tuser),
     .cell_out      (cell_bus),
-    .stat          (stat)
+    .stat          (stat),
+    .port          (port_state)
   );
 
 endmodule
