@@ -167,6 +167,7 @@ module mps_top
       .rst_n        (rst_n_sync),
       .slot         (slot),
       .cfg          (cfg),
+      .port_id      (PORT_ID),
       .lane         (lane_out[port]),
       .credit       (credit[port]),
       .stat         (stat[port]),
