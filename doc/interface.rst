@@ -261,8 +261,8 @@ an enable bit of an inactive port makes the port active in the first cycle in
 which its DONE bit is 1, so the enable waits for the sequence to complete.
 While it waits the enable bit reads 1 and the ACTIVE and DONE bits read 0. A
 write that clears the bit again cancels the wait. An ACTIVE change takes
-effect on the scheduler at the next ledger update (section 6.2) and on the
-ingress at the next packet boundary.
+effect on the scheduler at the next ledger update (section 6.2). On the ingress
+a disable takes effect at once and an enable at the next packet boundary.
 
 **INPUT_DONE, OUTPUT_DONE.** A bit is 1 while its port is inactive and its
 disable sequence has completed, and 0 otherwise. It rises no earlier than 16
@@ -793,10 +793,12 @@ bit, and the port becomes active again only after it (section 3.2).
 
 **Input disable.** When input i becomes inactive:
 
-1. The ingress holds ``s_axis_tready`` high, discards the rest of a packet in
-   progress up to its tlast and every later packet, and discards its open cell
-   and the closed cells it holds. The packet in progress and every packet
-   discarded count in RX_DROP_DISABLED. When input i becomes active again, the
+1. From the second cycle after the input becomes inactive, the ingress holds
+   ``s_axis_tready`` high, discards the rest of a packet in progress up to its
+   tlast and every later packet, and discards its open cell and the closed
+   cells it holds. The packet in progress and every packet discarded count in
+   RX_DROP_DISABLED. A packet whose tlast was taken before the disable stays
+   counted in RX_PACKETS, although its cells may be discarded. When input i becomes active again, the
    ingress takes the next beat that follows a tlast as a first beat.
 2. The buffer manager flushes every unicast and multicast queue of the input
    by splicing it onto the free list, and presents a flush event for every
@@ -807,10 +809,11 @@ bit, and the port becomes active again only after it (section 3.2).
    that sees it. A grant whose cell is no longer queued drives a null cell and,
    when unicast, a null dequeue event.
 3. Once its queues are flushed and every grant it received has been answered
-   on its lane, the buffer manager asks every egress to terminate the source.
-   Every egress then ends each packet of source i that is open in one of its
-   contexts, after all cells of source i that reached its FIFO before the
-   request, with a termination beat (section 10.3).
+   on its lane, the buffer manager asks every egress to terminate the source,
+   once per disable and after its last lane beat. Every egress then ends each
+   packet of source i that is open in one of its contexts, after every cell
+   whose first beat reached the egress in or before the cycle of the request,
+   with a termination beat (section 10.3).
 4. The fill clears the residual and the loaded flag of the input at every
    ledger update while it is inactive.
 
@@ -827,10 +830,12 @@ packets of source i.
    inputs in parallel, with a flush event for edge (i, j), and discards a
    unicast cell for output j that the ingress hands it while the output is
    inactive. The ingress drops new unicast packets to output j (section 10.1).
-3. The egress of output j lets a beat that it already presents complete its
-   handshake, ends every packet open in its contexts with a termination beat,
-   then removes every cell in its FIFO and every cell that arrives while the
-   output is inactive, returning one credit for each, null cells included.
+3. The egress of output j completes the cell that it is sending, ends every
+   packet open in its contexts with a termination beat, then removes every
+   cell in its FIFO and cell buffers and every cell that arrives while the
+   output is inactive, returning one credit for each, null cells included. A
+   termination request that reaches an inactive output completes once the
+   termination beats already queued have been taken.
    After the terminations ``m_axis_tvalid`` stays low until the output is
    active again.
 
