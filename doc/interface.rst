@@ -198,7 +198,7 @@ Offset Name                 Access Counts
 0x10   RX_DROP_FORMAT       RC     Packets dropped or truncated for a format error
 0x14   RX_DROP_DISABLED     RC     Packets dropped for an inactive input or output
 0x18   RX_DROP_GROUP        RC     Multicast packets dropped for an empty group
-0x1C   RX_CELLS             RC     Cells taken by the buffer manager, unicast and multicast
+0x1C   RX_CELLS             RC     Cells placed in a queue, unicast and multicast (not those discarded)
 0x20   BUF_CELLS            RO     Cells held by the buffer manager now
 0x24   BUF_HWM              RC     Highest BUF_CELLS since reset or the last write
 0x28   TX_BYTES_LO          RC     Bits [31:0] of the bytes with tkeep set in beats accepted at the output
@@ -802,15 +802,22 @@ bit, and the port becomes active again only after it (section 3.2).
    ingress takes the next beat that follows a tlast as a first beat.
 2. The buffer manager flushes every unicast and multicast queue of the input
    by splicing it onto the free list, and presents a flush event for every
-   unicast edge (section 6.2). It discards a cell that the ingress hands it
+   unicast edge that holds a cell when it is flushed (an empty edge needs none,
+   because its occupancy is already zero). Its multicast heads are presented
+   invalid from the update after the slot whose cell handshake first finds the
+   input inactive. It discards a cell that the ingress hands it
    while the input is inactive. Grants keep arriving until the ledger has seen
    the input inactive and the grants of the computation before have been
    presented, that is up to phase 6 of the slot after the first ledger update
-   that sees it. A grant whose cell is no longer queued drives a null cell and,
-   when unicast, a null dequeue event.
+   that sees it. A unicast grant picks among the class queues of its edge that
+   are still queued after the flush of its slot, and drives a null cell with a
+   null dequeue event only when all four are empty. A multicast grant whose
+   queue was flushed drives a null cell, and a release grant then drives
+   nothing.
 3. Once its queues are flushed and every grant it received has been answered
    on its lane, the buffer manager asks every egress to terminate the source,
-   once per disable and after its last lane beat. Every egress then ends each
+   once per disable and after its last lane beat. Each egress shows the source
+   as pending from the cycle after the request and then ends each
    packet of source i that is open in one of its contexts, after every cell
    whose first beat reached the egress in or before the cycle of the request,
    with a termination beat (section 10.3).

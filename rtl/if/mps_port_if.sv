@@ -2,8 +2,10 @@
 // mps_port_if.sv : disable sequence status of one port
 // ============================================================================
 
-// Every status is low while its port is active, so a value left from an
-// earlier sequence can never complete a new one. term_request is a one-cycle
+// Every status of a port is low while that port is active, so a value left
+// from an earlier sequence can never complete a new one. output_flushing of
+// buffer manager i is high while some inactive output j still has edge (i, j)
+// to flush. term_request is a one-cycle
 // pulse that the top level fans out to every egress.
 interface mps_port_if #(
   parameter int NUM_PORTS = 16
