@@ -601,8 +601,9 @@ counter is above 0 in ledger k. Every input i keeps a residual R(i), a set of
 outputs, and a loaded flag, both cleared by reset. The steps run in this
 order:
 
-1. **Residuals.** For every input whose current head is valid and whose loaded
-   flag is clear, R(i) becomes the head's fanout and the flag is set. Then
+1. **Residuals.** For every enabled input whose current head is valid and
+   whose loaded flag is clear, R(i) becomes the head's fanout and the flag is
+   set. Then
    every residual drops the outputs that are disabled. A dropped output stays
    dropped when it is enabled again.
 2. **Release.** An enabled input with a valid head and an empty R(i) gets a
@@ -638,7 +639,8 @@ order:
    when R(i) is then empty. A grant with free set and a release grant clear
    the loaded flag.
 
-Every output is therefore granted to at most one input, and every input gets
+After computation k, every input that is disabled in ledger k has an empty
+R(i) and a clear loaded flag. Every output is therefore granted to at most one input, and every input gets
 at most one grant, which is unicast, multicast or release. A multicast grant
 can serve many outputs, and a reserved output always goes to an aged head.
 The free bit is set only on a multicast grant, and output_port is meaningful
@@ -846,6 +848,8 @@ packets of source i.
    After the terminations ``m_axis_tvalid`` stays low until the output is
    active again.
 
+credit_full of output j is 1 from the cycle after a ledger update in which
+output j is inactive and its credit counter is 64, and 0 otherwise.
 OUTPUT_DONE[j] rises when every buffer manager has flushed its queues for
 output j, the egress has ended its packets and holds no cell, and the credit
 counter of output j is back at 64, so no grant to it is in flight. Credits are
@@ -894,6 +898,7 @@ Credit return and grant of one output in one update        Both apply.
 Enable write and packet first beat in one cycle            The packet sees the old enable.
 Group write and multicast first beat in one cycle          The ingress drop check sees the old group mask.
 Group write and a cell becoming the current head           The head latches the old fanout.
+Flush and unicast grant of one edge in one slot             The class pick sees the flushed edge, so the grant is answered by a null dequeue event.
 Counter LO read and increment in one cycle                 The read and the holding register see the old value.
 ========================================================== ===============================================================
 
@@ -915,6 +920,7 @@ Port                Interface and modport     Use
 ``credit[N]``       ``mps_credit_if.sched``   Credit returns per output
 ``xsel``            ``mps_xsel_if.sched``     Crossbar selects
 ``stat[N]``         ``mps_stat_if.fill``      TX_NO_CREDIT_SLOTS events per output
+``port[N]``         ``mps_port_if.fill``      credit_full per output
 ``obs``             ``mps_sched_obs_if``      Snapshot, candidates, sums, corrections, choice
 =================== ========================= ================================================
 
