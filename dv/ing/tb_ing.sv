@@ -31,6 +31,9 @@ module tb_ing
   int          group_write_percent;
   bit          expect_error_ends;
   bit          expect_seals;
+  bit          expect_disables;
+  int          disable_percent;
+  int          disable_permille;
   bit          verbose;
   longint      max_cycles;
 
@@ -71,7 +74,6 @@ module tb_ing
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  assign cfg.input_enable     = '1;
   assign cfg.class_weight     = '0;
   assign cfg.weight_mode      = WEIGHT_QUEUE_LENGTH;
   assign cfg.age_threshold    = '0;
@@ -134,6 +136,16 @@ module tb_ing
   int          error_end_cells;
   int          seal_closes;
   int          multicast_cells;
+
+  // Input disable events and reference state
+  bit          input_on;
+  bit          flush_pending;
+  longint      disable_cycle;
+  int          disables_mid_packet;
+  int          disables_between;
+  int          enables_mid_packet;
+  int          flushed_bytes;
+  int          offers_withdrawn;
 
   // Counts of the reference and of the unit
   int          exp_rx;
@@ -202,7 +214,22 @@ module tb_ing
 
     bad = last ? !keep_is_last(keep) : !keep_is_full(keep);
 
-    if (!ref_in_packet) begin
+    if (!input_on) begin
+      // Section 3.1 order of causes, with the inactive input last
+      if (!ref_in_packet) begin
+        dest = int'(user[5:0]);
+        if (bad) begin
+          exp_format++;
+        end else if (user[8] && group_table[dest] == '0) begin
+          exp_group++;
+        end else if (!user[8] && dest >= NUM_PORTS) begin
+          exp_dest++;
+        end else begin
+          exp_disabled++;
+        end
+      end
+      ref_discard = 1'b1;
+    end else if (!ref_in_packet) begin
       dest = int'(user[5:0]);
       ref_discard = 1'b1;
       if (bad) begin
@@ -500,7 +527,14 @@ module tb_ing
         if (capture_beat == BEATS_PER_CELL) begin
           check_cell(capture, capture_cycle);
           capture_beat = -1;
+          if (flush_pending) begin
+            flush_reference();
+          end
         end
+      end
+      if (cell_bus.valid && !input_on) begin
+        $error("cell offered while the input is inactive");
+        errors++;
       end
       if (cell_bus.valid && cell_bus.ready && slot.phase == PHASE_CELL_START) begin
         capture[0]    = cell_bus.data;
@@ -529,8 +563,103 @@ module tb_ing
         $error("rx_bytes of %0d in one cycle", stat.rx_bytes);
         errors++;
       end
+      if (input_on && port_state.ing_quiet) begin
+        $error("ing_quiet high while the input is active");
+        errors++;
+      end
+      if (!input_on && cycle > disable_cycle && !s_axis_tready) begin
+        $error("s_axis_tready low while the input is inactive");
+        errors++;
+      end
     end
   end
+
+  always @(posedge clk) begin
+    if (rst_n && !input_on && cell_bus.valid) begin
+      $error("cell valid at a clock edge while the input is inactive");
+      errors++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Input disable and enable
+  // --------------------------------------------------------------------------
+  // The enable changes only once the segmenter has taken every beat, and in
+  // a cycle other than phase 0, so the reference knows which beats and cells
+  // saw it. Every byte not yet handed over in a cell is then lost.
+  function automatic void flush_reference();
+    for (int k = 0; k < NUM_KEYS; k++) begin
+      flushed_bytes += expected[k].size();
+      consumed[k] += expected[k].size();
+      expected[k].delete();
+      pending_error_ends[k] = 0;
+    end
+    flush_pending = 1'b0;
+  endfunction
+
+  task automatic toggle_input();
+    int waited;
+    bit offer_met;
+    wait_input_drained();
+
+    // Some disables meet a cell offered in phase 0. They change the enable
+    // just after the negative edge, once the capture has started, and the
+    // capture is withdrawn because the cell must not be handed over.
+    offer_met = 1'b0;
+    if (input_on && $urandom_range(1) == 1) begin
+      for (int wait_cycle = 0; wait_cycle < 8 && !offer_met; wait_cycle++) begin
+        if (slot.phase == PHASE_CELL_START && cell_bus.valid && cell_bus.ready) begin
+          offer_met = 1'b1;
+        end else begin
+          @(negedge clk);
+        end
+      end
+    end
+    if (offer_met) begin
+      #1;
+      capture_beat = -1;
+      offers_withdrawn++;
+    end else begin
+      while (slot.phase == PHASE_CELL_START) begin
+        @(negedge clk);
+      end
+    end
+    if (input_on) begin
+      cfg.input_enable[PORT_ID] = 1'b0;
+      input_on      = 1'b0;
+      disable_cycle = cycle;
+      if (ref_in_packet && !ref_discard) begin
+        exp_disabled++;
+        disables_mid_packet++;
+      end else if (!ref_in_packet) begin
+        disables_between++;
+      end
+      ref_discard = ref_discard || ref_in_packet;
+      if (capture_beat >= 0) begin
+        flush_pending = 1'b1;
+      end else begin
+        flush_reference();
+      end
+    end else begin
+      // The enable waits for the disable sequence, of which ing_quiet is part
+      waited = 0;
+      while (!port_state.ing_quiet) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 16) begin
+          $error("ing_quiet not high %0d cycles after the disable", cycle - disable_cycle);
+          errors++;
+          break;
+        end
+      end
+      while (slot.phase == PHASE_CELL_START) begin
+        @(negedge clk);
+      end
+      cfg.input_enable[PORT_ID] = 1'b1;
+      input_on = 1'b1;
+      enables_mid_packet += int'(ref_in_packet);
+    end
+  endtask
 
   // --------------------------------------------------------------------------
   // Input driver
@@ -599,6 +728,9 @@ module tb_ing
         if (keep == '1 && b != beats - 1) begin
           keep = 32'h7fff_ffff;
         end
+      end
+      if ($urandom_range(999) < disable_permille) begin
+        toggle_input();
       end
       beat_user = (b == 0) ? user : TUSER_IN_W'($urandom());
       send_beat(data, keep, b == beats - 1, beat_user);
@@ -677,6 +809,10 @@ module tb_ing
         default: repeat ($urandom_range(2 * effective_timeout() + 4, 1)) @(negedge clk);
       endcase
 
+      if ($urandom_range(99) < disable_percent) begin
+        toggle_input();
+      end
+
       // Occasional enable change and group write, once the segmenter has taken
       // every beat so that the next first beat is the first to see them
       if ($urandom_range(99) < 2) begin
@@ -687,6 +823,9 @@ module tb_ing
         wait_input_drained();
         group_table[$urandom_range(NUM_GROUPS - 1)] = random_group();
       end
+    end
+    if (!input_on) begin
+      toggle_input();
     end
   endtask
 
@@ -707,6 +846,9 @@ module tb_ing
     if (!$value$plusargs("group_writes=%d", group_write_percent)) group_write_percent = 0;
     expect_error_ends = $test$plusargs("expect_error_ends");
     expect_seals      = $test$plusargs("expect_seals");
+    expect_disables   = $test$plusargs("expect_disables");
+    if (!$value$plusargs("disables=%d", disable_percent)) disable_percent = 0;
+    if (!$value$plusargs("disable_beats=%d", disable_permille)) disable_permille = 0;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
 
@@ -715,6 +857,15 @@ module tb_ing
     cells_checked      = 0;
     ref_in_packet      = 1'b0;
     ref_discard        = 1'b0;
+    input_on           = 1'b1;
+    flush_pending      = 1'b0;
+    disable_cycle      = 0;
+    disables_mid_packet = 0;
+    disables_between   = 0;
+    enables_mid_packet = 0;
+    flushed_bytes      = 0;
+    offers_withdrawn   = 0;
+    cfg.input_enable   = '1;
     cfg.output_enable  = ~NUM_PORTS'(1 << $urandom_range(NUM_PORTS - 1));
     cfg.pack_timeout   = (timeout_setting >= 0) ? TIMEOUT_W'(timeout_setting) : TIMEOUT_W'($urandom_range(300, 1));
     for (int k = 0; k < NUM_KEYS; k++) begin
@@ -786,6 +937,15 @@ module tb_ing
              seal_closes, error_end_cells);
     $display("tb_ing: rx %0d (multicast %0d), %0d bytes, drops dest %0d format %0d disabled %0d group %0d", got_rx,
              got_multicast, got_bytes, got_dest, got_format, got_disabled, got_group);
+    if (disable_percent != 0 || disable_permille != 0) begin
+      $display("tb_ing: input disables %0d mid-packet, %0d between packets, %0d enables mid-packet, %0d bytes flushed, %0d offers withdrawn",
+               disables_mid_packet, disables_between, enables_mid_packet, flushed_bytes, offers_withdrawn);
+    end
+    if (expect_disables && (disables_mid_packet == 0 || disables_between == 0 || enables_mid_packet == 0 ||
+                            flushed_bytes == 0 || offers_withdrawn == 0)) begin
+      $error("disable cases not all reached");
+      errors++;
+    end
     if (cells_checked == 0) begin
       $error("no cell left the unit");
       errors++;

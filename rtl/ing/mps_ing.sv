@@ -89,6 +89,9 @@ module mps_ing
   logic                          stat_drop_disabled_q;
   logic                          stat_drop_group_q;
 
+  logic                          streaming_q;
+  logic                          quiet_q;
+
   // --------------------------------------------------------------------------
   // Input slice
   // --------------------------------------------------------------------------
@@ -138,6 +141,9 @@ module mps_ing
   logic                 dest_disabled;
   logic                 group_empty;
   logic [MAX_PORTS-1:0] enable_all;
+  logic [MAX_PORTS-1:0] input_all;
+  logic                 inactive;
+  logic                 abort;
   logic                 drop_first;
   logic                 take;
   logic                 truncate;
@@ -171,10 +177,16 @@ module mps_ing
   assign enable_all    = MAX_PORTS'(cfg.output_enable);
   assign dest_disabled = !enable_all[user_dest];
   assign group_empty   = cfg.group_mask[user_dest] == '0;
-  assign drop_first    = format_error || (user_mcast ? group_empty : (dest_missing || dest_disabled));
+  assign drop_first    = inactive || format_error || (user_mcast ? group_empty : (dest_missing || dest_disabled));
 
-  assign take          = beat && !discard_q && (first ? !drop_first : !format_error);
-  assign truncate      = beat && !discard_q && !first && format_error;
+  // An inactive input discards every beat, and a packet it had started is
+  // dropped here once, whether or not a beat arrives in this cycle.
+  assign input_all     = MAX_PORTS'(cfg.input_enable);
+  assign inactive      = !input_all[port_id];
+  assign abort         = inactive && in_packet_q && !discard_q;
+
+  assign take          = beat && !discard_q && !inactive && (first ? !drop_first : !format_error);
+  assign truncate      = beat && !discard_q && !inactive && !first && format_error;
   assign key_mcast     = first ? user_mcast : packet_mcast_q;
   assign key_dest      = first ? user_dest : packet_dest_q;
   assign key_cls       = first ? user_cls : packet_cls_q;
@@ -218,7 +230,7 @@ module mps_ing
   assign fifo_space = used_count_q != ENTRY_COUNT_W'(FIFO_CELLS);
   assign key_differs  = (user_mcast != open_mcast_q) || (user_dest != open_dest_q) || (user_cls != open_cls_q);
   assign key_change   = take && first && open_busy && key_differs;
-  assign close_before = open_busy && (((expire_q || seal_q) && fifo_space) || key_change);
+  assign close_before = !inactive && open_busy && (((expire_q || seal_q) && fifo_space) || key_change);
 
   // Equal to close_before whenever a beat is taken, and free of tkeep, so the
   // rotator does not wait for the format check.
@@ -431,6 +443,14 @@ module mps_ing
       open_cls_q    <= '0;
       elapsed_q     <= '0;
       expire_q      <= 1'b0;
+    end else if (inactive) begin
+      open_fill_q   <= '0;
+      open_ends_q   <= '0;
+      open_offset_q <= '0;
+      open_error_q  <= '0;
+      seal_q        <= 1'b0;
+      elapsed_q     <= '0;
+      expire_q      <= 1'b0;
     end else begin
       if (close_now) begin
         open_fill_q   <= new_bytes ? FILL_W'(new_count) : '0;
@@ -498,7 +518,7 @@ module mps_ing
       in_packet_q <= !in_last;
       if (in_last) begin
         discard_q <= 1'b0;
-      end else if ((first && drop_first) || truncate) begin
+      end else if ((first && drop_first) || truncate || abort) begin
         discard_q <= 1'b1;
       end
       if (first) begin
@@ -506,16 +526,23 @@ module mps_ing
         packet_dest_q  <= user_dest;
         packet_cls_q   <= user_cls;
       end
+    end else if (abort) begin
+      discard_q <= 1'b1;
     end
   end
 
   // --------------------------------------------------------------------------
   // Statistics
   // --------------------------------------------------------------------------
-  // One packet is counted once, with a format error ahead of the other kinds.
+  // One packet is counted once, with a format error ahead of the other kinds
+  // and an inactive input last.
   logic drop_now;
+  logic drop_group;
+  logic drop_dest;
 
-  assign drop_now = beat && first && drop_first;
+  assign drop_now   = beat && first && drop_first;
+  assign drop_group = user_mcast && group_empty;
+  assign drop_dest  = !user_mcast && dest_missing;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -531,9 +558,9 @@ module mps_ing
       stat_rx_multicast_q  <= take && in_last && key_mcast;
       stat_rx_bytes_q      <= take ? STAT_BYTES_W'(beat_bytes) : '0;
       stat_drop_format_q   <= (drop_now && format_error) || truncate;
-      stat_drop_group_q    <= drop_now && !format_error && user_mcast;
-      stat_drop_dest_q     <= drop_now && !format_error && !user_mcast && dest_missing;
-      stat_drop_disabled_q <= drop_now && !format_error && !user_mcast && !dest_missing;
+      stat_drop_group_q    <= drop_now && !format_error && drop_group;
+      stat_drop_dest_q     <= drop_now && !format_error && drop_dest;
+      stat_drop_disabled_q <= (drop_now && !format_error && !drop_group && !drop_dest) || abort;
     end
   end
 
@@ -571,7 +598,7 @@ module mps_ing
   cell_header_t                    read_header;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign transfer      = valid_q && cell_out.ready && (slot.phase == PHASE_CELL_START);
+  assign transfer      = cell_out.valid && cell_out.ready && (slot.phase == PHASE_CELL_START);
   assign release_entry = sent_q && (slot.phase == PHASE_FREE);
   assign used_next     = used_count_q + ENTRY_COUNT_W'(close_now) - ENTRY_COUNT_W'(release_entry);
 
@@ -619,6 +646,9 @@ module mps_ing
     .rdata(row_word)
   );
 
+  // An inactive input drops its closed cells by moving the head to the tail.
+  // Nothing closes while it is inactive, and the entry of a cell already
+  // handed over stays in use until its release, so its rows are still read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q        <= 1'b0;
@@ -630,6 +660,8 @@ module mps_ing
       sent_q         <= 1'b0;
       offer_q        <= 1'b0;
       valid_q        <= 1'b0;
+      streaming_q    <= 1'b0;
+      quiet_q        <= 1'b0;
     end else begin
       ready_q        <= used_next != ENTRY_COUNT_W'(FIFO_CELLS);
       used_count_q   <= used_next;
@@ -650,6 +682,23 @@ module mps_ing
         offer_q <= closed_count_q != '0;
       end
       valid_q <= (slot.phase == PHASE_VALID) && offer_q;
+
+      if (inactive) begin
+        head_q         <= tail_q;
+        closed_count_q <= '0;
+        used_count_q   <= ENTRY_COUNT_W'(sent_q && !release_entry);
+        offer_q        <= 1'b0;
+        valid_q        <= 1'b0;
+      end
+
+      // Quiet once the open cell, the closed cells and the beats of a cell
+      // handed over before the disable are all gone
+      if (transfer) begin
+        streaming_q <= 1'b1;
+      end else if (slot.phase == PHASE_VALID) begin
+        streaming_q <= 1'b0;
+      end
+      quiet_q <= inactive && !open_busy && (closed_count_q == '0) && !streaming_q;
     end
   end
 
@@ -669,10 +718,12 @@ module mps_ing
     end
   end
 
-  assign in_ready = ready_q && rst_n;
-  assign cell_out.valid   = valid_q;
-  assign cell_out.data    = data_q;
+  // The ACTIVE bit gates valid directly, so no cell is handed over in the
+  // cycle in which the input becomes inactive.
+  assign in_ready       = (ready_q || inactive) && rst_n;
+  assign cell_out.valid = valid_q && !inactive;
+  assign cell_out.data  = data_q;
 
-  assign port.ing_quiet = 1'b0;
+  assign port.ing_quiet = quiet_q && inactive;
 
 endmodule

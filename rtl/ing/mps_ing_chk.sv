@@ -30,7 +30,9 @@ module mps_ing_chk
   input logic                  complete_write,
   input logic                  partial_write,
   input logic [           2:0] closed_count,
-  input logic [           2:0] used_count
+  input logic [           2:0] used_count,
+  input logic                  inactive,
+  input logic                  ing_quiet
 );
 
   // --------------------------------------------------------------------------
@@ -79,10 +81,27 @@ module mps_ing_chk
     s_axis_tuser
   ));
 
-  // Outside reset the segmenter takes beats whenever a FIFO entry is free.
+  // Outside reset the segmenter takes beats whenever a FIFO entry is free,
+  // and every beat while the input is inactive.
   a_ready_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_q |-> beat_ready == (used_count != 3'(FIFO_CELLS)));
+    rst_q |-> beat_ready == ((used_count != 3'(FIFO_CELLS)) || inactive));
+
+  // --------------------------------------------------------------------------
+  // Inactive input
+  // --------------------------------------------------------------------------
+  a_ready_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_q && inactive && $past(inactive) |-> s_axis_tready);
+
+  a_no_cell_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) inactive |-> !cell_valid && !close_now);
+
+  a_quiet_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_quiet |-> inactive && closed_count == '0);
+
+  // A cell handed over just before the disable is on the bus for eight cycles.
+  a_quiet_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) inactive [* 12] |-> ing_quiet);
 
   // --------------------------------------------------------------------------
   // Cell FIFO
@@ -166,7 +185,10 @@ module mps_ing_chk
         ready_kept <= 1'b0;
       end
 
-      if (start_open || (close_now && new_bytes)) begin
+      if (inactive) begin
+        open_active <= 1'b0;
+        open_age    <= '0;
+      end else if (start_open || (close_now && new_bytes)) begin
         open_active <= 1'b1;
         open_age    <= 17'd1;
       end else if (close_now) begin
@@ -186,7 +208,7 @@ module mps_ing_chk
       if (close_now) begin
         queue_age[2'(queue_count-3'(transfer))] <= 6'd1;
       end
-      queue_count <= queue_count + 3'(close_now) - 3'(transfer);
+      queue_count <= inactive ? '0 : queue_count + 3'(close_now) - 3'(transfer);
     end
   end
 
@@ -237,5 +259,7 @@ bind mps_ing mps_ing_chk #(
   .complete_write(complete_write),
   .partial_write (partial_write),
   .closed_count  (closed_count_q),
-  .used_count    (used_count_q)
+  .used_count    (used_count_q),
+  .inactive      (inactive),
+  .ing_quiet     (port.ing_quiet)
 );
