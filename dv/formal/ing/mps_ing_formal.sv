@@ -11,6 +11,7 @@ module mps_ing_formal
   input logic                  clk,
   input logic                  rst_n,
   input logic [TIMEOUT_W-1:0]  pack_timeout,
+  input logic [NUM_PORTS-1:0]  input_enable,
   input logic [NUM_PORTS-1:0]  output_enable,
   input logic [NUM_GROUPS-1:0][NUM_PORTS-1:0] group_mask,
   input logic                  cell_ready,
@@ -48,7 +49,7 @@ module mps_ing_formal
     end
   end
 
-  assign cfg.input_enable     = '1;
+  assign cfg.input_enable     = input_enable;
   assign cfg.output_enable    = output_enable;
   assign cfg.class_weight     = '0;
   assign cfg.weight_mode      = WEIGHT_QUEUE_LENGTH;

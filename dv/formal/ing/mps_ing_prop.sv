@@ -17,7 +17,9 @@ module mps_ing_prop
   input logic                 new_bytes,
   input logic                 start_open,
   input logic                 complete_write,
-  input logic                 partial_write
+  input logic                 partial_write,
+  input logic                 inactive,
+  input logic                 ing_quiet
 );
 
   // --------------------------------------------------------------------------
@@ -51,7 +53,11 @@ module mps_ing_prop
         queue_age[index] <= '0;
       end
     end else begin
-      if (start_open || (close_now && new_bytes)) begin
+      // An inactive input discards its open and closed cells
+      if (inactive) begin
+        open_active <= 1'b0;
+        open_age    <= '0;
+      end else if (start_open || (close_now && new_bytes)) begin
         open_active <= 1'b1;
         open_age    <= 17'd1;
       end else if (close_now) begin
@@ -71,7 +77,7 @@ module mps_ing_prop
       if (close_now) begin
         queue_age[2'(queue_count - 3'(transfer))] <= 6'd1;
       end
-      queue_count <= queue_count + 3'(close_now) - 3'(transfer);
+      queue_count <= inactive ? '0 : queue_count + 3'(close_now) - 3'(transfer);
     end
   end
 
@@ -86,6 +92,8 @@ module mps_ing_prop
       p_open_exact : assert (!open_active || open_age <= limit || !ready_before);
       p_queue_count : assert (queue_count <= 3'(FIFO_CELLS));
       p_one_row_write : assert (!(complete_write && partial_write));
+      p_no_cell_inactive : assert (!inactive || (!cell_valid && !close_now));
+      p_quiet : assert (!ing_quiet || (inactive && !open_active && queue_count == '0));
     end
   end
 
@@ -104,5 +112,7 @@ bind mps_ing mps_ing_prop u_mps_ing_prop (
   .new_bytes     (new_bytes),
   .start_open    (start_open),
   .complete_write(complete_write),
-  .partial_write (partial_write)
+  .partial_write (partial_write),
+  .inactive      (inactive),
+  .ing_quiet     (port.ing_quiet)
 );
