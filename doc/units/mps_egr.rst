@@ -29,19 +29,21 @@ Module                Content
 1.2 Ports
 ---------
 
-The ports are listed below. ``slot`` and ``cfg`` are connected but not read,
-because cells are recognized by ``lane.sop`` and the output enables have no
-effect on the egress in this release.
+The ports are listed below. ``slot`` is connected but not read, because cells
+are recognized by ``lane.sop``.
 
 =================== ============================ ================================================
 Port                Type                         Use
 =================== ============================ ================================================
 ``clk``, ``rst_n``  wires                        Clock and synchronous reset
 ``slot``            ``mps_slot_if.unit``         Not read
-``cfg``             ``mps_cfg_if.unit``          Not read
+``cfg``             ``mps_cfg_if.unit``          ``output_enable`` (ACTIVE bits)
+``port_id``         [log2 N - 1:0]               Number of the output
 ``lane``            ``mps_lane_if.dst``          Cells from the crossbar
 ``credit``          ``mps_credit_if.egr``        One pulse per cell leaving the FIFO
 ``stat``            ``mps_stat_if.egr``          Output statistics events and the FIFO level
+``port``            ``mps_port_if.egr``          ``egr_quiet`` and ``term_pending[N]``
+``term_request``    [N-1:0]                      One pulse per source from its buffer manager
 ``m_axis_*``        flat                         Output stream (tvalid, tready, tdata[255:0],
                                                  tkeep[31:0], tlast, tid[8:0], tuser[0:0])
 =================== ============================ ================================================
@@ -279,7 +281,87 @@ The header of a leaving cell is read from word 0 of the cell buffer being
 loaded, which the loader filled at least two cycles before the last word is
 read.
 
-7. Throughput
+7. Disable and Termination
+==========================
+
+7.1 Termination scan
+--------------------
+
+Both sequences end packets with the same mechanism, a scan of the in-packet
+flags that runs between cells while the sequencer is idle. It visits every
+context after an output disable, and the eight contexts of one source (four
+classes, unicast and multicast) for a source termination, one context per
+cycle. A context whose flag is set is read from the context RAM once no context
+write is in flight, and its termination beat is issued as one operation: the
+residue of r bytes with tlast and tuser set (tkeep all zero when r is 0), which
+also writes the context idle with an empty residue. The flag is cleared when
+the operation issues. The operation needs a free output queue entry like any
+beat, so the scan waits while tready is low. Because a termination changes a
+context outside the cell order, it drops the prefetched state of the next cell
+and the saved state of the last writer, and the next cell reads its context
+again once the termination writes have landed.
+
+A scan of all contexts takes 128 cycles at 16 ports and 512 at 64 ports, plus
+one cycle per termination beat and the wait for earlier context writes. A
+source scan takes 8 cycles plus the same.
+
+7.2 Output disable
+------------------
+
+The unit reads the ACTIVE bit of its output (``cfg.output_enable[port_id]``). When
+it falls, no further cell starts. The cell that the sequencer is sending
+completes, and its beats and every beat already in the output queue leave as
+the sink takes them. The scan of all contexts then ends every open packet.
+From then on every cell that starts, whether it was in a buffer, in the FIFO or
+arrives later, is removed with one operation that frees its buffer and writes
+no context, and its credit is returned when the loader reads it as usual, null
+cells included. No credit is set or restored by an enable. After the
+termination beats have left, ``m_axis_tvalid`` stays low until the output is
+active again. When the ACTIVE bit rises, cells are processed by the rules of
+section 4 again, with every context idle.
+
+7.3 Source termination
+----------------------
+
+A pulse of ``term_request[i]`` records a mark, the number of cells whose sop has
+reached the lane up to and including the request cycle. The sequencer counts
+the cells it starts, and when that count reaches the mark of a pending source no
+further cell starts. Once the current cell has issued its last operation, the
+scan of the eight contexts of source i runs, so their termination beats follow
+every beat of the cells before the mark and precede every cell after it. The
+request must follow the sop of the last cell of source i on the lane, which the
+buffer manager ensures by requesting only after every grant it received has
+been answered on its lane. Several sources can be pending, and their scans run
+in turn, lowest source first when several marks are reached together. A source
+must not be requested again while it is pending.
+
+``term_pending[i]`` is set in the cycle after the request. After the scan the
+unit counts the beats then held in the realigner and the output queue, and the
+bit clears once that many beats have been taken by the sink, so the termination
+beats have left. A request while the output is inactive and its disable scan
+has completed needs no scan, and the bit is set only until the beats already
+queued have left. A request that arrives before the disable scan completes is
+taken over by that scan.
+
+7.4 Status
+----------
+
+The following table gives the status outputs. Both are registered and low while
+their port is active.
+
+===================== ============================================================================
+Signal                High when
+===================== ============================================================================
+``egr_quiet``         The output is inactive, its disable scan has completed, no beat is held,
+                      and no cell is on the lane, in the FIFO or in a buffer
+``term_pending[i]``   From the cycle after the request of source i until its termination beats
+                      have been taken
+===================== ============================================================================
+
+A mark and the start count are eight bits and wrap, which is safe because at
+most 66 cells (64 in the FIFO and two in the buffers) lie between them.
+
+8. Throughput
 =============
 
 A full cell of 240 payload bytes gives seven or eight beats, so one cell per slot
@@ -288,10 +370,10 @@ is sent at the arrival rate. The loader keeps pace with one cell per slot
 termination beat, can need more than eight cycles, and the FIFO then takes up
 the difference and the credits stop the scheduler.
 
-8. Verification
+9. Verification
 ===============
 
-8.1 Assertions
+9.1 Assertions
 --------------
 
 The checker ``mps_egr_chk`` is bound into every instance. The following table
@@ -313,9 +395,13 @@ a_null_with_credit   A null cell event comes with a credit return
 a_bytes_bound        At most 32 bytes are counted in a cycle
 a_multicast_last     A multicast packet event comes with a packet end event
 a_level_bound        The FIFO level never exceeds 64 cells
+a_request_once       No source is requested while it is pending
+a_no_beat_after_ends No beat is issued once the disable scan of an inactive output has completed
+a_quiet              ``egr_quiet`` only while inactive, after the scan, with no beat on the
+                     output and an empty FIFO
 ==================== ============================================================================
 
-8.2 Unit test
+9.2 Unit test
 -------------
 
 ``tb_egr`` drives cells directly on the lane, at most one per slot, within the
@@ -365,8 +451,35 @@ Plusarg         Meaning                                                         
 ``+min_credit`` Lowest credit count allowed during the run                       0
 ``+errend``     Percentage of cells that are error end cells                     0
 ``+pairs``      Contexts drawn in unicast and multicast pairs                    0
+``+disables``   Percentage of cells preceded by an output disable                0
+``+terms``      Percentage of cells preceded by source termination requests      0
 =============== ================================================================ =========
 
 The rate runs send full cells without packet ends in every slot with tready
 high and require at least 56 credits throughout, which holds only while the
 egress keeps up with one cell per slot.
+
+An output disable starts once every cell sent has been processed. In half of
+them the sink then holds tready low, one cell of 240 bytes without packet ends
+is sent, which needs at least seven beats and so stays in the sequencer behind
+the full output queue, and 3 to 10 more cells wait in the FIFO when the output
+is disabled. The reference processes the held cell and removes the waiting
+ones. At the disable it ends every context in a packet with a termination beat
+(section 10.3 of the Interface Specification). Up to 11 cells then arrive while
+the output is inactive, with tready still low for the first four, and are
+removed. The output is enabled again once ``egr_quiet`` is high, which must
+happen with every expected beat sent and every credit returned. Every beat on
+the output is checked against the reference throughout, ``m_axis_tvalid`` must
+stay low once the expected beats of an inactive output have been sent, and
+``egr_quiet`` must be low while the output is active. The runs fail unless both
+kinds of disable occurred and cells were removed.
+
+Termination requests are made between cells for one to three sources of the
+pool, in one cycle or in consecutive ones, and never for a source that is still
+pending. The reference ends the open contexts of the source at that point of
+the cell order, and cells of the source sent later start new packets or are
+orphans. A source must be pending in the cycle after its request, except for
+a request to a quiet output, and when its bit clears every beat that the
+reference expected on its contexts up to the termination must have been taken.
+The runs with requests fail unless termination beats were sent and several
+sources were pending at once. Every source must be idle at the end.

@@ -8,6 +8,7 @@ module tb_egr;
   parameter int NUM_PORTS = 16;
 
   localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int OUTPUT_ID = 3;
 
   typedef struct {
     logic [BEAT_W-1:0] data;
@@ -39,6 +40,8 @@ module tb_egr;
   mps_stat_if                         stat ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state ();
 
+  logic [NUM_PORTS-1:0]   term_request = '0;
+
   logic                   m_axis_tvalid;
   logic                   m_axis_tready;
   logic [BEAT_W-1:0]      m_axis_tdata;
@@ -54,11 +57,12 @@ module tb_egr;
     .rst_n         (rst_n),
     .slot          (slot),
     .cfg           (cfg),
+    .port_id       (PORT_W'(OUTPUT_ID)),
     .lane          (lane),
     .credit        (credit),
     .stat          (stat),
     .port          (port_state),
-    .term_request  ('0),
+    .term_request  (term_request),
     .m_axis_tvalid (m_axis_tvalid),
     .m_axis_tready (m_axis_tready),
     .m_axis_tdata  (m_axis_tdata),
@@ -69,7 +73,6 @@ module tb_egr;
   );
 
   assign cfg.input_enable     = '1;
-  assign cfg.output_enable    = '1;
   assign cfg.class_weight     = '0;
   assign cfg.weight_mode      = WEIGHT_QUEUE_LENGTH;
   assign cfg.age_threshold    = '0;
@@ -96,8 +99,11 @@ module tb_egr;
   int          min_credit = 0;
   int          errend_pct = 0;
   int          pairs      = 0;
+  int          disable_pct = 0;
+  int          term_pct   = 0;
 
   int          errors     = 0;
+  bit          driver_done = 1'b0;
   longint      cycle      = 0;
 
   // --------------------------------------------------------------------------
@@ -112,6 +118,7 @@ module tb_egr;
   int          exp_mcast   = 0;
   longint      exp_bytes   = 0;
   int          exp_nulls   = 0;
+  int          exp_terms   = 0;
 
   function automatic int ctx_key(ctx_t c);
     return int'({c.cell_type[1], c.cls, c.source});
@@ -204,6 +211,40 @@ module tb_egr;
       end
     end
     ref_residue[key] = res;
+  endfunction
+
+  // Termination of one context (section 10.3), at the position in the cell
+  // order where the egress reaches it
+  int popped [int];
+  int must_pop [int];
+
+  function automatic int key_tid(int key);
+    return ((key >> 10) & 1) << 8 | ((key >> 8) & 3) << 6 | (key & 63);
+  endfunction
+
+  function automatic void ref_terminate(int key);
+    int tid;
+    tid = key_tid(key);
+    if (ref_inpkt.exists(key) && ref_inpkt[key]) begin
+      emit(tid, ref_residue[key], 1'b1, 1'b1);
+      ref_residue[key] = {};
+      ref_inpkt[key] = 1'b0;
+      exp_terms++;
+    end
+    if (!popped.exists(tid)) popped[tid] = 0;
+    must_pop[tid] = popped[tid] + (expected.exists(tid) ? expected[tid].size() : 0);
+  endfunction
+
+  function automatic void ref_terminate_source(int source);
+    for (int kind = 0; kind < 8; kind++) begin
+      ref_terminate((kind << 8) | source);
+    end
+  endfunction
+
+  function automatic void ref_terminate_all();
+    for (int key = 0; key < 2048; key++) begin
+      if (ref_inpkt.exists(key) && ref_inpkt[key]) ref_terminate(key);
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -400,9 +441,6 @@ module tb_egr;
   initial begin
     cell_header_t h;
     byte          payload[];
-    int           gap;
-    int           waited;
-
     lane.valid = 1'b0;
     lane.sop   = 1'b0;
     lane.data  = '0;
@@ -420,6 +458,9 @@ module tb_egr;
     void'($value$plusargs("min_credit=%d", min_credit));
     void'($value$plusargs("errend=%d", errend_pct));
     void'($value$plusargs("pairs=%d", pairs));
+    void'($value$plusargs("disables=%d", disable_pct));
+    void'($value$plusargs("terms=%d", term_pct));
+    cfg.output_enable = '1;
     void'($urandom(seed));
 
     // Paired pools hold the unicast and multicast contexts of each source
@@ -442,20 +483,11 @@ module tb_egr;
     repeat (3) @(posedge clk);
 
     for (int n = 0; n < num_cells; n++) begin
-      // Beat b lands in phase b + 2, or anywhere after a short gap
-      gap    = $urandom % 4;
-      waited = 0;
-      forever begin
-        @(negedge clk);
-        if ((credits > 0) && pct(rate_pct) &&
-            ((any_phase != 0) ? (waited >= gap) : (phase_q == 3'd2))) begin
-          break;
-        end
-        lane.valid = 1'b0;
-        lane.sop   = 1'b0;
-        lane.data  = {8{$urandom}};
-        lane_last  = 1'b0;
-        waited++;
+      if ((directed.size() == 0) && pct(disable_pct)) begin
+        disable_episode(pct(50));
+      end
+      if ((directed.size() == 0) && pct(term_pct)) begin
+        request_terms();
       end
       if (directed.size() != 0) begin
         h       = directed.pop_front();
@@ -463,15 +495,179 @@ module tb_egr;
       end else begin
         make_cell(h, payload);
       end
-      ref_cell(h, payload);
-      credits--;
-      sent++;
-      drive_cell(h, payload);
+      send_cell(h, payload, 1'b1);
     end
     @(negedge clk);
+    lane.valid  = 1'b0;
+    lane.sop    = 1'b0;
+    driver_done = 1'b1;
+  end
+
+  // Beat b lands in phase b + 2, or anywhere after a short gap. A cell that
+  // the output removes while inactive is not modelled, apart from its null
+  // count.
+  task automatic send_cell(cell_header_t h, byte payload[], bit modelled);
+    int gap;
+    int waited;
+    gap    = $urandom % 4;
+    waited = 0;
+    forever begin
+      @(negedge clk);
+      if ((credits > 0) && pct(rate_pct) &&
+          ((any_phase != 0) ? (waited >= gap) : (phase_q == 3'd2))) begin
+        break;
+      end
+      idle_lane();
+      waited++;
+    end
+    if (modelled) begin
+      ref_cell(h, payload);
+    end else if (h.cell_type == CELL_NULL) begin
+      exp_nulls++;
+    end
+    credits--;
+    sent++;
+    drive_cell(h, payload);
+  endtask
+
+  task automatic idle_lane();
     lane.valid = 1'b0;
     lane.sop   = 1'b0;
-  end
+    lane.data  = {8{$urandom}};
+    lane_last  = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Output disable and source termination
+  // --------------------------------------------------------------------------
+  bit output_on     = 1'b1;
+  bit hold_low      = 1'b0;
+  int episodes_idle = 0;
+  int episodes_fifo = 0;
+  int removed_cells = 0;
+  int requests      = 0;
+  int requests_off  = 0;
+  int multi_pending = 0;
+
+  // Every cell sent has been processed once its beats are out, its credit
+  // is back and the sequencer has had time to write its context.
+  task automatic wait_processed();
+    while ((pending_beats() != 0) || (credits != EGR_FIFO_CELLS)) begin
+      @(negedge clk);
+      idle_lane();
+    end
+    repeat (24) begin
+      @(negedge clk);
+      idle_lane();
+    end
+  endtask
+
+  // With the FIFO variant the sink holds tready low, one cell of at least
+  // seven beats is sent and blocks in the sequencer behind the full output
+  // queue, and more cells wait in the FIFO when the output is disabled. The
+  // blocked cell completes and the waiting cells are removed.
+  task automatic disable_episode(bit with_fifo);
+    cell_header_t h;
+    byte          payload[];
+    ctx_t         c;
+    int           key;
+    int           waited;
+
+    wait_processed();
+    if (with_fifo) begin
+      hold_low = 1'b1;
+      c   = pool[$urandom % pool.size()];
+      key = ctx_key(c);
+      make_plain(c, ref_inpkt.exists(key) && ref_inpkt[key], PAYLOAD_BYTES, h, payload);
+      send_cell(h, payload, 1'b1);
+      for (int k = 0; k < 3 + $urandom % 8; k++) begin
+        make_cell(h, payload);
+        send_cell(h, payload, 1'b0);
+        removed_cells++;
+      end
+      repeat (16) begin
+        @(negedge clk);
+        idle_lane();
+      end
+      episodes_fifo++;
+    end else begin
+      episodes_idle++;
+    end
+
+    cfg.output_enable[OUTPUT_ID] = 1'b0;
+    output_on = 1'b0;
+    ref_terminate_all();
+
+    // Cells arriving while inactive, first with tready still as it is
+    for (int k = 0; k < $urandom % 12; k++) begin
+      make_cell(h, payload);
+      send_cell(h, payload, 1'b0);
+      removed_cells++;
+      if (k == 3) hold_low = 1'b0;
+    end
+    hold_low = 1'b0;
+
+    // A request while inactive and quiet completes at once
+    waited = 0;
+    while (!port_state.egr_quiet) begin
+      @(negedge clk);
+      idle_lane();
+      if (++waited > 4000) begin
+        $error("egr_quiet not high %0d cycles into the disable", waited);
+        errors++;
+        break;
+      end
+    end
+    if (pending_beats() != 0) begin
+      $error("egr_quiet with %0d expected beats not sent", pending_beats());
+      errors++;
+    end
+    if (credits != EGR_FIFO_CELLS) begin
+      $error("egr_quiet with %0d credits", credits);
+      errors++;
+    end
+    if (pct(50) && (port_state.term_pending == '0)) begin
+      request_one(int'(pool[$urandom % pool.size()].source));
+      requests_off++;
+      @(negedge clk);
+      term_request = '0;
+    end
+    repeat ($urandom % 8) begin
+      @(negedge clk);
+      idle_lane();
+    end
+    cfg.output_enable[OUTPUT_ID] = 1'b1;
+    output_on = 1'b1;
+  endtask
+
+  task automatic request_one(int source);
+    term_request[source] = 1'b1;
+    ref_terminate_source(source);
+    requests++;
+  endtask
+
+  // One to three sources of the pool, in one cycle or in consecutive cycles.
+  // A source is requested again only once it is no longer pending, as the
+  // buffer manager does.
+  task automatic request_terms();
+    int count;
+    int source;
+    count = 1 + $urandom % 3;
+    @(negedge clk);
+    idle_lane();
+    for (int k = 0; k < count; k++) begin
+      source = int'(pool[$urandom % pool.size()].source);
+      if (port_state.term_pending[source] || term_request[source] || request_last[source]) continue;
+      request_one(source);
+      if (pct(50)) begin
+        @(negedge clk);
+        term_request = '0;
+      end
+    end
+    @(negedge clk);
+    term_request = '0;
+  endtask
+
 
   // --------------------------------------------------------------------------
   // Output sink and checks
@@ -513,7 +709,9 @@ module tb_egr;
   end
 
   always @(posedge clk) begin
-    if (stall_left > 0) begin
+    if (hold_low) begin
+      m_axis_tready <= 1'b0;
+    end else if (stall_left > 0) begin
       stall_left--;
       m_axis_tready <= 1'b0;
     end else if (pct(stall_pct) && pct(2)) begin
@@ -534,9 +732,14 @@ module tb_egr;
       if (stat.tx_error)  got_errors++;
       if (stat.tx_multicast) got_mcast++;
       got_bytes += longint'(stat.tx_bytes);
+      if (!output_on && m_axis_tvalid && (pending_beats() == 0)) begin
+        $error("tvalid high after the terminations of an inactive output");
+        errors++;
+      end
       if (m_axis_tvalid && m_axis_tready) begin
         got_beats++;
         tid = int'(m_axis_tid);
+        popped[tid] = popped.exists(tid) ? popped[tid] + 1 : 1;
         if (!expected.exists(tid) || (expected[tid].size() == 0)) begin
           $error("unexpected beat on tid %03h", tid);
           errors++;
@@ -561,6 +764,42 @@ module tb_egr;
     end
   end
 
+  // Status checks. A source is pending from the cycle after its request
+  // until every beat expected up to its termination has been taken, except
+  // for a request to a quiet output, which completes at once.
+  logic [NUM_PORTS-1:0] pending_last = '0;
+  logic [NUM_PORTS-1:0] request_last = '0;
+  longint               off_since = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (output_on && port_state.egr_quiet) begin
+        $error("egr_quiet high while the output is active");
+        errors++;
+      end
+      if ($countones(port_state.term_pending) > 1) multi_pending++;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (request_last[source] && !port_state.term_pending[source]) begin
+          $error("source %0d not pending after its request", source);
+          errors++;
+        end
+        if (pending_last[source] && !port_state.term_pending[source]) begin
+          for (int kind = 0; kind < 8; kind++) begin
+            int tid;
+            tid = key_tid((kind << 8) | source);
+            if (must_pop.exists(tid) && (popped.exists(tid) ? popped[tid] : 0) < must_pop[tid]) begin
+              $error("source %0d no longer pending with tid %03h at %0d of %0d beats", source, tid,
+                     popped.exists(tid) ? popped[tid] : 0, must_pop[tid]);
+              errors++;
+            end
+          end
+        end
+      end
+      pending_last = port_state.term_pending;
+      request_last = port_state.egr_quiet ? '0 : term_request;
+    end
+  end
+
   function automatic int pending_beats();
     int total = 0;
     foreach (expected[t]) total += expected[t].size();
@@ -576,7 +815,7 @@ module tb_egr;
     limit = longint'(num_cells) * 400 + 20000;
     fork
       begin
-        while ((sent < num_cells) || (pending_beats() != 0) || (credits != EGR_FIFO_CELLS)) begin
+        while (!driver_done || (pending_beats() != 0) || (credits != EGR_FIFO_CELLS)) begin
           @(posedge clk);
         end
         repeat (50) @(posedge clk);
@@ -591,6 +830,26 @@ module tb_egr;
 
     if (pending_beats() != 0) begin
       $error("%0d expected beats never sent", pending_beats());
+      errors++;
+    end
+    if (port_state.term_pending != '0) begin
+      $error("sources %h still pending at the end", port_state.term_pending);
+      errors++;
+    end
+    if (disable_pct != 0) begin
+      $display("tb_egr: output disables %0d idle and %0d with cells in the FIFO, %0d cells removed", episodes_idle,
+               episodes_fifo, removed_cells);
+      if (episodes_idle == 0 || episodes_fifo == 0 || removed_cells == 0) begin
+        $error("disable cases not all reached");
+        errors++;
+      end
+    end
+    if (term_pct != 0 || disable_pct != 0) begin
+      $display("tb_egr: %0d termination requests (%0d while inactive), %0d termination beats, %0d cycles with several sources pending",
+               requests, requests_off, exp_terms, multi_pending);
+    end
+    if (term_pct != 0 && (exp_terms == 0 || multi_pending == 0)) begin
+      $error("no termination beat or never several sources pending");
       errors++;
     end
     if (took != sent) begin

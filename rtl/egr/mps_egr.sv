@@ -6,19 +6,19 @@ module mps_egr
   import mps_pkg::*;
   import mps_egr_pkg::*;
 #(
-  parameter int NUM_PORTS = 16
+  parameter int NUM_PORTS = 16,
+  localparam int PORT_W = $clog2(NUM_PORTS)
 ) (
   input  logic                               clk,
   input  logic                               rst_n,
          mps_slot_if.unit                    slot,
          mps_cfg_if.unit                     cfg,
+  input  logic               [    PORT_W-1:0] port_id,
          mps_lane_if.dst                     lane,
          mps_credit_if.egr                   credit,
          mps_stat_if.egr                     stat,
          mps_port_if.egr                     port,
-  /* verilator lint_off UNUSEDSIGNAL */
   input  logic               [NUM_PORTS-1:0] term_request,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic                               m_axis_tvalid,
   input  logic                               m_axis_tready,
   output logic             [     BEAT_W-1:0] m_axis_tdata,
@@ -36,12 +36,16 @@ module mps_egr
   localparam int OUT_DEPTH = 6;
   localparam int OUT_W = $clog2(OUT_DEPTH);
 
-  // Phase and configuration are not needed by this release of the egress
+  // The egress reads only its own output enable
   logic unused;
-  assign unused = ^{slot.phase, slot.slot, cfg.input_enable, cfg.output_enable,
+  assign unused = ^{slot.phase, slot.slot, cfg.input_enable,
                     cfg.class_weight, cfg.weight_mode, cfg.age_threshold, cfg.age_boost,
                     cfg.mc_age_threshold, cfg.pack_timeout, cfg.rnd_seed, cfg.search_seed,
                     cfg.seed_load};
+
+  logic out_active;
+
+  assign out_active = cfg.output_enable[port_id];
 
   // --------------------------------------------------------------------------
   // Lane input
@@ -245,12 +249,38 @@ module mps_egr
   // --------------------------------------------------------------------------
   // Sequencer and realigner
   // --------------------------------------------------------------------------
+  // A termination request marks the cells whose sop has reached the lane by
+  // the request cycle. They are counted here and as they start in the
+  // sequencer, modulo 256, which is above the 66 cells that the FIFO and the
+  // two buffers can hold.
+  logic [MARK_W-1:0] arrive_q;
+  logic [MARK_W-1:0] arrived;
+  logic [HELD_W-1:0] out_held;
+  logic              out_pop;
+  logic              ends_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrive_q <= '0;
+    end else begin
+      arrive_q <= arrived;
+    end
+  end
+
+  assign arrived = arrive_q + MARK_W'(lane.valid && lane.sop);
 
   mps_egr_seq #(
     .NUM_PORTS(NUM_PORTS)
   ) u_seq (
     .clk           (clk),
     .rst_n         (rst_n),
+    .out_active    (out_active),
+    .term_request  (term_request),
+    .arrived       (arrived),
+    .out_held      (out_held),
+    .out_pop       (out_pop),
+    .term_pending  (port.term_pending),
+    .ends_done     (ends_done),
     .next_hdr_ok   (buf_hdr_q[next_buffer]),
     .next_loaded   (buf_full_q[next_buffer]),
     .next_hdr      (cell_header_t'(cells_q[next_buffer][0][HEADER_W-1:0])),
@@ -308,10 +338,10 @@ module mps_egr
   logic       [    OUT_W-1:0] out_rd_q;
   logic       [      OUT_W:0] out_count_q;
   logic       [      OUT_W:0] out_free_q;
-  logic                       out_pop;
 
   assign out_pop  = m_axis_tvalid && m_axis_tready;
   assign issue_ok = (out_free_q != '0);
+  assign out_held = HELD_W'((OUT_W + 1)'(OUT_DEPTH) - out_free_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -395,7 +425,20 @@ module mps_egr
   assign stat.null_cell    = null_cell_q;
   assign stat.fifo_level   = fill_q;
 
-  assign port.egr_quiet    = 1'b0;
-  assign port.term_pending = '0;
+  // --------------------------------------------------------------------------
+  // Disable status
+  // --------------------------------------------------------------------------
+  logic quiet_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= ends_done && (out_held == '0) && (fill_q == '0) && !in_valid_q && !lane.valid &&
+                 (buf_used_q == '0) && !load_busy_q;
+    end
+  end
+
+  assign port.egr_quiet = quiet_q && !out_active;
 
 endmodule

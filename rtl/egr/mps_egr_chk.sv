@@ -4,7 +4,9 @@
 
 module mps_egr_chk
   import mps_pkg::*;
-(
+#(
+  parameter int NUM_PORTS = 16
+) (
   input logic                   clk,
   input logic                   rst_n,
   input logic                   lane_valid,
@@ -21,7 +23,13 @@ module mps_egr_chk
   input logic                   null_cell,
   input logic [            5:0] tx_bytes,
   input logic                   tx_multicast,
-  input logic                   tx_last
+  input logic                   tx_last,
+  input logic                   out_active,
+  input logic                   ends_done,
+  input logic                   beat_issue,
+  input logic [  NUM_PORTS-1:0] term_request,
+  input logic [  NUM_PORTS-1:0] term_pending,
+  input logic                   egr_quiet
 );
 
   localparam int OUTSTANDING_W = 8;
@@ -131,13 +139,32 @@ module mps_egr_chk
   assert property (@(posedge clk) disable iff (!rst_n) tx_multicast |-> tx_last)
   else $error("multicast packet counted without a packet end");
 
+  // --------------------------------------------------------------------------
+  // Output disable and source termination
+  // --------------------------------------------------------------------------
+  // The buffer manager requests a source once per input disable, and the
+  // enable waits for the pending bit to clear.
+  a_request_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (term_request & term_pending) == '0)
+  else $error("termination requested for a source still pending");
+
+  a_no_beat_after_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) ends_done |-> !beat_issue)
+  else $error("beat issued after the terminations of an inactive output");
+
+  a_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_quiet |-> !out_active && ends_done && !m_axis_tvalid && (fill == '0))
+  else $error("egr_quiet with the output active, a beat or a cell held");
+
   a_level_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= 7'(EGR_FIFO_CELLS))
   else $error("FIFO level above 64 cells");
 
 endmodule
 
-bind mps_egr mps_egr_chk u_chk (
+bind mps_egr mps_egr_chk #(
+  .NUM_PORTS(NUM_PORTS)
+) u_chk (
   .clk          (clk),
   .rst_n        (rst_n),
   .lane_valid   (in_valid_q),
@@ -154,5 +181,11 @@ bind mps_egr mps_egr_chk u_chk (
   .null_cell    (null_cell_q),
   .tx_bytes     (tx_bytes_q),
   .tx_multicast (tx_multicast_q),
-  .tx_last      (tx_packet_q || tx_error_q)
+  .tx_last      (tx_packet_q || tx_error_q),
+  .out_active   (out_active),
+  .ends_done    (ends_done),
+  .beat_issue   (beat_issue),
+  .term_request (term_request),
+  .term_pending (port.term_pending),
+  .egr_quiet    (port.egr_quiet)
 );

@@ -11,6 +11,15 @@ module mps_egr_seq
   input logic clk,
   input logic rst_n,
 
+  // Output disable and source termination
+  input  logic                 out_active,
+  input  logic [NUM_PORTS-1:0] term_request,
+  input  logic [   MARK_W-1:0] arrived,
+  input  logic [   HELD_W-1:0] out_held,
+  input  logic                 out_pop,
+  output logic [NUM_PORTS-1:0] term_pending,
+  output logic                 ends_done,
+
   // Next cell in the buffers
   input  logic               next_hdr_ok,
   input  logic               next_loaded,
@@ -58,6 +67,34 @@ module mps_egr_seq
     PREF_DONE = 2'd2
   } pref_e;
 
+  // Termination scan
+  logic                  need_all;
+  logic  [NUM_PORTS-1:0] due;
+  logic                  term_due;
+  logic  [   PORT_W-1:0] due_source;
+  logic                  scan_begin;
+  logic                  scan_done;
+  logic                  ended_q;
+  logic  [   MARK_W-1:0] taken_q;
+  logic  [NUM_PORTS-1:0] pending_q;
+  logic  [NUM_PORTS-1:0] scanned_q;
+  logic  [   MARK_W-1:0] mark_q      [NUM_PORTS];
+  logic  [   HELD_W-1:0] drain_q     [NUM_PORTS];
+  logic  [   HELD_W-1:0] held_after;
+  logic  [ PREFIX_W-1:0] scan_count;
+  egr_op_t               scan_op;
+  logic                  hold_start;
+  logic                  scan_busy_q;
+  logic                  scan_all_q;
+  logic                  scan_wait_q;
+  logic  [   PORT_W-1:0] scan_source_q;
+  logic  [    CTX_W-1:0] scan_index_q;
+  logic  [    CTX_W-1:0] scan_ctx;
+  logic                  scan_read;
+  logic                  scan_fire;
+  logic                  scan_last;
+  logic                  scan_step;
+
   // --------------------------------------------------------------------------
   // Context store
   // --------------------------------------------------------------------------
@@ -82,12 +119,12 @@ module mps_egr_seq
 
   // The prefetch waits until the previous user of this buffer has written its
   // context, and until the current cell has taken its residue from rdata.
-  assign pref_read = next_hdr_ok && !next_null && (pref_state_q == PREF_IDLE) &&
+  assign pref_read = next_hdr_ok && !next_null && (pref_state_q == PREF_IDLE) && !scan_busy_q &&
                      !fin_pending[next_buffer] && !ctx_wen && !(active_q && first_q);
 
-  assign ram_en = ctx_wen || pref_read;
+  assign ram_en = ctx_wen || pref_read || scan_read;
   assign ram_we = ctx_wen;
-  assign ram_addr = ctx_wen ? ctx_widx[CTX_W-1:0] : next_ctx[CTX_W-1:0];
+  assign ram_addr = ctx_wen ? ctx_widx[CTX_W-1:0] : (scan_read ? scan_ctx : next_ctx[CTX_W-1:0]);
 
   mps_ram_sp #(
     .WIDTH(CTX_DATA),
@@ -240,8 +277,8 @@ module mps_egr_seq
 
   assign done_now   = op_fire && cell_done;
   assign writes_now = done_now && (mode_q != MODE_NULL);
-  assign next_ready = next_loaded && (next_null || (pref_state_q == PREF_DONE));
-  assign start      = next_ready && (!active_q || done_now);
+  assign next_ready = next_loaded && (next_null || !out_active || (pref_state_q == PREF_DONE));
+  assign start      = next_ready && (!active_q || done_now) && !hold_start;
   assign next_take  = start;
 
   // Back-to-back cells of one context take the state of the cell before, which
@@ -278,7 +315,7 @@ module mps_egr_seq
       last_count_q <= '0;
       op_valid     <= 1'b0;
     end else begin
-      op_valid <= op_fire;
+      op_valid <= op_fire || scan_fire;
 
       if (op_fire) begin
         first_q <= 1'b0;
@@ -303,6 +340,9 @@ module mps_egr_seq
         last_inpkt_q <= fin_inpkt;
         last_count_q <= fin_count;
       end
+      if (scan_fire) begin
+        last_valid_q <= 1'b0;
+      end
 
       if (done_now && !start) begin
         active_q <= 1'b0;
@@ -326,7 +366,8 @@ module mps_egr_seq
         end_offset_q <= next_hdr.end_offset;
         end_error_q  <= next_hdr.end_error;
 
-        if (next_null) begin
+        // Cells that start while the output is inactive are removed unread
+        if (next_null || !out_active) begin
           mode_q <= MODE_NULL;
         end else if (next_hdr.cont && !eff_inpkt) begin
           // Orphan: skip through the first packet end, or the whole cell
@@ -355,12 +396,14 @@ module mps_egr_seq
   end
 
   always_ff @(posedge clk) begin
-    if (op_fire) begin
+    if (scan_fire) begin
+      op <= scan_op;
+    end else if (op_fire) begin
       op <= op_next;
     end
   end
 
-  assign beat_issue     = op_fire && op_next.beat;
+  assign beat_issue     = (op_fire && op_next.beat) || scan_fire;
   assign release_now    = op_fire && op_next.release_cell;
   assign release_buffer = buffer_q;
 
@@ -376,6 +419,9 @@ module mps_egr_seq
     end else begin
       if (writes_now) begin
         inpkt_q[ctx_q[CTX_W-1:0]] <= fin_inpkt;
+      end
+      if (scan_fire) begin
+        inpkt_q[scan_ctx] <= 1'b0;
       end
 
       unique case (pref_state_q)
@@ -393,10 +439,138 @@ module mps_egr_seq
         end
       endcase
 
-      if (start) begin
+      // A termination can change the context that was prefetched
+      if (start || scan_fire) begin
         pref_state_q <= PREF_IDLE;
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Termination scan
+  // --------------------------------------------------------------------------
+  // The scan runs between cells, with the sequencer idle. It visits every
+  // context after an output disable, and the eight contexts of one source
+  // when processing reaches that source's mark. A context in a packet is read
+  // from the RAM once no context write is in flight, and its termination
+  // beat is issued as an operation that carries the residue and writes the
+  // context idle. The operation names the next buffer, so the prefetch of the
+  // next cell waits for that write.
+  assign need_all = !out_active && !ended_q;
+
+  always_comb begin
+    due_source = '0;
+    for (int source = NUM_PORTS - 1; source >= 0; source--) begin
+      due[source] = pending_q[source] && !scanned_q[source] && (mark_q[source] == taken_q);
+      if (due[source]) begin
+        due_source = PORT_W'(source);
+      end
+    end
+  end
+
+  assign term_due   = |due;
+  assign hold_start = scan_busy_q || need_all || term_due;
+  assign scan_begin = !scan_busy_q && !active_q && (need_all || term_due);
+
+  assign scan_ctx   = scan_all_q ? scan_index_q : CTX_W'({scan_index_q[2:0], scan_source_q});
+  assign scan_last  = scan_all_q ? (scan_index_q == CTX_W'(NUM_CTX - 1)) : (scan_index_q[2:0] == 3'd7);
+  assign scan_read  = scan_busy_q && !scan_wait_q && inpkt_q[scan_ctx] && (fin_pending == '0) && !ctx_wen;
+  assign scan_fire  = scan_busy_q && scan_wait_q && issue_ok;
+  assign scan_step  = scan_busy_q && ((!scan_wait_q && !inpkt_q[scan_ctx]) || scan_fire);
+  assign scan_done  = scan_step && scan_last;
+  assign scan_count = ram_rdata[CTX_DATA-1:RESIDUE_W];
+
+  always_comb begin
+    scan_op           = '0;
+    scan_op.buffer    = next_buffer;
+    scan_op.beat      = 1'b1;
+    scan_op.prefix    = scan_count;
+    scan_op.count     = COUNT_W'(scan_count);
+    scan_op.last      = 1'b1;
+    scan_op.error     = 1'b1;
+    scan_op.tid       = {scan_ctx[CTX_W-1], scan_ctx[CTX_W-2-:CLASS_W], 6'(scan_ctx[PORT_W-1:0])};
+    scan_op.fin       = 1'b1;
+    scan_op.ctx       = CTX_MAX_W'(scan_ctx);
+  end
+
+  // Beats still to leave the output once the scan ends, this cycle included
+  assign held_after = out_held + HELD_W'(beat_issue) - HELD_W'(out_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_busy_q   <= 1'b0;
+      scan_all_q    <= 1'b0;
+      scan_wait_q   <= 1'b0;
+      scan_source_q <= '0;
+      scan_index_q  <= '0;
+      ended_q       <= 1'b0;
+      taken_q       <= '0;
+      pending_q     <= '0;
+      scanned_q     <= '0;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        mark_q[source]  <= '0;
+        drain_q[source] <= '0;
+      end
+    end else begin
+      taken_q <= taken_q + MARK_W'(start);
+
+      if (scan_begin) begin
+        scan_busy_q   <= 1'b1;
+        scan_all_q    <= need_all;
+        scan_source_q <= due_source;
+        scan_index_q  <= '0;
+      end
+      if (scan_read) begin
+        scan_wait_q <= 1'b1;
+      end
+      if (scan_fire) begin
+        scan_wait_q <= 1'b0;
+      end
+      if (scan_step) begin
+        scan_index_q <= scan_index_q + CTX_W'(1);
+      end
+      if (scan_done) begin
+        scan_busy_q <= 1'b0;
+      end
+
+      if (out_active) begin
+        ended_q <= 1'b0;
+      end else if (scan_done && scan_all_q) begin
+        ended_q <= 1'b1;
+      end
+
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (scanned_q[source]) begin
+          if (drain_q[source] == '0) begin
+            pending_q[source] <= 1'b0;
+            scanned_q[source] <= 1'b0;
+          end else if (out_pop) begin
+            drain_q[source] <= drain_q[source] - HELD_W'(1);
+          end
+        end
+        if (scan_done && pending_q[source] && (scan_all_q || (PORT_W'(source) == scan_source_q))) begin
+          scanned_q[source] <= 1'b1;
+          drain_q[source]   <= held_after;
+        end
+
+        // After the disable scan every context is idle, so a request only
+        // waits for the beats already queued.
+        if (term_request[source]) begin
+          if (ended_q && !out_active) begin
+            pending_q[source] <= held_after != '0;
+            scanned_q[source] <= 1'b1;
+            drain_q[source]   <= held_after;
+          end else begin
+            pending_q[source] <= 1'b1;
+            scanned_q[source] <= 1'b0;
+            mark_q[source]    <= arrived;
+          end
+        end
+      end
+    end
+  end
+
+  assign term_pending = pending_q;
+  assign ends_done    = ended_q && !out_active;
 
 endmodule
