@@ -23,11 +23,13 @@ Port                Type                  Use
 =================== ===================== ======================================================
 ``clk``, ``rst_n``  wires                 Clock and synchronous reset
 ``slot``            ``mps_slot_if.unit``  Slot phase
-``cfg``             ``mps_cfg_if.unit``   ``output_enable``, ``group_mask``, ``pack_timeout``
+``cfg``             ``mps_cfg_if.unit``   ``input_enable``, ``output_enable`` (ACTIVE bits),
+                                          ``group_mask``, ``pack_timeout``
 ``port_id``         [log2 N - 1:0]        Number of the input, written to the header source
 ``s_axis_*``        flat                  Input stream of the port (tuser flat, 9 bits)
 ``cell``            ``mps_cell_if.ing``   Closed cells to the buffer manager
 ``stat``            ``mps_stat_if.ing``   Pulses of accepted and dropped packets, bytes per cycle
+``port``            ``mps_port_if.ing``   ``ing_quiet`` for the input disable sequence
 =================== ===================== ======================================================
 
 The port ``cell`` is declared with the escaped name ``\cell`` because ``cell``
@@ -150,9 +152,9 @@ in phase 6 at the earliest, so no write meets the read of row 7.
 ------------------------
 
 A first beat is dropped with the rest of its packet for a format error, then
-for a multicast packet whose group mask is zero, and for a unicast packet with
-a destination at or above N or a disabled output, in that order. One statistics
-pulse of the first kind found is given. A multicast packet is not checked
+for a multicast packet whose group mask is zero, for a unicast packet with a
+destination at or above N or a disabled output, and for an inactive input, in
+that order. One statistics pulse of the first kind found is given. A multicast packet is not checked
 against the output enables. A format error on a later beat gives a
 ``drop_format`` pulse, marks the end of the packet at its last good byte with
 the end error bit (or closes an error end cell), and discards the beats up to
@@ -171,8 +173,48 @@ Event              Given for
 ``drop_format``    Format error on a first beat, or truncation on a later beat
 ``drop_group``     Multicast first beat whose group mask is zero
 ``drop_dest``      Unicast first beat with a destination at or above N
-``drop_disabled``  Unicast first beat to a disabled output
+``drop_disabled``  Unicast first beat to a disabled output, first beat taken while the
+                   input is inactive, or a packet in progress when the input becomes
+                   inactive
 ================== ==================================================================
+
+2.7 Input disable
+-----------------
+
+The unit reads the ACTIVE bit of its own input (``cfg.input_enable``) in every
+cycle. While the bit is low the segmenter takes every beat from the slice and
+places none, so the slice empties and ``s_axis_tready`` is high from the second
+cycle of the disable. The packet state still follows tlast, so a beat is a
+first beat only after a tlast, whatever the ACTIVE bit was when the packet
+began.
+
+In the first inactive cycle a packet in progress that was being accepted is
+marked for discard and gives one ``drop_disabled`` pulse, whether or not a beat
+arrives in that cycle. Its remaining beats up to tlast are discarded, also
+when the input becomes active again before its tlast. Every first beat taken
+while inactive is dropped and counted with the order of section 2.6. Bytes that
+are discarded do not enter ``rx_bytes``. A packet whose tlast was taken before
+the disable has already been counted in ``rx_packet``, and its bytes are lost
+with its cell.
+
+In every inactive cycle the open cell is cleared and the FIFO head is set to
+the tail, which drops the closed cells and the offer of the current slot. The
+ACTIVE bit also gates ``cell.valid``, so no cell is handed over in the cycle in
+which the input becomes inactive. A cell handed over before the disable is
+still read out to the buffer manager, because its entry is released only in
+phase 4 and no cell closes while the input is inactive. The following table
+gives the status output.
+
+=============== ==========================================================================
+Signal          High when
+=============== ==========================================================================
+``ing_quiet``   The input is inactive, the open cell is empty, no closed cell is held and
+                the last cell handed over has left the interface (phase 7 has passed)
+=============== ==========================================================================
+
+``ing_quiet`` is registered and gated with the ACTIVE bit, so it is low in every
+cycle in which the input is active. It rises at most 12 cycles after the
+disable.
 
 3. Storage
 ==========
@@ -208,7 +250,8 @@ Total in flops, large      647,168      90,112       64 inputs
 The control state (fill, ends, key, timer, pointers, output register) and the
 input slice are not counted. They grow by seven flops for the multicast key,
 the seal, the fourth end and the wider pointers, by seven for the new statistics
-events, and by eight for the byte count read back.
+events, by eight for the byte count read back, and by two for the disable
+status.
 
 4. Timeout Bound
 ================
@@ -236,10 +279,13 @@ entry was free in the cycle before (the ready register of the segmenter low).
 The proof (``dv/formal/ing``) runs the unit at four ports with PACK_TIMEOUT held
 constant at any value from 0 to 4, reset in the first cycle only, ready assumed
 high in phase 0, and every other input free except the beat data, which is tied
-to zero because no control decision reads it. Independent counters in the
-harness time the open cell from its first byte and each closed cell from its
-close. The four properties, and a fifth that the row RAM gets at most one write
-per cycle, are proved unbounded by PDR in under two minutes. Without the seal of
+to zero because no control decision reads it. The input enable is free in every
+cycle. Independent counters in the harness time the open cell from its first
+byte and each closed cell from its close, and forget both when the input is
+inactive, since the cells are then discarded. The four properties, a fifth that
+the row RAM gets at most one write per cycle, and two for the inactive input (no
+cell offered or closed, and ``ing_quiet`` only when inactive with no open or
+closed cell) are proved unbounded by PDR in under a minute. Without the seal of
 the fourth end the fifth fails. With either bound lowered by one cycle the
 prover returns a counterexample, so both are exact at these sizes, and a timeout
 that fires one cycle early or late fails the timer properties. The checker
@@ -270,6 +316,25 @@ writes, and error beats held back past the timeout. The multicast and error end
 runs fail when no cell was sealed or no error end cell was produced. Byte counts
 are compared from the end of the reset in the reset run, because beats held in
 the input slice are lost at the reset.
+
+The disable runs clear and set the input enable at random beats and between
+packets. A change is made once the segmenter has taken every beat and outside
+phase 0, so the reference knows which beats see it. Half of the disables are
+made just after the negative edge of a phase 0 in which a cell is offered, so
+the offer must be withdrawn. At a disable the reference counts the packet in
+progress as dropped and discards every byte not yet handed over in a cell. While
+the input is inactive it drops every packet with the cause order of section 2.6,
+and a packet started then has its tail discarded after the enable. The enable
+waits for ``ing_quiet``, which must rise within 16 cycles. The testbench checks
+that ``s_axis_tready`` is high from the cycle after a disable, that no cell is
+valid while the input is inactive and that ``ing_quiet`` is low while it is
+active. The runs fail unless disables mid-packet, disables between packets,
+enables mid-packet, flushed bytes and withdrawn offers all occur.
+
+The checker adds four assertions for the inactive input: tready high after one
+inactive cycle, no cell valid and no close while inactive, ``ing_quiet`` only
+while inactive with no closed cell, and ``ing_quiet`` high after 12 inactive
+cycles. ``a_ready_full`` allows ready while the input is inactive.
 
 The checker of the slice keeps a reference queue of the beats it has accepted.
 Every beat must leave in order, unchanged and once, at most two may be held,

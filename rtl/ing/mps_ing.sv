@@ -141,7 +141,6 @@ module mps_ing
   logic                 dest_disabled;
   logic                 group_empty;
   logic [MAX_PORTS-1:0] enable_all;
-  logic [MAX_PORTS-1:0] input_all;
   logic                 inactive;
   logic                 abort;
   logic                 drop_first;
@@ -181,8 +180,7 @@ module mps_ing
 
   // An inactive input discards every beat, and a packet it had started is
   // dropped here once, whether or not a beat arrives in this cycle.
-  assign input_all     = MAX_PORTS'(cfg.input_enable);
-  assign inactive      = !input_all[port_id];
+  assign inactive      = !cfg.input_enable[port_id];
   assign abort         = inactive && in_packet_q && !discard_q;
 
   assign take          = beat && !discard_q && !inactive && (first ? !drop_first : !format_error);
