@@ -68,51 +68,51 @@ module mps_egr_seq
   } pref_e;
 
   // Termination scan
-  logic                  need_all;
-  logic  [NUM_PORTS-1:0] due;
-  logic                  term_due;
-  logic  [   PORT_W-1:0] due_source;
-  logic                  scan_begin;
-  logic                  scan_done;
-  logic                  ended_q;
-  logic  [   MARK_W-1:0] taken_q;
-  logic  [NUM_PORTS-1:0] pending_q;
-  logic  [NUM_PORTS-1:0] scanned_q;
-  logic  [   MARK_W-1:0] mark_q      [NUM_PORTS];
-  logic  [   HELD_W-1:0] drain_q     [NUM_PORTS];
-  logic  [   HELD_W-1:0] held_after;
-  logic  [ PREFIX_W-1:0] scan_count;
-  egr_op_t               scan_op;
-  logic                  hold_start;
-  logic                  scan_busy_q;
-  logic                  scan_all_q;
-  logic                  scan_wait_q;
-  logic  [   PORT_W-1:0] scan_source_q;
-  logic  [    CTX_W-1:0] scan_index_q;
-  logic  [    CTX_W-1:0] scan_ctx;
-  logic                  scan_read;
-  logic                  scan_fire;
-  logic                  scan_last;
-  logic                  scan_step;
+  logic                    need_all;
+  logic    [NUM_PORTS-1:0] due;
+  logic                    term_due;
+  logic    [   PORT_W-1:0] due_source;
+  logic                    scan_begin;
+  logic                    scan_done;
+  logic                    ended_q;
+  logic    [   MARK_W-1:0] taken_q;
+  logic    [NUM_PORTS-1:0] pending_q;
+  logic    [NUM_PORTS-1:0] scanned_q;
+  logic    [   MARK_W-1:0] mark_q        [NUM_PORTS];
+  logic    [   HELD_W-1:0] drain_q       [NUM_PORTS];
+  logic    [   HELD_W-1:0] held_after;
+  logic    [ PREFIX_W-1:0] scan_count;
+  egr_op_t                 scan_op;
+  logic                    hold_start;
+  logic                    scan_busy_q;
+  logic                    scan_all_q;
+  logic                    scan_wait_q;
+  logic    [   PORT_W-1:0] scan_source_q;
+  logic    [    CTX_W-1:0] scan_index_q;
+  logic    [    CTX_W-1:0] scan_ctx;
+  logic                    scan_read;
+  logic                    scan_fire;
+  logic                    scan_last;
+  logic                    scan_step;
 
   // --------------------------------------------------------------------------
   // Context store
   // --------------------------------------------------------------------------
-  logic  [  NUM_CTX-1:0] inpkt_q;
-  logic                  ram_en;
-  logic                  ram_we;
-  logic  [    CTX_W-1:0] ram_addr;
-  logic  [ CTX_DATA-1:0] ram_rdata;
+  logic    [  NUM_CTX-1:0] inpkt_q;
+  logic                    ram_en;
+  logic                    ram_we;
+  logic    [    CTX_W-1:0] ram_addr;
+  logic    [ CTX_DATA-1:0] ram_rdata;
 
-  logic  [CTX_MAX_W-1:0] next_ctx;
-  logic                  next_null;
-  pref_e                 pref_state_q;
-  logic                  pref_inpkt_q;
-  logic  [ PREFIX_W-1:0] pref_count_q;
-  logic                  pref_read;
+  logic    [CTX_MAX_W-1:0] next_ctx;
+  logic                    next_null;
+  pref_e                   pref_state_q;
+  logic                    pref_inpkt_q;
+  logic    [ PREFIX_W-1:0] pref_count_q;
+  logic                    pref_read;
 
-  logic                  active_q;
-  logic                  first_q;
+  logic                    active_q;
+  logic                    first_q;
 
   assign next_null = (next_hdr.cell_type == CELL_NULL);
   assign next_ctx = CTX_MAX_W'({next_hdr.cell_type[1], next_hdr.cls, next_hdr.source[PORT_W-1:0]});
@@ -468,29 +468,29 @@ module mps_egr_seq
     end
   end
 
-  assign term_due   = |due;
+  assign term_due = |due;
   assign hold_start = scan_busy_q || need_all || term_due;
   assign scan_begin = !scan_busy_q && !active_q && (need_all || term_due);
 
-  assign scan_ctx   = scan_all_q ? scan_index_q : CTX_W'({scan_index_q[2:0], scan_source_q});
+  assign scan_ctx = scan_all_q ? scan_index_q : CTX_W'({scan_index_q[2:0], scan_source_q});
   assign scan_last  = scan_all_q ? (scan_index_q == CTX_W'(NUM_CTX - 1)) : (scan_index_q[2:0] == 3'd7);
   assign scan_read  = scan_busy_q && !scan_wait_q && inpkt_q[scan_ctx] && (fin_pending == '0) && !ctx_wen;
-  assign scan_fire  = scan_busy_q && scan_wait_q && issue_ok;
-  assign scan_step  = scan_busy_q && ((!scan_wait_q && !inpkt_q[scan_ctx]) || scan_fire);
-  assign scan_done  = scan_step && scan_last;
+  assign scan_fire = scan_busy_q && scan_wait_q && issue_ok;
+  assign scan_step = scan_busy_q && ((!scan_wait_q && !inpkt_q[scan_ctx]) || scan_fire);
+  assign scan_done = scan_step && scan_last;
   assign scan_count = ram_rdata[CTX_DATA-1:RESIDUE_W];
 
   always_comb begin
-    scan_op           = '0;
-    scan_op.buffer    = next_buffer;
-    scan_op.beat      = 1'b1;
-    scan_op.prefix    = scan_count;
-    scan_op.count     = COUNT_W'(scan_count);
-    scan_op.last      = 1'b1;
-    scan_op.error     = 1'b1;
-    scan_op.tid       = {scan_ctx[CTX_W-1], scan_ctx[CTX_W-2-:CLASS_W], 6'(scan_ctx[PORT_W-1:0])};
-    scan_op.fin       = 1'b1;
-    scan_op.ctx       = CTX_MAX_W'(scan_ctx);
+    scan_op        = '0;
+    scan_op.buffer = next_buffer;
+    scan_op.beat   = 1'b1;
+    scan_op.prefix = scan_count;
+    scan_op.count  = COUNT_W'(scan_count);
+    scan_op.last   = 1'b1;
+    scan_op.error  = 1'b1;
+    scan_op.tid    = {scan_ctx[CTX_W-1], scan_ctx[CTX_W-2-:CLASS_W], 6'(scan_ctx[PORT_W-1:0])};
+    scan_op.fin    = 1'b1;
+    scan_op.ctx    = CTX_MAX_W'(scan_ctx);
   end
 
   // Beats still to leave the output once the scan ends, this cycle included

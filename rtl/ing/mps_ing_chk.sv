@@ -91,7 +91,9 @@ module mps_ing_chk
   // Inactive input
   // --------------------------------------------------------------------------
   a_ready_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_q && inactive && $past(inactive) |-> s_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_q && inactive && $past(
+    inactive
+  ) |-> s_axis_tready);
 
   a_no_cell_inactive :
   assert property (@(posedge clk) disable iff (!rst_n) inactive |-> !cell_valid && !close_now);
@@ -235,7 +237,7 @@ module mps_ing_chk
 endmodule
 
 bind mps_ing mps_ing_chk #(
-  .NUM_PORTS     (NUM_PORTS)
+  .NUM_PORTS(NUM_PORTS)
 ) u_mps_ing_chk (
   .clk           (clk),
   .rst_n         (rst_n),
