@@ -17,6 +17,8 @@ module tb_vbm_env
   localparam int PORT_W      = $clog2(NUM_PORTS);
   localparam int LANE_DELAY  = 2;
   localparam int FREE_DELAY  = 3;
+  localparam int SPLICE_DELAY = 2;
+  localparam int TERM_SLOTS  = 5;
 
   // --------------------------------------------------------------------------
   // Device under test
@@ -137,6 +139,34 @@ module tb_vbm_env
   int           next_overtaken;
   int           enqueue_pulses;
   bit           accepted_slot;
+
+  // Disable sequences
+  int           input_disable_permille;
+  int           output_disable_permille;
+  int           enable_percent;
+  int           doomed_grant_percent;
+  int           term_requests;
+  bit           input_flush;
+  bit           output_flush [NUM_PORTS];
+  bit           owed [NUM_PORTS];
+  bit           flush_done [NUM_PORTS];
+  bit           output_gone_prev [NUM_PORTS];
+  int           output_seen_slot [NUM_PORTS];
+  int           input_seen_slot;
+  int           last_splice_slot;
+  bit           term_due;
+  bit           term_sent;
+  int           term_cycle;
+  int           enable_wait;
+  bit           flush_expected;
+  int           flush_expected_output;
+  int           discarded;
+  int           flushed;
+  int           flush_events;
+  int           input_disables;
+  int           output_disables;
+  int           null_mc_grants;
+  int           window_grants;
 
   // --------------------------------------------------------------------------
   // Cell content
@@ -317,6 +347,104 @@ module tb_vbm_env
     return candidates[$urandom_range(candidates.size() - 1)];
   endfunction
 
+  function automatic bit input_active();
+    return cfg.input_enable[port_id];
+  endfunction
+
+  // Grants keep coming to an inactive port up to phase 6 of the slot after the
+  // first ledger update that sees it.
+  function automatic bit input_grantable();
+    return input_active() || ((input_seen_slot >= 0) && (slot_index <= input_seen_slot + 1))
+           || (input_seen_slot < 0);
+  endfunction
+
+  function automatic bit output_grantable(int j);
+    return cfg.output_enable[j] || (output_seen_slot[j] < 0)
+           || (slot_index <= output_seen_slot[j] + 1);
+  endfunction
+
+  // Splice of the slot, taken on the queues after its enqueue and dequeue: the
+  // lowest nonempty queue of an inactive port, unicast queue 4j + c first,
+  // then the multicast classes. An edge owes its flush event from its first
+  // splice until its four queues are empty, and the lowest such edge presents
+  // it.
+  function automatic void splice_slot();
+    int  pick_output;
+    int  pick_class_index;
+    bit  found;
+    bit  left [NUM_PORTS];
+    bit  hit;
+    found            = 1'b0;
+    pick_output      = -1;
+    pick_class_index = -1;
+    for (int j = 0; j < NUM_PORTS && !found; j++) begin
+      if (output_flush[j] || input_flush) begin
+        for (int c = 0; c < NUM_CLASSES && !found; c++) begin
+          if (queues[j][c].size() != 0) begin
+            found            = 1'b1;
+            pick_output      = j;
+            pick_class_index = c;
+          end
+        end
+      end
+    end
+    if (!found && input_flush) begin
+      for (int c = 0; c < NUM_CLASSES && !found; c++) begin
+        if (mc_queues[c].size() != 0) begin
+          found            = 1'b1;
+          pick_class_index = c;
+        end
+      end
+    end
+
+    flush_expected = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      hit     = found && (pick_output == j);
+      left[j] = 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if ((queues[j][c].size() != 0) && !(hit && (c == pick_class_index))) left[j] = 1'b1;
+      end
+      if ((owed[j] || hit) && !left[j] && !flush_expected) begin
+        flush_expected        = 1'b1;
+        flush_expected_output = j;
+        owed[j]               = 1'b0;
+      end else if (hit) begin
+        owed[j] = 1'b1;
+      end
+    end
+
+    // Flush done once the edge is clean after a slot of flushing
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (output_flush[j] && !left[j] && !owed[j] && !cfg.output_enable[j]) begin
+        flush_done[j] = 1'b1;
+      end
+    end
+
+    if (found) begin
+      ref_cell_t gone [$];
+      if (pick_output >= 0) begin
+        gone = queues[pick_output][pick_class_index];
+        queues[pick_output][pick_class_index].delete();
+      end else begin
+        gone = mc_queues[pick_class_index];
+        mc_queues[pick_class_index].delete();
+      end
+      foreach (gone[k]) begin
+        return_slots.push_back(slot_index + SPLICE_DELAY);
+        flushed++;
+      end
+      last_splice_slot = slot_index;
+    end
+  endfunction
+
+  function automatic bit input_clean();
+    if (queued_cells() != 0) return 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (owed[j]) return 1'b0;
+    end
+    return last_splice_slot != slot_index - 1;
+  endfunction
+
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
   endfunction
@@ -407,14 +535,28 @@ module tb_vbm_env
         void'(return_slots.pop_front());
         held--;
       end
-      check(cell_bus.ready == (held < NUM_CELLS),
+      check(cell_bus.ready == ((held < NUM_CELLS) || !input_active()),
             $sformatf("ready %0b with %0d cells held", cell_bus.ready, held));
       check(int'(stat.cells_held) == held,
             $sformatf("cells held %0d, expected %0d", stat.cells_held, held));
       if (!cell_bus.ready) full_slots++;
+
+      // Port state of the slot, taken with the handshake
+      input_flush = !input_active();
+      for (int j = 0; j < NUM_PORTS; j++) output_flush[j] = !cfg.output_enable[j];
+      term_due = input_flush && (input_seen_slot >= 0)
+                 && (slot_index >= input_seen_slot + TERM_SLOTS)
+                 && !term_sent && input_clean();
+
       accepted_now  = presenting && cell_bus.ready;
-      accepted_slot = accepted_now;
       transferring  = accepted_now;
+      if (accepted_now && (input_flush || (!presented.multicast && output_flush[presented.dest])))
+      begin
+        discarded++;
+        accepted_now = 1'b0;
+        presenting   = 1'b0;
+      end
+      accepted_slot = accepted_now;
       enq_expected  = accepted_now && !presented.multicast;
       if (accepted_now) begin
         presented.stamp = now;
@@ -457,6 +599,30 @@ module tb_vbm_env
                       event_fields(), event_fields_q));
     end
 
+    // Disable status
+    begin
+      bit flushing;
+      flushing = 1'b0;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (output_gone_prev[j] && !flush_done[j]) flushing = 1'b1;
+      end
+      check(port_state.output_flushing == flushing,
+            $sformatf("output flushing %0b, expected %0b", port_state.output_flushing, flushing));
+      check(port_state.term_request == ((phase == 1) && term_due),
+            $sformatf("term request %0b, expected %0b", port_state.term_request,
+                      (phase == 1) && term_due));
+      if ((phase == 1) && term_due) begin
+        term_sent  = 1'b1;
+        term_cycle = cycles;
+        term_requests++;
+      end
+      check(port_state.vbm_flushed == (!input_active() && term_sent && (cycles > term_cycle)),
+            $sformatf("vbm flushed %0b", port_state.vbm_flushed));
+    end
+    if (phase != int'(PHASE_EVENT)) begin
+      check(!qevt.flush_valid, "flush event outside phase 6");
+    end
+
     // Queue events in phase 6, then the grant of this slot
     if (phase == int'(PHASE_EVENT)) begin
       check(qevt.enq_valid == enq_expected, "enqueue event valid");
@@ -479,32 +645,65 @@ module tb_vbm_env
       end
       if (enq_expected && deq_expected && !deq_expected_null) both_slots++;
 
+      // The enqueue and dequeue events describe the queues before the splice
+      splice_slot();
+      check(qevt.flush_valid == flush_expected,
+            $sformatf("flush event valid %0b, expected %0b", qevt.flush_valid, flush_expected));
+      if (flush_expected && qevt.flush_valid) begin
+        check(int'(qevt.flush_output) == flush_expected_output,
+              $sformatf("flush output %0d, expected %0d", qevt.flush_output,
+                        flush_expected_output));
+        flush_events++;
+      end
+
       if ((mode == "mc_stream") || (mode == "mc_sustained")) begin
         if ((slot_index >= 1) && (slot_index < total_slots) && !cur_head.valid) head_bubbles++;
       end
 
-      // Multicast and release grants act on the head as presented in this slot
+      // Ledger view of the port for the grant windows
+      if (!input_active() && (input_seen_slot < 0)) input_seen_slot = slot_index;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (!cfg.output_enable[j] && (output_seen_slot[j] < 0)) output_seen_slot[j] = slot_index;
+      end
+
+      // Multicast and release grants act on the head as presented in this
+      // slot. A head whose queue is flushed reads a null cell.
       if ((grant.kind == GRANT_MULTICAST) || (grant.kind == GRANT_RELEASE)) begin
         ref_cell_t head_cell;
         bit        leave;
+        bit        live;
         check(cur_head.valid, "multicast grant driven without a current head");
-        head_cell = mc_queues[cur_head.cls][0];
+        live      = cur_head.valid && (mc_queues[cur_head.cls].size() != 0);
+        if (live) head_cell = mc_queues[cur_head.cls][0];
         leave     = (grant.kind == GRANT_RELEASE) || grant.free;
         if (grant.kind == GRANT_MULTICAST) begin
           lane_expect_t plan;
           plan.valid   = 1'b1;
-          plan.is_null = 1'b0;
+          plan.is_null = !live;
           plan.entry   = head_cell;
           lane_plan[slot_index + LANE_DELAY] = plan;
           mc_reads++;
+          if (!live) null_mc_grants++;
         end
-        if (leave) begin
+        if (leave && live) begin
           return_slots.push_back(slot_index + FREE_DELAY);
           dequeued++;
           if (grant.kind == GRANT_RELEASE) mc_releases++;
           else mc_frees++;
         end
-        update_heads(leave);
+        if (input_flush) begin
+          if (leave && live) begin
+            void'(mc_queues[cur_head.cls].pop_front());
+            last_class = cur_head.cls;
+          end
+          cur_head.valid  = 1'b0;
+          next_head.valid = 1'b0;
+        end else begin
+          update_heads(leave);
+        end
+      end else if (input_flush) begin
+        cur_head.valid  = 1'b0;
+        next_head.valid = 1'b0;
       end else begin
         update_heads(1'b0);
       end
@@ -551,11 +750,46 @@ module tb_vbm_env
     end else begin
       check(!lane.valid && !lane.sop, "unexpected lane beat");
     end
+
+    // An active port clears its sequence state
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      output_gone_prev[j] = !cfg.output_enable[j];
+      if (cfg.output_enable[j]) begin
+        flush_done[j]       = 1'b0;
+        output_seen_slot[j] = -1;
+      end
+    end
+    if (input_active()) begin
+      input_seen_slot = -1;
+      term_sent       = 1'b0;
+    end
   endtask
 
   // Drive the inputs of the next cycle
   task automatic drive(int next_phase, bit stopping);
     cfg.class_weight <= cfg.class_weight;
+
+    // Port disables, and enables once the sequence is complete
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (cfg.output_enable[j]) begin
+        if (!stopping && ($urandom_range(999) < output_disable_permille)) begin
+          cfg.output_enable[j] <= 1'b0;
+          output_disables++;
+        end
+      end else if (flush_done[j] && (slot_index > output_seen_slot[j] + 2)
+                   && (stopping || chance(enable_percent))) begin
+        cfg.output_enable[j] <= 1'b1;
+      end
+    end
+    if (input_active()) begin
+      if (!stopping && ($urandom_range(999) < input_disable_permille)) begin
+        cfg.input_enable <= '0;
+        input_disables++;
+      end
+    end else if (term_sent && (cycles > term_cycle + 8) && (stopping || chance(enable_percent))) begin
+      cfg.input_enable <= '1;
+    end
+
     if (next_phase == 0) begin
       apply_mode(slot_index);
       if (stopping) begin
@@ -610,7 +844,9 @@ module tb_vbm_env
     grant.kind        <= GRANT_NONE;
     grant.output_port <= PORT_W'($urandom_range(NUM_PORTS - 1));
     grant.free        <= 1'($urandom_range(1));
-    if (next_phase == int'(PHASE_EVENT)) begin
+    if ((next_phase == int'(PHASE_EVENT)) && !input_grantable()) begin
+      grant.kind <= GRANT_NONE;
+    end else if (next_phase == int'(PHASE_EVENT)) begin
       if (cur_head.valid && chance(mc_grant_percent)) begin
         if (chance(release_percent)) begin
           grant.kind <= GRANT_RELEASE;
@@ -623,6 +859,21 @@ module tb_vbm_env
         j = random_nonempty_edge();
         if (chance(empty_grant_percent) || (j < 0 && chance(empty_grant_percent * 4))) begin
           j = $urandom_range(NUM_PORTS - 1);
+        end
+
+        // Grants in flight to a port being disabled
+        if (chance(doomed_grant_percent)) begin
+          int doomed [$];
+          for (int k = 0; k < NUM_PORTS; k++) begin
+            if ((!cfg.output_enable[k] || !input_active()) && output_grantable(k)) doomed.push_back(k);
+          end
+          if (doomed.size() != 0) begin
+            j = doomed[$urandom_range(doomed.size() - 1)];
+            window_grants++;
+          end
+        end
+        if ((j >= 0) && !output_grantable(j)) begin
+          j = -1;
         end
         if (j >= 0) begin
           grant.kind        <= GRANT_UNICAST;
@@ -693,6 +944,24 @@ module tb_vbm_env
     if (!$value$plusargs("group_write_pct=%d", group_write_percent)) group_write_percent = 0;
     if (!$value$plusargs("groups=%d", group_span)) group_span = NUM_GROUPS;
     if (!$value$plusargs("classes=%d", class_span)) class_span = NUM_CLASSES;
+    if (!$value$plusargs("input_disable_pml=%d", input_disable_permille)) input_disable_permille = 0;
+    if (!$value$plusargs("output_disable_pml=%d", output_disable_permille)) begin
+      output_disable_permille = 0;
+    end
+    if (!$value$plusargs("enable_pct=%d", enable_percent)) enable_percent = 2;
+    if (!$value$plusargs("doomed_grant_pct=%d", doomed_grant_percent)) doomed_grant_percent = 0;
+    input_seen_slot  = -1;
+    last_splice_slot = -10;
+    term_sent        = 1'b0;
+    term_due         = 1'b0;
+    term_cycle       = 0;
+    flush_expected   = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      output_seen_slot[j] = -1;
+      owed[j]             = 1'b0;
+      flush_done[j]       = 1'b0;
+      output_gone_prev[j] = 1'b0;
+    end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       cfg.group_mask[g] = NUM_PORTS'({$urandom, $urandom});
     end
@@ -756,7 +1025,19 @@ module tb_vbm_env
       @(negedge clk);
     end
 
-    check(enqueued == dequeued, $sformatf("%0d cells in, %0d out", enqueued, dequeued));
+    check(enqueued == dequeued + flushed,
+          $sformatf("%0d cells in, %0d out, %0d flushed", enqueued, dequeued, flushed));
+    if (output_disable_permille != 0) begin
+      check(flush_events != 0, "no flush event in a run with output disables");
+    end
+    if (input_disable_permille != 0) begin
+      check(term_requests != 0, "no termination request in a run with input disables");
+    end
+    if ((input_disable_permille != 0) || (output_disable_permille != 0)) begin
+      $display("[%0dx%0d] disable: %0d input and %0d output disables, %0d termination requests, %0d flush events, %0d cells flushed, %0d discarded, %0d grants to inactive ports, %0d null multicast grants",
+               NUM_PORTS, NUM_CELLS, input_disables, output_disables, term_requests, flush_events,
+               flushed, discarded, window_grants, null_mc_grants);
+    end
     check(enqueue_pulses == enqueued,
           $sformatf("%0d enqueue pulses for %0d cells", enqueue_pulses, enqueued));
     check(head_bubbles == 0,

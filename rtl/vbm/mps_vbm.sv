@@ -12,10 +12,7 @@ module mps_vbm
   input logic                                     rst_n,
         mps_slot_if.unit                          slot,
         mps_cfg_if.unit                           cfg,
-  // Source port of the instance, carried for the checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic             [$clog2(NUM_PORTS)-1:0] port_id,
-  /* verilator lint_on UNUSEDSIGNAL */
         mps_cell_if.vbm                           cell_in,
         mps_qevt_if.vbm                           qevt,
         mps_grant_if.vbm                          grant,
@@ -39,6 +36,14 @@ module mps_vbm
   localparam logic [PHASE_W-1:0] PHASE_CHOICE = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_RETIRE = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_PICK = 3'd7;
+  localparam logic [PHASE_W-1:0] PHASE_SPLICE_PICK = 3'd4;
+
+  // Slots from the first ledger update that sees the input inactive to the
+  // termination request. Grants end in the slot after that update, their
+  // lane cells two slots later, and the last beat is written at every egress
+  // in phase 2 of the slot after the lane.
+  localparam int TERM_SLOTS = 5;
+  localparam int DRAIN_W = 3;
 
   typedef struct packed {
     logic [CELL_W-1:0]  pointer;
@@ -94,10 +99,21 @@ module mps_vbm
   logic         [GROUP_W-1:0] arrival_group;
   logic         [  GROUP_W:0] arrival_info;
 
+  logic                       input_gone;
+  logic         [NUM_PORTS-1:0] output_gone;
+  logic                       discard;
+  logic                       take;
+
+  assign input_gone        = !cfg.input_enable[port_id];
+  assign output_gone       = ~cfg.output_enable;
   assign header            = cell_header_t'(cell_in.data[HEADER_W-1:0]);
-  assign cell_in.ready     = (phase == PHASE_CELL_START) && alloc_ready;
+  assign cell_in.ready     = (phase == PHASE_CELL_START) && (alloc_ready || input_gone);
   assign accept            = cell_in.valid && cell_in.ready;
   assign arrival_multicast = (header.cell_type == CELL_MULTICAST);
+
+  // A discarded cell keeps the preallocated cell, so nothing is written.
+  assign discard = input_gone || (!arrival_multicast && output_gone[header.dest[PORT_W-1:0]]);
+  assign take    = accept && !discard;
   assign arrival_group     = header.dest[GROUP_W-1:0];
   assign arrival_info      = {header.cont, arrival_group};
 
@@ -124,9 +140,9 @@ module mps_vbm
       mc_arrival_class <= '0;
       mc_arrival       <= '0;
     end else if (phase == PHASE_CELL_START) begin
-      enq_slot         <= accept && !arrival_multicast;
-      mc_arrival_valid <= accept && arrival_multicast;
-      if (accept) begin
+      enq_slot         <= take && !arrival_multicast;
+      mc_arrival_valid <= take && arrival_multicast;
+      if (take) begin
         enq_edge <= header.dest[PORT_W-1:0];
         mc_arrival_class <= header.cls;
         mc_arrival <= '{
@@ -181,6 +197,9 @@ module mps_vbm
   // update at the end of the same phase may replace, so its cell and class
   // are taken in phase 6 and handed on with the class pick in phase 7.
   logic               mc_leave;
+  logic               mc_live;
+  logic               mc_grant_null;
+  logic               mc_null;
   logic               mc_grant_read;
   logic               mc_grant_dequeue;
   logic [CLASS_W-1:0] mc_grant_class;
@@ -195,9 +214,15 @@ module mps_vbm
                     && ((grant.kind == GRANT_RELEASE)
                         || ((grant.kind == GRANT_MULTICAST) && grant.free));
 
+  // A head whose queue has been spliced is gone, so its grant reads a null
+  // cell and dequeues nothing.
+  assign mc_live = nonempty[NUM_UC_QUEUES+int'(mchead.cur_class)];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mc_grant_read    <= 1'b0;
+      mc_grant_null    <= 1'b0;
+      mc_null          <= 1'b0;
       mc_grant_dequeue <= 1'b0;
       mc_grant_class   <= '0;
       mc_grant_cell    <= '0;
@@ -208,18 +233,163 @@ module mps_vbm
     end else begin
       if (phase == PHASE_EVENT) begin
         mc_grant_read    <= (grant.kind == GRANT_MULTICAST);
-        mc_grant_dequeue <= mc_leave;
+        mc_grant_null    <= !mc_live;
+        mc_grant_dequeue <= mc_leave && mc_live;
         mc_grant_class   <= mchead.cur_class;
         mc_grant_cell    <= cur_cell;
       end
       if (phase == PHASE_PICK) begin
         mc_read    <= mc_grant_read;
+        mc_null    <= mc_grant_null;
         mc_dequeue <= mc_grant_dequeue;
         mc_class   <= mc_grant_class;
         mc_cell    <= mc_grant_cell;
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Flush control
+  // --------------------------------------------------------------------------
+  // The port state is sampled with the cell handshake, so a slot either
+  // enqueues to an edge or flushes it, never both.
+  logic                                   input_flush;
+  logic [ NUM_PORTS-1:0]                  output_flush;
+  logic [ NUM_PORTS-1:0]                  edge_flush;
+  logic [ NUM_PORTS-1:0]                  splice_hit;
+  logic [ NUM_PORTS-1:0][NUM_CLASSES-1:0] edge_left;
+  logic [ NUM_PORTS-1:0]                  event_ready;
+  logic [ NUM_PORTS-1:0]                  owed;
+  logic [ NUM_PORTS-1:0]                  owed_next;
+  logic [ NUM_PORTS-1:0]                  clean_next;
+  logic [ NUM_PORTS-1:0]                  edge_clean;
+  logic [ NUM_PORTS-1:0]                  flush_done;
+  logic [ NUM_PORTS-1:0]                  output_gone_q;
+  logic                                   event_found;
+  logic [    PORT_W-1:0]                  event_output;
+  logic                                   flush_event_valid;
+  logic [    PORT_W-1:0]                  flush_event_output;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_flush  <= 1'b0;
+      output_flush <= '0;
+    end else if (phase == PHASE_CELL_START) begin
+      input_flush  <= input_gone;
+      output_flush <= output_gone;
+    end
+  end
+
+  assign edge_flush = output_flush | {NUM_PORTS{input_flush}};
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        flush_mask[NUM_CLASSES*j+c] = edge_flush[j];
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      flush_mask[NUM_UC_QUEUES+c] = input_flush;
+    end
+  end
+
+  // An edge owes its flush event from its first splice until its four class
+  // queues are empty, which a grant in flight can also bring about.
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      splice_hit[j] = splice_found && (splice_pick < QUEUE_W'(NUM_UC_QUEUES))
+                      && (splice_pick[QUEUE_W-1:CLASS_W] == (QUEUE_W - CLASS_W)'(j));
+      edge_left[j] = class_nonempty[j];
+      if (splice_hit[j]) begin
+        edge_left[j][splice_pick[CLASS_W-1:0]] = 1'b0;
+      end
+      event_ready[j] = (owed[j] || splice_hit[j]) && (edge_left[j] == '0);
+    end
+
+    event_found  = 1'b0;
+    event_output = '0;
+    for (int j = NUM_PORTS - 1; j >= 0; j--) begin
+      if (event_ready[j]) begin
+        event_found  = 1'b1;
+        event_output = PORT_W'(j);
+      end
+    end
+
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      owed_next[j] = (owed[j] || splice_hit[j])
+                     && !(event_found && (event_output == PORT_W'(j)));
+      clean_next[j] = (edge_left[j] == '0) && !owed_next[j];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed               <= '0;
+      edge_clean         <= '0;
+      flush_event_valid  <= 1'b0;
+      flush_event_output <= '0;
+    end else if (phase == PHASE_SPLICE_PICK) begin
+      owed               <= owed_next;
+      edge_clean         <= clean_next;
+      flush_event_valid  <= event_found;
+      flush_event_output <= event_output;
+    end
+  end
+
+  // The flush of an output is done once its edge is clean after a whole
+  // slot of flushing, and its flush event, if any, has been presented.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_done    <= '0;
+      output_gone_q <= '0;
+    end else begin
+      output_gone_q <= output_gone;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (!output_gone[j]) begin
+          flush_done[j] <= 1'b0;
+        end else if ((phase == PHASE_EVENT) && output_flush[j] && edge_clean[j]) begin
+          flush_done[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign port.output_flushing = |(output_gone_q & ~flush_done);
+
+  // Input drain and termination request
+  logic               ledger_seen;
+  logic [DRAIN_W-1:0] drain_slots;
+  logic               input_clean;
+  logic               term_sent;
+  logic               flushed;
+
+  assign input_clean = (nonempty == '0) && (owed == '0) && !splice_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !input_gone) begin
+      ledger_seen       <= 1'b0;
+      drain_slots       <= '0;
+      term_sent         <= 1'b0;
+      flushed           <= 1'b0;
+      port.term_request <= 1'b0;
+    end else begin
+      port.term_request <= 1'b0;
+      if (phase == PHASE_EVENT) begin
+        ledger_seen <= 1'b1;
+      end
+      if ((phase == PHASE_PICK) && ledger_seen && (drain_slots != DRAIN_W'(TERM_SLOTS))) begin
+        drain_slots <= drain_slots + DRAIN_W'(1);
+      end
+      if ((phase == PHASE_CELL_START) && (drain_slots == DRAIN_W'(TERM_SLOTS)) && input_clean
+          && !term_sent) begin
+        term_sent         <= 1'b1;
+        port.term_request <= 1'b1;
+      end
+      flushed <= term_sent;
+    end
+  end
+
+  assign port.vbm_flushed = flushed && input_gone;
 
   // --------------------------------------------------------------------------
   // Queue lists
@@ -233,6 +403,12 @@ module mps_vbm
   logic [ CELL_W-1:0] peek_next;
   logic [   TS_W-1:0] peek_ts;
   logic [  GROUP_W:0] peek_info;
+  logic [NUM_QUEUES-1:0] flush_mask;
+  logic                  splice_found;
+  logic [   QUEUE_W-1:0] splice_pick;
+  logic                  splice_busy;
+  logic                  splice_land;
+  logic [   COUNT_W-1:0] splice_length;
 
   // List and store observation, read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -246,9 +422,11 @@ module mps_vbm
   logic [ CELL_W-1:0] obs_free_head;
   logic [COUNT_W-1:0] obs_high_water;
   logic               obs_pop_list;
-  logic [        2:0] obs_head_access;
-  logic [        2:0] obs_tail_access;
-  logic [        4:0] obs_link_access;
+  logic               obs_splice_valid;
+  logic [QUEUE_W-1:0] obs_splice_queue;
+  logic [        3:0] obs_head_access;
+  logic [        3:0] obs_tail_access;
+  logic [        5:0] obs_link_access;
   logic [        1:0] obs_even_access;
   logic [        1:0] obs_odd_access;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -271,7 +449,7 @@ module mps_vbm
     .stamp           (stamp),
     .alloc_ready     (alloc_ready),
     .alloc_cell      (alloc_cell),
-    .alloc_take      (accept),
+    .alloc_take      (take),
     .alloc_queue     (arrival_queue),
     .alloc_info      (arrival_info),
     .deq_valid       (list_deq_valid),
@@ -279,6 +457,12 @@ module mps_vbm
     .deq_cell        (deq_cell),
     .nonempty        (nonempty),
     .head_ts         (head_ts),
+    .flush_mask      (flush_mask),
+    .splice_found    (splice_found),
+    .splice_pick     (splice_pick),
+    .splice_busy     (splice_busy),
+    .splice_land     (splice_land),
+    .splice_length   (splice_length),
     .peek_valid      (peek_valid),
     .peek_cell       (peek_cell),
     .peek_next       (peek_next),
@@ -294,6 +478,8 @@ module mps_vbm
     .obs_free_head   (obs_free_head),
     .obs_high_water  (obs_high_water),
     .obs_pop_list    (obs_pop_list),
+    .obs_splice_valid(obs_splice_valid),
+    .obs_splice_queue(obs_splice_queue),
     .obs_head_access (obs_head_access),
     .obs_tail_access (obs_tail_access),
     .obs_link_access (obs_link_access)
@@ -365,8 +551,12 @@ module mps_vbm
         mc_length    <= mc_leave ? leave_length : stay_length;
         refill_valid <= mc_leave && (leave_length[mchead.cur_class] >= COUNT_W'(WINDOW));
         refill_class <= mchead.cur_class;
-        if (mc_leave) begin
+        if (mc_leave && mc_live) begin
           last_class <= mchead.cur_class;
+        end
+        if (input_flush) begin
+          mc_length    <= '0;
+          refill_valid <= 1'b0;
         end
       end
     end
@@ -500,6 +690,15 @@ module mps_vbm
       mchead.next_class  <= '0;
       mchead.next_fanout <= '0;
       mchead.next_ts     <= '0;
+    end else if ((phase == PHASE_EVENT) && input_flush) begin
+      mchead.cur_valid   <= 1'b0;
+      mchead.cur_class   <= '0;
+      mchead.cur_fanout  <= '0;
+      mchead.cur_ts      <= '0;
+      mchead.next_valid  <= 1'b0;
+      mchead.next_class  <= '0;
+      mchead.next_fanout <= '0;
+      mchead.next_ts     <= '0;
     end else if (phase == PHASE_EVENT) begin
       if (choice.cur_new) begin
         last_fanout[choice.cur_class] <= cur_fanout;
@@ -556,10 +755,14 @@ module mps_vbm
       qevt.deq_null    <= 1'b0;
       qevt.deq_output  <= '0;
       qevt.deq_head_ts <= '0;
+      qevt.flush_valid <= 1'b0;
+      qevt.flush_output <= '0;
     end else begin
       qevt.enq_valid <= (phase == PHASE_EVENT_LOAD) && enq_slot;
       qevt.deq_valid <= (phase == PHASE_EVENT_LOAD) && pick_valid;
+      qevt.flush_valid <= (phase == PHASE_EVENT_LOAD) && flush_event_valid;
       if (phase == PHASE_EVENT_LOAD) begin
+        qevt.flush_output <= flush_event_output;
         qevt.enq_output  <= enq_edge;
         qevt.enq_head_ts <= enq_oldest_ts;
         qevt.deq_null    <= pick_null;
@@ -578,11 +781,11 @@ module mps_vbm
     .clk            (clk),
     .rst_n          (rst_n),
     .phase          (phase),
-    .write_start    (accept),
+    .write_start    (take),
     .write_cell     (alloc_cell),
     .write_data     (cell_in.data),
     .read_start     (pick_valid || mc_read),
-    .read_null      (pick_null && !mc_read),
+    .read_null      (mc_read ? mc_null : pick_null),
     .read_cell      (mc_read ? mc_cell : deq_cell),
     .lane_valid     (lane.valid),
     .lane_sop       (lane.sop),
@@ -600,16 +803,11 @@ module mps_vbm
       stat.cell_enqueued <= 1'b0;
       stat.cells_held    <= '0;
     end else begin
-      stat.cell_enqueued <= accept;
-      stat.cells_held    <= stat.cells_held + BUF_COUNT_W'(accept)
-                            - BUF_COUNT_W'((phase == PHASE_RETIRE) && obs_retire_valid);
+      stat.cell_enqueued <= take;
+      stat.cells_held    <= stat.cells_held + BUF_COUNT_W'(take)
+                            - BUF_COUNT_W'((phase == PHASE_RETIRE) && obs_retire_valid)
+                            - (splice_land ? BUF_COUNT_W'(splice_length) : '0);
     end
   end
-
-  assign port.vbm_flushed     = 1'b0;
-  assign port.term_request    = 1'b0;
-  assign port.output_flushing = 1'b0;
-  assign qevt.flush_valid     = 1'b0;
-  assign qevt.flush_output    = '0;
 
 endmodule

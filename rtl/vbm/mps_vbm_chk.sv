@@ -23,11 +23,17 @@ module mps_vbm_chk
   input logic                       cell_ready,
   input logic        [HEADER_W-1:0] cell_header,
   input logic                       accept,
+  input logic                       take,
+  input logic                       input_active,
+  input logic        [NUM_PORTS-1:0] output_active,
+  input logic                       input_flush,
   input grant_kind_e                grant_kind,
   input logic                       grant_free,
 
   input logic enq_event,
   input logic deq_event,
+  input logic flush_event,
+  input logic [PORT_W-1:0] flush_output,
   input logic lane_valid,
   input logic lane_sop,
 
@@ -47,9 +53,12 @@ module mps_vbm_chk
   input logic [ CELL_W-1:0] free_head,
   input logic [COUNT_W-1:0] high_water,
   input logic               pop_list,
-  input logic [        2:0] head_access,
-  input logic [        2:0] tail_access,
-  input logic [        4:0] link_access,
+  input logic               splice_valid,
+  input logic [QUEUE_W-1:0] splice_queue,
+  input logic [COUNT_W-1:0] splice_length,
+  input logic [        3:0] head_access,
+  input logic [        3:0] tail_access,
+  input logic [        5:0] link_access,
   input logic [        1:0] even_access,
   input logic [        1:0] odd_access,
 
@@ -93,10 +102,16 @@ module mps_vbm_chk
   logic                               deq_update;
   logic                               refill_unused;
   logic [NUM_QUEUES-1:0]              length_nonzero;
+  logic                               splice_update;
+  logic                               splice_moving;
 
   assign enq_update    = (phase == 3'd2) && enq_active;
   assign deq_update    = (phase == 3'd2) && deq_valid;
   assign refill_unused = (phase == 3'd6) && !alloc_ready && (high_water != CELL_COUNT);
+  assign splice_update = (phase == 3'd5) && splice_valid;
+
+  // Spliced cells have left their queue and are not yet on the free list
+  assign splice_moving = splice_valid && ((phase == 3'd6) || (phase == 3'd7) || (phase == 3'd0));
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -106,17 +121,22 @@ module mps_vbm_chk
 
   assign total = (COUNT_W+3)'(queued) + (COUNT_W+3)'(free_length)
                + (COUNT_W+3)'(CELL_COUNT - high_water) + (COUNT_W+3)'(alloc_ready)
-               + (COUNT_W+3)'(retire_valid) + (COUNT_W+3)'(deq_pending);
+               + (COUNT_W+3)'(retire_valid) + (COUNT_W+3)'(deq_pending)
+               + (splice_moving ? (COUNT_W+3)'(splice_length) : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queued <= '0;
       length <= '0;
     end else begin
-      queued <= queued + COUNT_W'(accept) - COUNT_W'(deq_update);
+      queued <= queued + COUNT_W'(take) - COUNT_W'(deq_update)
+                - (splice_update ? length[splice_queue] : '0);
       for (int q = 0; q < NUM_QUEUES; q++) begin
         length[q] <= length[q] + COUNT_W'(enq_update && (enq_queue == QUEUE_W'(q)))
                                - COUNT_W'(deq_update && (deq_queue == QUEUE_W'(q)));
+        if (splice_update && (splice_queue == QUEUE_W'(q))) begin
+          length[q] <= '0;
+        end
       end
     end
   end
@@ -124,8 +144,9 @@ module mps_vbm_chk
   // --------------------------------------------------------------------------
   // Shadow cell ownership
   // --------------------------------------------------------------------------
-  cell_state_e state        [NUM_CELLS];
-  logic        ownership_ok;
+  cell_state_e                state      [NUM_CELLS];
+  logic        [QUEUE_W-1:0]  cell_queue [NUM_CELLS];
+  logic                       ownership_ok;
 
   always_comb begin
     ownership_ok = 1'b1;
@@ -166,6 +187,16 @@ module mps_vbm_chk
       end
       if ((phase == 3'd5) && retire_valid) begin
         state[retire_cell] <= CELL_FREE;
+      end
+      if (enq_update) begin
+        cell_queue[enq_cell] <= enq_queue;
+      end
+      if (splice_update) begin
+        for (int c = 0; c < NUM_CELLS; c++) begin
+          if ((state[c] == CELL_QUEUED) && (cell_queue[c] == splice_queue)) begin
+            state[c] <= CELL_FREE;
+          end
+        end
       end
     end
   end
@@ -209,6 +240,9 @@ module mps_vbm_chk
           tag_ahead <= tag_ahead - COUNT_W'(1);
         end
       end
+      if (tag_active && splice_update && (splice_queue == tag_queue)) begin
+        tag_active <= 1'b0;
+      end
       if (!tag_active && enq_update) begin
         tag_active <= 1'b1;
         tag_queue  <= enq_queue;
@@ -236,10 +270,10 @@ module mps_vbm_chk
       mc_cells   <= '0;
     end else begin
       if (phase == PHASE_CELL_START) begin
-        mc_arrival <= accept && (header.cell_type == CELL_MULTICAST);
+        mc_arrival <= take && (header.cell_type == CELL_MULTICAST);
       end
       if (phase == PHASE_EVENT) begin
-        mc_cells <= mc_cells + COUNT_W'(mc_arrival) - COUNT_W'(mc_leave);
+        mc_cells <= input_flush ? '0 : mc_cells + COUNT_W'(mc_arrival) - COUNT_W'(mc_leave);
       end
     end
   end
@@ -373,7 +407,8 @@ module mps_vbm_chk
   // Cell handshake
   a_ready_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                   cell_ready |-> (phase == PHASE_CELL_START) && alloc_ready);
+                                   cell_ready
+                                   |-> (phase == PHASE_CELL_START) && (alloc_ready || !input_active));
   a_ready_free :
   assert property (@(posedge clk) disable iff (!rst_n)
                                    (phase == PHASE_CELL_START)
@@ -408,6 +443,21 @@ module mps_vbm_chk
   assert property (@(posedge clk) disable iff (!rst_n) enq_event |-> (phase == PHASE_EVENT));
   a_deq_phase :
   assert property (@(posedge clk) disable iff (!rst_n) deq_event |-> (phase == PHASE_EVENT));
+
+  // Flushes
+  a_flush_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_event |-> (phase == PHASE_EVENT));
+  a_flush_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  flush_event |-> !input_active || !output_active[flush_output]);
+  a_flush_edge_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  flush_event
+                                  |-> (length[NUM_CLASSES*flush_output+:NUM_CLASSES] == '0));
+  a_splice_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  splice_update |-> (length[splice_queue] == splice_length)
+                                                    && (splice_length != '0));
 
   a_link_word :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -455,10 +505,16 @@ bind mps_vbm mps_vbm_chk #(
   .cell_ready(cell_in.ready),
   .cell_header(cell_in.data[HEADER_W-1:0]),
   .accept(accept),
+  .take(take),
+  .input_active(cfg.input_enable[port_id]),
+  .output_active(cfg.output_enable),
+  .input_flush(input_flush),
   .grant_kind(grant.kind),
   .grant_free(grant.free),
   .enq_event(qevt.enq_valid),
   .deq_event(qevt.deq_valid),
+  .flush_event(qevt.flush_valid),
+  .flush_output(qevt.flush_output),
   .lane_valid(lane.valid),
   .lane_sop(lane.sop),
   .alloc_ready(alloc_ready),
@@ -476,6 +532,9 @@ bind mps_vbm mps_vbm_chk #(
   .free_head(obs_free_head),
   .high_water(obs_high_water),
   .pop_list(obs_pop_list),
+  .splice_valid(obs_splice_valid),
+  .splice_queue(obs_splice_queue),
+  .splice_length(splice_length),
   .head_access(obs_head_access),
   .tail_access(obs_tail_access),
   .link_access(obs_link_access),

@@ -30,6 +30,13 @@ module mps_vbm_list
   output logic [NUM_QUEUES-1:0]           nonempty,
   output logic [NUM_QUEUES-1:0][TS_W-1:0] head_ts,
 
+  input  logic [NUM_QUEUES-1:0] flush_mask,
+  output logic                  splice_found,
+  output logic [   QUEUE_W-1:0] splice_pick,
+  output logic                  splice_busy,
+  output logic                  splice_land,
+  output logic [   COUNT_W-1:0] splice_length,
+
   input  logic              peek_valid,
   input  logic [CELL_W-1:0] peek_cell,
   output logic [CELL_W-1:0] peek_next,
@@ -46,9 +53,11 @@ module mps_vbm_list
   output logic [ CELL_W-1:0] obs_free_head,
   output logic [COUNT_W-1:0] obs_high_water,
   output logic               obs_pop_list,
-  output logic [        2:0] obs_head_access,
-  output logic [        2:0] obs_tail_access,
-  output logic [        4:0] obs_link_access
+  output logic               obs_splice_valid,
+  output logic [QUEUE_W-1:0] obs_splice_queue,
+  output logic [        3:0] obs_head_access,
+  output logic [        3:0] obs_tail_access,
+  output logic [        5:0] obs_link_access
 );
 
   localparam int LINK_W = CELL_W + TS_W + INFO_W;
@@ -93,6 +102,13 @@ module mps_vbm_list
   logic                retire_valid;
   logic  [ CELL_W-1:0] retire_cell;
 
+  logic                splice_valid;
+  logic  [QUEUE_W-1:0] splice_queue;
+  logic  [ CELL_W-1:0] splice_head;
+  logic  [ CELL_W-1:0] splice_tail;
+
+  logic  [NUM_QUEUES-1:0][COUNT_W-1:0] queue_length;
+
   logic  [ CELL_W-1:0] head_rdata;
   logic  [ CELL_W-1:0] tail_rdata;
   link_t               link_rdata;
@@ -112,6 +128,9 @@ module mps_vbm_list
   logic                link_write_retire;
   logic                link_read_pop;
   logic                link_read_peek;
+  logic                head_read_splice;
+  logic                tail_read_splice;
+  logic                link_write_splice;
 
   assign head_read_deq = (phase == PHASE_HEAD_READ) && deq_valid;
   assign head_write_deq = (phase == PHASE_APPEND) && deq_valid && !deq_single;
@@ -125,11 +144,19 @@ module mps_vbm_list
   assign link_read_pop     = (phase == PHASE_REFILL) && !next_valid && (high_water == CELL_COUNT)
                              && (free_length != '0);
   assign link_read_peek = (phase == PHASE_POP) && peek_valid;
+  assign head_read_splice = (phase == PHASE_RETIRE) && splice_valid;
+  assign tail_read_splice = (phase == PHASE_RETIRE) && splice_valid;
+  assign link_write_splice = (phase == PHASE_HEAD_READ) && splice_valid;
 
-  assign obs_head_access = {head_write_enq, head_write_deq, head_read_deq};
-  assign obs_tail_access = {tail_write_enq, tail_read_enq, tail_read_deq};
+  assign obs_head_access = {head_read_splice, head_write_enq, head_write_deq, head_read_deq};
+  assign obs_tail_access = {tail_read_splice, tail_write_enq, tail_read_enq, tail_read_deq};
   assign obs_link_access = {
-    link_read_peek, link_read_pop, link_write_retire, link_write_enq, link_read_deq
+    link_write_splice,
+    link_read_peek,
+    link_read_pop,
+    link_write_retire,
+    link_write_enq,
+    link_read_deq
   };
 
   // --------------------------------------------------------------------------
@@ -140,9 +167,18 @@ module mps_vbm_list
   logic [QUEUE_W-1:0] head_addr;
   logic [ CELL_W-1:0] head_wdata;
 
-  assign head_en    = head_read_deq || head_write_deq || head_write_enq;
-  assign head_we    = head_write_deq || head_write_enq;
-  assign head_addr  = head_write_enq ? enq_queue : deq_queue;
+  assign head_en = head_read_deq || head_write_deq || head_write_enq || head_read_splice;
+  assign head_we = head_write_deq || head_write_enq;
+
+  always_comb begin
+    head_addr = deq_queue;
+    if (head_write_enq) begin
+      head_addr = enq_queue;
+    end else if (head_read_splice) begin
+      head_addr = splice_queue;
+    end
+  end
+
   assign head_wdata = head_write_enq ? enq_cell : deq_next;
 
   mps_ram_sp #(
@@ -164,9 +200,17 @@ module mps_vbm_list
   logic               tail_we;
   logic [QUEUE_W-1:0] tail_addr;
 
-  assign tail_en   = tail_read_deq || tail_read_enq || tail_write_enq;
-  assign tail_we   = tail_write_enq;
-  assign tail_addr = tail_read_deq ? deq_queue : enq_queue;
+  assign tail_en = tail_read_deq || tail_read_enq || tail_write_enq || tail_read_splice;
+  assign tail_we = tail_write_enq;
+
+  always_comb begin
+    tail_addr = enq_queue;
+    if (tail_read_deq) begin
+      tail_addr = deq_queue;
+    end else if (tail_read_splice) begin
+      tail_addr = splice_queue;
+    end
+  end
 
   mps_ram_sp #(
     .WIDTH(CELL_W),
@@ -189,8 +233,8 @@ module mps_vbm_list
   link_t              link_wdata;
 
   assign link_en = link_read_deq || link_write_enq || link_write_retire || link_read_pop
-                 || link_read_peek;
-  assign link_we = link_write_enq || link_write_retire;
+                 || link_read_peek || link_write_splice;
+  assign link_we = link_write_enq || link_write_retire || link_write_splice;
 
   always_comb begin
     link_addr  = free_head;
@@ -204,6 +248,9 @@ module mps_vbm_list
       link_wdata = '{next: free_head, ts: '0, info: '0};
     end else if (link_read_peek) begin
       link_addr = peek_cell;
+    end else if (link_write_splice) begin
+      link_addr  = splice_tail;
+      link_wdata = '{next: free_head, ts: '0, info: '0};
     end
   end
 
@@ -284,7 +331,8 @@ module mps_vbm_list
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nonempty <= '0;
+      nonempty     <= '0;
+      queue_length <= '0;
     end else if (phase == PHASE_UPDATE) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (deq_valid && (deq_queue == QUEUE_W'(q)) && deq_single) begin
@@ -293,7 +341,13 @@ module mps_vbm_list
         if (enq_active && (enq_queue == QUEUE_W'(q)) && enq_finds_empty) begin
           nonempty[q] <= 1'b1;
         end
+        queue_length[q] <= queue_length[q]
+                           + COUNT_W'(enq_active && (enq_queue == QUEUE_W'(q)))
+                           - COUNT_W'(deq_valid && (deq_queue == QUEUE_W'(q)));
       end
+    end else if ((phase == PHASE_RETIRE) && splice_valid) begin
+      nonempty[splice_queue]     <= 1'b0;
+      queue_length[splice_queue] <= '0;
     end
   end
 
@@ -309,6 +363,50 @@ module mps_vbm_list
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Splice
+  // --------------------------------------------------------------------------
+  // The lowest nonempty queue of the mask is taken in phase 4, once both list
+  // operations of the slot are written. Its head and tail are read in phase
+  // 5, when its flag clears, and its tail is linked to the free head in phase
+  // 0 of the next slot, the first cycle in which the link RAM is idle.
+  always_comb begin
+    splice_found = 1'b0;
+    splice_pick  = '0;
+    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+      if (nonempty[q] && flush_mask[q]) begin
+        splice_found = 1'b1;
+        splice_pick  = QUEUE_W'(q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      splice_valid  <= 1'b0;
+      splice_queue  <= '0;
+      splice_length <= '0;
+      splice_head   <= '0;
+      splice_tail   <= '0;
+    end else begin
+      if (phase == PHASE_HEAD_FILL) begin
+        splice_valid  <= splice_found;
+        splice_queue  <= splice_pick;
+        splice_length <= queue_length[splice_pick];
+      end
+      if ((phase == PHASE_REFILL) && splice_valid) begin
+        splice_head <= head_rdata;
+        splice_tail <= tail_rdata;
+      end
+      if (link_write_splice) begin
+        splice_valid <= 1'b0;
+      end
+    end
+  end
+
+  assign splice_busy = splice_valid;
+  assign splice_land = link_write_splice;
 
   // --------------------------------------------------------------------------
   // Free list
@@ -331,6 +429,11 @@ module mps_vbm_list
       if (link_write_retire) begin
         free_head   <= retire_cell;
         free_length <= free_length + COUNT_W'(1);
+      end
+
+      if (link_write_splice) begin
+        free_head   <= splice_head;
+        free_length <= free_length + splice_length;
       end
 
       pop_list <= link_read_pop;
@@ -366,5 +469,7 @@ module mps_vbm_list
   assign obs_free_head    = free_head;
   assign obs_high_water   = high_water;
   assign obs_pop_list     = pop_list;
+  assign obs_splice_valid = splice_valid;
+  assign obs_splice_queue = splice_queue;
 
 endmodule
