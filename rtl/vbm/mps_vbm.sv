@@ -253,6 +253,12 @@ module mps_vbm
   // --------------------------------------------------------------------------
   // The port state is sampled with the cell handshake, so a slot either
   // enqueues to an edge or flushes it, never both.
+  logic [NUM_QUEUES-1:0]                  flush_mask;
+  logic                                   splice_found;
+  logic [   QUEUE_W-1:0]                  splice_pick;
+  logic                                   splice_busy;
+  logic                                   splice_land;
+  logic [   COUNT_W-1:0]                  splice_length;
   logic                                   input_flush;
   logic [ NUM_PORTS-1:0]                  output_flush;
   logic [ NUM_PORTS-1:0]                  edge_flush;
@@ -403,12 +409,6 @@ module mps_vbm
   logic [ CELL_W-1:0] peek_next;
   logic [   TS_W-1:0] peek_ts;
   logic [  GROUP_W:0] peek_info;
-  logic [NUM_QUEUES-1:0] flush_mask;
-  logic                  splice_found;
-  logic [   QUEUE_W-1:0] splice_pick;
-  logic                  splice_busy;
-  logic                  splice_land;
-  logic [   COUNT_W-1:0] splice_length;
 
   // List and store observation, read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
