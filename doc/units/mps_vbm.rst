@@ -39,6 +39,8 @@ Tail RAM                  queues x log2(cells)     68 x 9       260 x 10
 Link RAM                  cells x (log2(cells)+23) 512 x 32     1,024 x 33
 Even and odd banks, each  4 cells x 256 bits       2,048 x 256  4,096 x 256
 Queue flags (flops)       queues                   68           260
+Queue lengths (flops)     queues x (log2(cells)+1) 68 x 10      260 x 11
+Flush state (flops)       N x 5                    16 x 5       64 x 5
 Head stamps (flops)       queues x 16              68 x 16      260 x 16
 Class state (flops)       N x (2 + 4)              16 x 6       64 x 6
 Multicast window (flops)  4 x 3 x (log2(cells)+23) 12 x 32      12 x 33
@@ -60,13 +62,14 @@ Port        Interface                  Use
 ``clk``     wire                       Clock
 ``rst_n``   wire                       Synchronous reset, active low
 ``slot``    ``mps_slot_if.unit``       Phase and slot counter
-``cfg``     ``mps_cfg_if.unit``        Class weights and group table
-``port_id`` ``[log2(N)-1:0]``          Input number, read by the checker only
+``cfg``     ``mps_cfg_if.unit``        Class weights, group table, ACTIVE bits
+``port_id`` ``[log2(N)-1:0]``          Input number, selects the input ACTIVE bit
 ``cell``    ``mps_cell_if.vbm``        Cells from the ingress
 ``qevt``    ``mps_qevt_if.vbm``        Enqueue and dequeue events
 ``grant``   ``mps_grant_if.vbm``       Grants from the fill
 ``mchead``  ``mps_mchead_if.vbm``      Current and next multicast heads
 ``stat``    ``mps_stat_if.vbm``        Enqueue pulse and held-cell level
+``port``    ``mps_port_if.vbm``        Disable sequence status
 ``lane``    ``mps_lane_if.src``        Cell beats toward the crossbar
 =========== ========================== =========================================
 
@@ -79,7 +82,8 @@ declared as the escaped identifier ``\cell`` and connected as ``.\cell (...)``.
 2.1 Enqueue
 -----------
 
-``cell.ready`` is high in phase 0 when a preallocated free cell is held. On a
+``cell.ready`` is high in phase 0 when a preallocated free cell is held, and
+always while the input is inactive (section 5.3). On a
 transfer, the queue index is taken from the header in phase 0 and the cell
 pointer from the preallocation register. The queue operation then runs in the
 same slot, as listed below.
@@ -225,11 +229,13 @@ lane beats and no multicast grant presents a dequeue event.
 2.7 Statistics
 --------------
 
-``stat.cell_enqueued`` pulses in phase 1 of every slot with a transfer,
-unicast or multicast. ``stat.cells_held`` counts a cell from the cycle after
-its transfer until its return to the free list in phase 5 of slot g + 2, so
-in phase 0 of slot s it equals the cells transferred before slot s less
-those freed by grants of slot s - 3 and earlier.
+``stat.cell_enqueued`` pulses in phase 1 of every slot with a transfer that
+is not discarded (section 5.3), unicast or multicast. ``stat.cells_held``
+counts a cell from the cycle after its transfer until its return to the free
+list in phase 5 of slot g + 2, so in phase 0 of slot s it equals the cells
+transferred before slot s less those freed by grants of slot s - 3 and
+earlier. A queue spliced in slot s leaves the count at the end of phase 0 of
+slot s + 1, all its cells at once.
 
 3. RAM Access Plan
 ==================
@@ -247,21 +253,28 @@ The list RAMs are accessed as follows.
 ===== ========================= ========================= ==================================
 Phase Head RAM                  Tail RAM                  Link RAM
 ===== ========================= ========================= ==================================
-0     read head(dequeue queue)  read tail(dequeue queue)
+0     read head(dequeue queue)  read tail(dequeue queue)  write link(spliced tail) = free head
 1                               read tail(enqueue queue)  read link(dequeue head)
 2
 3     write head(dequeue queue) write tail(enqueue queue) write link(old tail) = (cell, stamp)
 4     write head(enqueue queue)
-5                                                         write link(retired cell) = free head
+5     read head(spliced queue)  read tail(spliced queue)  write link(retired cell) = free head
 6                                                         read link(free head) for the pop
 7                                                         read link(second window entry)
 ===== ========================= ========================= ==================================
 
 The link word written in phase 3 holds the new cell's pointer, stamp, group
 and cont bit. The dequeue in phases 0 to 3 serves a unicast grant, a
-multicast grant with free set or a release, never two of them. The head RAM
-has at most three accesses per slot, the tail RAM three and the link RAM
-five.
+multicast grant with free set or a release, never two of them. The splice
+link write in phase 0 belongs to the queue read in phase 5 of the previous
+slot. The head RAM has at most four accesses per slot, the tail RAM four and
+the link RAM six.
+
+One splice is made per slot. The link RAM is still idle in phases 2 and 4,
+and the head and tail RAMs in phases 6 and 7, so two more splices would fit
+with reads in phases 6 and 7 and link writes in phases 2 and 4. They are not
+used, because one flush event per slot is presented and a second splice
+would only shorten the sequence.
 
 3.2 Cell banks
 --------------
@@ -305,15 +318,103 @@ to the ingress in slot g + 3 after the grant of slot g that freed it, and
 are held, counting every transfer before slot s and releasing the cells of
 grants of slot s - 3 and earlier.
 
-A whole queue can be spliced onto the free list in constant time by writing
-link(tail) = free head and moving the free head to the queue head. The
-splice is not built in this release, because flushing is not. The link RAM is
-idle in phases 0 and 2, so the splice fits without a change of the plan.
+A whole queue is spliced onto the free list in constant time by writing
+link(tail) = free head, moving the free head to the queue head and adding
+the queue length to the free count (section 5.1).
 
-5. Verification
+5. Port Disable
 ===============
 
-5.1 Assertions
+5.1 Splice and flush events
+---------------------------
+
+The ACTIVE bits of the input and of every output are sampled in phase 0 of
+every slot, together with the cell handshake. A unicast queue 4j + c is
+flushed in a slot when input i or output j was inactive at that sample, and
+a multicast queue when input i was. In phase 4 the lowest nonempty flushed
+queue is taken, on the flags after the enqueue and dequeue of the slot. Its
+head and tail are read and its flag and length cleared in phase 5, so the
+class pick of phase 7 finds it empty. Its tail is linked to the free head in
+phase 0 of the next slot. An input with every queue occupied is therefore
+flushed in at most 4N + 4 slots.
+
+An edge owes a flush event from the slot of its first splice until its four
+class queues are empty, which a grant in flight can also bring about. In
+phase 4 the lowest edge that owes an event and has no cell left after the
+splice of the slot is chosen, and its event is presented in phase 6 of the
+same slot. An edge that held no cell when its port became inactive gets no
+flush event, because its occupancy in the ledger is already zero.
+
+5.2 Flush meeting an enqueue or a dequeue
+-----------------------------------------
+
+The splice acts on the queues after the enqueue and dequeue of its slot, as
+the following table gives.
+
+=================================================== ============================================
+Meeting in one slot                                 Outcome
+=================================================== ============================================
+Cell enqueued to the queue taken by the splice      Flushed with the queue. Its enqueue event is
+                                                    presented, and the flush event of the edge
+                                                    clears the occupancy after it.
+Dequeue of the queue by a grant of the slot before  The cell is read and driven on the lane as
+                                                    usual, and the dequeue event is not null.
+Grant of the slot to an edge spliced in that slot   The class pick finds the queue empty. Another
+                                                    nonempty class of the edge is served,
+                                                    otherwise a null cell and a null dequeue
+                                                    event follow.
+Multicast or release grant to a head whose queue    A multicast grant drives a null cell, a
+is already spliced                                  release drives nothing, and neither frees a
+                                                    cell.
+=================================================== ============================================
+
+The enqueue and dequeue events of a slot describe the queues before its
+splice, so their head stamps can name a queue that the flush event of the
+same slot empties.
+
+5.3 Discarded cells
+-------------------
+
+A cell handed over while input i is inactive, or a unicast cell to an
+inactive output, is taken and discarded with the port state of the same
+phase 0. The preallocated cell stays in its register, so nothing is written
+and the cell is never held. A discarded cell presents no enqueue event,
+gives no ``stat.cell_enqueued`` pulse and does not count in
+``stat.cells_held``. Multicast cells are discarded only for an inactive
+input, because the fill drops an inactive output from the residuals.
+
+5.4 Input drain and termination
+-------------------------------
+
+While the input is inactive the multicast heads are updated to invalid at
+every phase 6 and the multicast window is emptied. Let s be the first slot
+whose phase 6 sees the input inactive, which is the first ledger update that
+sees it. Grants can arrive up to phase 6 of slot s + 1, and their lane
+cells end in phase 7 of slot s + 3. The last beat reaches every egress in
+phase 1 of slot s + 4 and is written by phase 2.
+
+``term_request`` is pulsed in phase 1 of the first slot, from s + 5 on,
+whose phase 0 finds every queue empty, no flush event owed and no splice in
+flight. ``vbm_flushed`` is high from the next cycle while the input stays
+inactive, so the registers never see it without the request. Everything of
+the sequence is cleared in the first cycle in which the input is active.
+
+5.5 Output flush status
+-----------------------
+
+The flush of output j is done at the end of phase 6 of a slot that sampled
+output j inactive and found its edge empty with no flush event owed after
+the splice. ``output_flushing`` is the OR over the outputs that were inactive
+in the cycle before and whose flush is not done. It is therefore high from
+the cycle after an output becomes inactive, even when the edge is empty, and
+low again at the latest in phase 7 of the slot after the last flush event of
+the edge. An output that is active again clears its done state, so a later
+disable starts a new flush.
+
+6. Verification
+===============
+
+6.1 Assertions
 --------------
 
 The checker ``mps_vbm_chk`` holds the following concurrent assertions.
@@ -323,7 +424,8 @@ Assertion       Property
 =============== =====================================================================
 a_*_port        At most one access per cycle on each list RAM and bank
 a_slot_accesses At most eight accesses per slot on each list RAM and bank
-a_count         Free cells, preallocated, retiring and queued cells add up to the size
+a_count         Free cells, preallocated, retiring, spliced and queued cells add up to
+                the size
 a_ownership     Each cell is unused, free, held or queued, and moves only between
                 allowed states
 a_order         A followed cell leaves its queue after exactly the cells ahead of it
@@ -343,10 +445,13 @@ a_cells_held    The held-cell level matches the free list and the mark
 a_link_word     The link word of a tagged cell's predecessor names the tagged cell
                 with its group and cont bit while the predecessor is queued
 a_enq_phase     Events only in phase 6
+a_flush_*       Flush events only in phase 6, for an edge of an inactive port,
+                and with the four queues of the edge empty
+a_splice_*      A splice takes a nonempty queue with its whole length
 a_lane_*        Every lane cell has exactly eight beats, sop on the first
 =============== =====================================================================
 
-5.2 Proof
+6.2 Proof
 ---------
 
 The list core ``mps_vbm_list`` is proved in a harness that replaces the class
@@ -354,22 +459,27 @@ pick by a free choice among nonempty queues, made in phase 7 as the pick is,
 and tags a freely chosen enqueued cell. Multicast and release grants use the
 same dequeue and return steps, so the free choice covers them. The window
 peek is driven freely in phase 7 with any cell. The harness holds the slot
-counter at zero, because no proved property reads the stamps. The
-properties are cell conservation, ownership, the order of the tagged cell,
-the queue flags, a single access per RAM port and cycle, and the link word
-of the tagged cell's predecessor, which names the tagged cell with its group
-and cont bit until the predecessor leaves its queue. The proof is bounded, with the depths
-below in cycles (eight per slot).
+counter at zero, because no proved property reads the stamps. The flush
+mask is driven freely in every cycle, so any queue can be spliced in any
+slot, also one with an enqueue or dequeue in that slot. The properties are
+cell conservation, ownership, the order of the tagged cell, the queue flags,
+a single access per RAM port and cycle, and the link word of the tagged
+cell's predecessor, which names the tagged cell with its group and cont bit
+until the predecessor leaves its queue. A splice turns exactly the queued
+cells of its queue into free cells, so a free list that hands out a cell of
+another queue, or a count that differs, fails ownership or conservation.
+The proof is bounded, with the depths below in cycles (eight per slot).
 
 ============ ======= ======= ======= ====================================
 Task         Queues  Cells   Depth   Purpose
 ============ ======= ======= ======= ====================================
 ``cells4``   4       4       56      Free list reuse within the bound
 ``cells16``  20      16      40      Queue count of four ports
-``cover4``   4       4       56      Reuse, ordered dequeue and peek reached
+``cover4``   4       4       56      Reuse, reuse after a splice, ordered dequeue
+                                     and peek reached
 ============ ======= ======= ======= ====================================
 
-5.3 Testbench
+6.3 Testbench
 -------------
 
 The testbench ``tb_vbm`` runs the unit at 16 ports with 512 cells and at 64
@@ -399,3 +509,23 @@ Run                  Traffic
 
 The stream and sustained runs also require a valid current head in every
 phase 6 of the run, so a head is available in every slot.
+
+The disable runs below drive the ACTIVE bits at random cycles. The reference
+applies the splice rule of section 5.1 to its own queues in every phase 6,
+after checking the enqueue and dequeue events and before the grant, and
+checks the flush events, the discards, ``output_flushing``, the phase of
+``term_request`` and ``vbm_flushed`` in every cycle. An output or input is
+made active again only after its flush or termination is done. Grants reach
+an inactive port up to phase 6 of the slot after the ledger sees it, and a
+share of them names an inactive edge.
+
+======================== ================================================================
+Run                      Traffic
+======================== ================================================================
+``out_disable_s17``      Unicast, single outputs disabled and enabled again
+``out_many_s18``         Fill and drain with many outputs inactive at once
+``in_disable_s19``       Unicast, the input disabled and enabled again
+``in_mc_disable_s20``    Mostly multicast with input disables, null multicast grants
+``in_out_disable_s21``   Fill and drain, input and output disables and multicast mixed
+``large_disable_s22``    Input and output disables at 64 ports and 1,024 cells
+======================== ================================================================

@@ -19,7 +19,8 @@ module vbm_list_formal
   input logic               peek_request,
   input logic [ CELL_W-1:0] peek_request_cell,
   input logic               deq_request,
-  input logic [QUEUE_W-1:0] deq_request_queue
+  input logic [QUEUE_W-1:0] deq_request_queue,
+  input logic [NUM_QUEUES-1:0] flush_request
 );
 
   localparam logic [COUNT_W-1:0] CELL_COUNT = COUNT_W'(NUM_CELLS);
@@ -67,9 +68,18 @@ module vbm_list_formal
   logic [CELL_W-1:0]               free_head;
   logic [COUNT_W-1:0]              high_water;
   logic                            pop_list;
-  logic [2:0]                      head_access;
-  logic [2:0]                      tail_access;
-  logic [4:0]                      link_access;
+  logic [3:0]                      head_access;
+  logic [3:0]                      tail_access;
+  logic [5:0]                      link_access;
+  logic                            splice_valid;
+  logic [QUEUE_W-1:0]              splice_queue;
+  logic [COUNT_W-1:0]              splice_length;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            splice_found;
+  logic [QUEUE_W-1:0]              splice_pick;
+  logic                            splice_busy;
+  logic                            splice_land;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                            peek_valid;
   logic [CELL_W-1:0]               peek_next;
   logic [INFO_W-1:0]               peek_info;
@@ -113,6 +123,12 @@ module vbm_list_formal
     .deq_cell         (deq_cell),
     .nonempty         (nonempty),
     .head_ts          (head_ts),
+    .flush_mask       (flush_request),
+    .splice_found     (splice_found),
+    .splice_pick      (splice_pick),
+    .splice_busy      (splice_busy),
+    .splice_land      (splice_land),
+    .splice_length    (splice_length),
     .peek_valid       (peek_valid),
     .peek_cell        (peek_request_cell),
     .peek_next        (peek_next),
@@ -128,6 +144,8 @@ module vbm_list_formal
     .obs_free_head    (free_head),
     .obs_high_water   (high_water),
     .obs_pop_list     (pop_list),
+    .obs_splice_valid (splice_valid),
+    .obs_splice_queue (splice_queue),
     .obs_head_access  (head_access),
     .obs_tail_access  (tail_access),
     .obs_link_access  (link_access)
@@ -145,6 +163,10 @@ module vbm_list_formal
   logic [COUNT_W+2:0]                 total;
   logic [NUM_QUEUES-1:0]              length_nonzero;
   logic                               ownership_ok;
+  logic [NUM_CELLS-1:0][QUEUE_W-1:0]  cell_queue = '0;
+  logic                               splice_update;
+  logic                               splice_moving;
+  logic                               spliced_once = 1'b0;
 
   initial begin
     for (int c = 0; c < NUM_CELLS; c++) begin
@@ -156,9 +178,15 @@ module vbm_list_formal
   assign deq_update    = (phase == 3'd2) && deq_valid;
   assign refill_unused = (phase == 3'd6) && !alloc_ready && (high_water != CELL_COUNT);
 
+  // A spliced queue leaves its list in phase 5 and joins the free list in
+  // phase 0 of the next slot.
+  assign splice_update = (phase == 3'd5) && splice_valid;
+  assign splice_moving = splice_valid && ((phase == 3'd6) || (phase == 3'd7) || (phase == 3'd0));
+
   assign total = (COUNT_W+3)'(queued) + (COUNT_W+3)'(free_length)
                + (COUNT_W+3)'(CELL_COUNT - high_water) + (COUNT_W+3)'(alloc_ready)
-               + (COUNT_W+3)'(retire_valid) + (COUNT_W+3)'(deq_pending);
+               + (COUNT_W+3)'(retire_valid) + (COUNT_W+3)'(deq_pending)
+               + (splice_moving ? (COUNT_W+3)'(splice_length) : '0);
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -170,20 +198,32 @@ module vbm_list_formal
     if (enq_update && (state[enq_cell] != CELL_HELD)) ownership_ok = 1'b0;
     if (deq_update && (state[deq_cell] != CELL_QUEUED)) ownership_ok = 1'b0;
     if ((phase == 3'd5) && retire_valid && (state[retire_cell] != CELL_HELD)) ownership_ok = 1'b0;
+    if (splice_update && ((splice_length != length[splice_queue]) || (splice_length == '0))) begin
+      ownership_ok = 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      queued <= queued + COUNT_W'(alloc_take) - COUNT_W'(deq_update);
+      queued <= queued + COUNT_W'(alloc_take) - COUNT_W'(deq_update)
+                - (splice_update ? length[splice_queue] : '0);
       for (int q = 0; q < NUM_QUEUES; q++) begin
         length[q] <= length[q] + COUNT_W'(enq_update && (enq_queue == QUEUE_W'(q)))
                                - COUNT_W'(deq_update && (deq_queue == QUEUE_W'(q)));
+        if (splice_update && (splice_queue == QUEUE_W'(q))) length[q] <= '0;
       end
       if (refill_unused) state[high_water[CELL_W-1:0]] <= CELL_HELD;
       if ((phase == 3'd7) && pop_list) state[free_head] <= CELL_HELD;
       if (deq_update) state[deq_cell] <= CELL_HELD;
       if (enq_update) state[enq_cell] <= CELL_QUEUED;
       if ((phase == 3'd5) && retire_valid) state[retire_cell] <= CELL_FREE;
+      if (enq_update) cell_queue[enq_cell] <= enq_queue;
+      if (splice_update) begin
+        spliced_once <= 1'b1;
+        for (int c = 0; c < NUM_CELLS; c++) begin
+          if ((state[c] == CELL_QUEUED) && (cell_queue[c] == splice_queue)) state[c] <= CELL_FREE;
+        end
+      end
     end
   end
 
@@ -225,6 +265,9 @@ module vbm_list_formal
         end else begin
           tag_ahead <= tag_ahead - COUNT_W'(1);
         end
+      end
+      if (tag_active && splice_update && (splice_queue == tag_queue)) begin
+        tag_active <= 1'b0;
       end
       if (!tag_active && enq_update && tag_request) begin
         tag_active <= 1'b1;
@@ -281,9 +324,9 @@ module vbm_list_formal
       a_ownership : assert (ownership_ok);
       a_order     : assert (order_ok);
       a_nonempty  : assert (nonempty == length_nonzero);
-      a_head_port : assert ((head_access & (head_access - 3'd1)) == 3'd0);
-      a_tail_port : assert ((tail_access & (tail_access - 3'd1)) == 3'd0);
-      a_link_port : assert ((link_access & (link_access - 5'd1)) == 5'd0);
+      a_head_port : assert ((head_access & (head_access - 4'd1)) == 4'd0);
+      a_tail_port : assert ((tail_access & (tail_access - 4'd1)) == 4'd0);
+      a_link_port : assert ((link_access & (link_access - 6'd1)) == 6'd0);
       a_link_word : assert (link_ok);
     end
   end
@@ -292,6 +335,8 @@ module vbm_list_formal
   always @(posedge clk) begin
     if (rst_n) begin
       c_reuse : cover ((phase == 3'd7) && pop_list);
+      c_splice_reuse : cover ((phase == 3'd7) && pop_list && spliced_once
+                              && (high_water == CELL_COUNT));
       c_link  : cover (peek_check);
       c_order : cover (tag_active && deq_update && (deq_queue == tag_queue) && (tag_ahead == '0)
                        && (enq_ahead != '0));
