@@ -89,33 +89,33 @@ module mps_vbm
   // --------------------------------------------------------------------------
   // Only the routing fields of the header are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  cell_header_t               header;
+  cell_header_t                 header;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       alloc_ready;
-  logic         [ CELL_W-1:0] alloc_cell;
-  logic                       accept;
-  logic                       arrival_multicast;
-  logic         [QUEUE_W-1:0] arrival_queue;
-  logic         [GROUP_W-1:0] arrival_group;
-  logic         [  GROUP_W:0] arrival_info;
+  logic                         alloc_ready;
+  logic         [   CELL_W-1:0] alloc_cell;
+  logic                         accept;
+  logic                         arrival_multicast;
+  logic         [  QUEUE_W-1:0] arrival_queue;
+  logic         [  GROUP_W-1:0] arrival_group;
+  logic         [    GROUP_W:0] arrival_info;
 
-  logic                       input_gone;
+  logic                         input_gone;
   logic         [NUM_PORTS-1:0] output_gone;
-  logic                       discard;
-  logic                       take;
+  logic                         discard;
+  logic                         take;
 
-  assign input_gone        = !cfg.input_enable[port_id];
-  assign output_gone       = ~cfg.output_enable;
-  assign header            = cell_header_t'(cell_in.data[HEADER_W-1:0]);
-  assign cell_in.ready     = (phase == PHASE_CELL_START) && (alloc_ready || input_gone);
-  assign accept            = cell_in.valid && cell_in.ready;
+  assign input_gone = !cfg.input_enable[port_id];
+  assign output_gone = ~cfg.output_enable;
+  assign header = cell_header_t'(cell_in.data[HEADER_W-1:0]);
+  assign cell_in.ready = (phase == PHASE_CELL_START) && (alloc_ready || input_gone);
+  assign accept = cell_in.valid && cell_in.ready;
   assign arrival_multicast = (header.cell_type == CELL_MULTICAST);
+  assign arrival_group = header.dest[GROUP_W-1:0];
+  assign arrival_info = {header.cont, arrival_group};
 
   // A discarded cell keeps the preallocated cell, so nothing is written.
   assign discard = input_gone || (!arrival_multicast && output_gone[header.dest[PORT_W-1:0]]);
-  assign take    = accept && !discard;
-  assign arrival_group     = header.dest[GROUP_W-1:0];
-  assign arrival_info      = {header.cont, arrival_group};
+  assign take = accept && !discard;
 
   // Multicast cells map to the class queues above the unicast range.
   always_comb begin
@@ -322,8 +322,7 @@ module mps_vbm
     end
 
     for (int j = 0; j < NUM_PORTS; j++) begin
-      owed_next[j] = (owed[j] || splice_hit[j])
-                     && !(event_found && (event_output == PORT_W'(j)));
+      owed_next[j]  = (owed[j] || splice_hit[j]) && !(event_found && (event_output == PORT_W'(j)));
       clean_next[j] = (edge_left[j] == '0) && !owed_next[j];
     end
   end
@@ -758,8 +757,8 @@ module mps_vbm
       qevt.flush_valid <= 1'b0;
       qevt.flush_output <= '0;
     end else begin
-      qevt.enq_valid <= (phase == PHASE_EVENT_LOAD) && enq_slot;
-      qevt.deq_valid <= (phase == PHASE_EVENT_LOAD) && pick_valid;
+      qevt.enq_valid   <= (phase == PHASE_EVENT_LOAD) && enq_slot;
+      qevt.deq_valid   <= (phase == PHASE_EVENT_LOAD) && pick_valid;
       qevt.flush_valid <= (phase == PHASE_EVENT_LOAD) && flush_event_valid;
       if (phase == PHASE_EVENT_LOAD) begin
         qevt.flush_output <= flush_event_output;

@@ -19,16 +19,16 @@ module mps_vbm_chk
   input logic [PHASE_W-1:0] phase,
   input logic [ PORT_W-1:0] port_id,
 
-  input logic                       cell_valid,
-  input logic                       cell_ready,
-  input logic        [HEADER_W-1:0] cell_header,
-  input logic                       accept,
-  input logic                       take,
-  input logic                       input_active,
+  input logic                        cell_valid,
+  input logic                        cell_ready,
+  input logic        [ HEADER_W-1:0] cell_header,
+  input logic                        accept,
+  input logic                        take,
+  input logic                        input_active,
   input logic        [NUM_PORTS-1:0] output_active,
-  input logic                       input_flush,
-  input grant_kind_e                grant_kind,
-  input logic                       grant_free,
+  input logic                        input_flush,
+  input grant_kind_e                 grant_kind,
+  input logic                        grant_free,
 
   input logic enq_event,
   input logic deq_event,
@@ -144,9 +144,9 @@ module mps_vbm_chk
   // --------------------------------------------------------------------------
   // Shadow cell ownership
   // --------------------------------------------------------------------------
-  cell_state_e                state      [NUM_CELLS];
-  logic        [QUEUE_W-1:0]  cell_queue [NUM_CELLS];
-  logic                       ownership_ok;
+  cell_state_e               state        [NUM_CELLS];
+  logic        [QUEUE_W-1:0] cell_queue   [NUM_CELLS];
+  logic                      ownership_ok;
 
   always_comb begin
     ownership_ok = 1'b1;

@@ -82,55 +82,55 @@ module mps_vbm_list
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  logic                next_valid;
-  logic  [ CELL_W-1:0] next_cell;
-  logic  [COUNT_W-1:0] high_water;
-  logic  [ CELL_W-1:0] free_head;
-  logic  [COUNT_W-1:0] free_length;
-  logic                pop_list;
+  logic                                next_valid;
+  logic  [    CELL_W-1:0]              next_cell;
+  logic  [   COUNT_W-1:0]              high_water;
+  logic  [    CELL_W-1:0]              free_head;
+  logic  [   COUNT_W-1:0]              free_length;
+  logic                                pop_list;
 
-  logic                enq_active;
-  logic  [QUEUE_W-1:0] enq_queue;
-  logic  [ CELL_W-1:0] enq_cell;
-  logic  [ INFO_W-1:0] enq_info;
-  logic                enq_empty;
-  logic  [ CELL_W-1:0] enq_tail;
+  logic                                enq_active;
+  logic  [   QUEUE_W-1:0]              enq_queue;
+  logic  [    CELL_W-1:0]              enq_cell;
+  logic  [    INFO_W-1:0]              enq_info;
+  logic                                enq_empty;
+  logic  [    CELL_W-1:0]              enq_tail;
 
-  logic                deq_single;
-  logic  [ CELL_W-1:0] deq_next;
-  logic                deq_pending;
-  logic                retire_valid;
-  logic  [ CELL_W-1:0] retire_cell;
+  logic                                deq_single;
+  logic  [    CELL_W-1:0]              deq_next;
+  logic                                deq_pending;
+  logic                                retire_valid;
+  logic  [    CELL_W-1:0]              retire_cell;
 
-  logic                splice_valid;
-  logic  [QUEUE_W-1:0] splice_queue;
-  logic  [ CELL_W-1:0] splice_head;
-  logic  [ CELL_W-1:0] splice_tail;
+  logic                                splice_valid;
+  logic  [   QUEUE_W-1:0]              splice_queue;
+  logic  [    CELL_W-1:0]              splice_head;
+  logic  [    CELL_W-1:0]              splice_tail;
 
   logic  [NUM_QUEUES-1:0][COUNT_W-1:0] queue_length;
 
-  logic  [ CELL_W-1:0] head_rdata;
-  logic  [ CELL_W-1:0] tail_rdata;
-  link_t               link_rdata;
-  logic                enq_finds_empty;
+  logic  [    CELL_W-1:0]              head_rdata;
+  logic  [    CELL_W-1:0]              tail_rdata;
+  link_t                               link_rdata;
+  logic                                enq_finds_empty;
 
   // --------------------------------------------------------------------------
   // Access plan
   // --------------------------------------------------------------------------
-  logic                head_read_deq;
-  logic                head_write_deq;
-  logic                head_write_enq;
-  logic                tail_read_deq;
-  logic                tail_read_enq;
-  logic                tail_write_enq;
-  logic                link_read_deq;
-  logic                link_write_enq;
-  logic                link_write_retire;
-  logic                link_read_pop;
-  logic                link_read_peek;
-  logic                head_read_splice;
-  logic                tail_read_splice;
-  logic                link_write_splice;
+  logic                                head_read_deq;
+  logic                                head_write_deq;
+  logic                                head_write_enq;
+  logic                                tail_read_deq;
+  logic                                tail_read_enq;
+  logic                                tail_write_enq;
+  logic                                link_read_deq;
+  logic                                link_write_enq;
+  logic                                link_write_retire;
+  logic                                link_read_pop;
+  logic                                link_read_peek;
+  logic                                head_read_splice;
+  logic                                tail_read_splice;
+  logic                                link_write_splice;
 
   assign head_read_deq = (phase == PHASE_HEAD_READ) && deq_valid;
   assign head_write_deq = (phase == PHASE_APPEND) && deq_valid && !deq_single;
