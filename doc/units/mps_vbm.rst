@@ -348,15 +348,19 @@ flush event, because its occupancy in the ledger is already zero.
 5.2 Flush meeting an enqueue or a dequeue
 -----------------------------------------
 
-The splice acts on the queues after the enqueue and dequeue of its slot, as
-the following table gives.
+The splice acts on the queues after the enqueue and dequeue of its slot. An
+enqueue and a splice of one queue never share a slot, because both take the
+port state of the same phase 0. The outcomes are given in the following
+table.
 
 =================================================== ============================================
-Meeting in one slot                                 Outcome
+Meeting                                             Outcome
 =================================================== ============================================
-Cell enqueued to the queue taken by the splice      Flushed with the queue. Its enqueue event is
-                                                    presented, and the flush event of the edge
-                                                    clears the occupancy after it.
+Port made inactive after phase 0 of a slot with a   The cell is enqueued and its enqueue event
+cell for one of its queues                          presented. It is flushed with its queue in a
+                                                    later slot.
+Port inactive at phase 0 of a slot with a cell for  The cell is discarded (section 5.3).
+one of its queues
 Dequeue of the queue by a grant of the slot before  The cell is read and driven on the lane as
                                                     usual, and the dequeue event is not null.
 Grant of the slot to an edge spliced in that slot   The class pick finds the queue empty. Another

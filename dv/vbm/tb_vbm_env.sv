@@ -167,6 +167,14 @@ module tb_vbm_env
   int           output_disables;
   int           null_mc_grants;
   int           window_grants;
+  int           enqueue_meets;
+  int           dequeue_meets;
+  int           last_deq_slot;
+  int           last_enq_slot;
+  int           last_enq_output;
+  int           last_enq_class;
+  int           last_deq_output;
+  int           last_deq_class;
 
   // --------------------------------------------------------------------------
   // Cell content
@@ -433,6 +441,16 @@ module tb_vbm_env
         return_slots.push_back(slot_index + SPLICE_DELAY);
         flushed++;
       end
+      // A queue that took a cell in the slot before, when its port was
+      // still active at the handshake
+      if ((pick_output >= 0) && (last_enq_slot == slot_index - 1)
+          && (last_enq_output == pick_output) && (last_enq_class == pick_class_index)) begin
+        enqueue_meets++;
+      end
+      if ((pick_output >= 0) && (last_deq_slot == slot_index - 1)
+          && (last_deq_output == pick_output) && (last_deq_class == pick_class_index)) begin
+        dequeue_meets++;
+      end
       last_splice_slot = slot_index;
     end
   endfunction
@@ -553,6 +571,7 @@ module tb_vbm_env
       if (accepted_now && (input_flush || (!presented.multicast && output_flush[presented.dest])))
       begin
         discarded++;
+        transfer     = presented;
         accepted_now = 1'b0;
         presenting   = 1'b0;
       end
@@ -565,6 +584,9 @@ module tb_vbm_env
           mc_enqueued++;
         end else begin
           queues[presented.dest][presented.cls].push_back(presented);
+          last_enq_slot   = slot_index;
+          last_enq_output = presented.dest;
+          last_enq_class  = presented.cls;
         end
         transfer = presented;
         enq_expected_output = presented.dest;
@@ -720,6 +742,9 @@ module tb_vbm_env
         plan.valid   = 1'b1;
         plan.is_null = (c < 0);
         if (c >= 0) begin
+          last_deq_slot   = slot_index;
+          last_deq_output = j;
+          last_deq_class  = c;
           plan.entry = queues[j][c].pop_front();
           return_slots.push_back(slot_index + FREE_DELAY);
           dequeued++;
@@ -951,6 +976,8 @@ module tb_vbm_env
     if (!$value$plusargs("enable_pct=%d", enable_percent)) enable_percent = 2;
     if (!$value$plusargs("doomed_grant_pct=%d", doomed_grant_percent)) doomed_grant_percent = 0;
     input_seen_slot  = -1;
+    last_deq_slot    = -10;
+    last_enq_slot    = -10;
     last_splice_slot = -10;
     term_sent        = 1'b0;
     term_due         = 1'b0;
@@ -1034,9 +1061,9 @@ module tb_vbm_env
       check(term_requests != 0, "no termination request in a run with input disables");
     end
     if ((input_disable_permille != 0) || (output_disable_permille != 0)) begin
-      $display("[%0dx%0d] disable: %0d input and %0d output disables, %0d termination requests, %0d flush events, %0d cells flushed, %0d discarded, %0d grants to inactive ports, %0d null multicast grants",
+      $display("[%0dx%0d] disable: %0d input and %0d output disables, %0d termination requests, %0d flush events, %0d cells flushed, %0d discarded, %0d grants to inactive ports, %0d null multicast grants, %0d splices meeting an enqueue, %0d meeting a dequeue",
                NUM_PORTS, NUM_CELLS, input_disables, output_disables, term_requests, flush_events,
-               flushed, discarded, window_grants, null_mc_grants);
+               flushed, discarded, window_grants, null_mc_grants, enqueue_meets, dequeue_meets);
     end
     check(enqueue_pulses == enqueued,
           $sformatf("%0d enqueue pulses for %0d cells", enqueue_pulses, enqueued));
