@@ -411,8 +411,9 @@ output j inactive and found its edge empty with no flush event owed after
 the splice. ``output_flushing`` is the OR over the outputs that were inactive
 in the cycle before and whose flush is not done. It is therefore high from
 the cycle after an output becomes inactive, even when the edge is empty, and
-low again at the latest in phase 7 of the slot after the last flush event of
-the edge. An output that is active again clears its done state, so a later
+low from phase 7 of the slot that presents the last flush event of the edge,
+or of the first slot that samples the output inactive when the edge is
+empty. An output that is active again clears its done state, so a later
 disable starts a new flush.
 
 6. Verification
