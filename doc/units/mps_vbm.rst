@@ -464,9 +464,11 @@ pick by a free choice among nonempty queues, made in phase 7 as the pick is,
 and tags a freely chosen enqueued cell. Multicast and release grants use the
 same dequeue and return steps, so the free choice covers them. The window
 peek is driven freely in phase 7 with any cell. The harness holds the slot
-counter at zero, because no proved property reads the stamps. The flush
-mask is driven freely in every cycle, so any queue can be spliced in any
-slot, also one with an enqueue or dequeue in that slot. The properties are
+counter at zero, because no proved property reads the stamps. In the flush
+tasks the flush mask is driven freely in every cycle, so any queue can be
+spliced in any slot, also one with an enqueue or dequeue in that slot. The
+other bounded tasks hold the mask at zero and keep their depth. The
+properties are
 cell conservation, ownership, the order of the tagged cell, the queue flags,
 a single access per RAM port and cycle, and the link word of the tagged
 cell's predecessor, which names the tagged cell with its group and cont bit
@@ -480,6 +482,8 @@ Task         Queues  Cells   Depth   Purpose
 ============ ======= ======= ======= ====================================
 ``cells4``   4       4       56      Free list reuse within the bound
 ``cells16``  20      16      40      Queue count of four ports
+``flush4``   4       4       48      Splices, and reuse of spliced cells
+``flush16``  20      16      32      Splices at the queue count of four ports
 ``cover4``   4       4       56      Reuse, reuse after a splice, ordered dequeue
                                      and peek reached
 ============ ======= ======= ======= ====================================

@@ -7,6 +7,7 @@ module vbm_list_formal
 #(
   parameter  int NUM_QUEUES = 20,
   parameter  int NUM_CELLS  = 16,
+  parameter  bit FLUSH      = 1'b1,
   localparam int QUEUE_W    = $clog2(NUM_QUEUES),
   localparam int CELL_W     = $clog2(NUM_CELLS),
   localparam int COUNT_W    = CELL_W + 1,
@@ -87,6 +88,11 @@ module vbm_list_formal
   logic [TS_W-1:0]                 peek_ts;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic [NUM_QUEUES-1:0] flush_mask;
+
+  // Splices are left out of the deep tasks, which keep their original depth.
+  assign flush_mask = FLUSH ? flush_request : '0;
+
   assign alloc_take = (phase == 3'd0) && take_request && alloc_ready
                       && (int'(take_queue) < NUM_QUEUES);
 
@@ -123,7 +129,7 @@ module vbm_list_formal
     .deq_cell         (deq_cell),
     .nonempty         (nonempty),
     .head_ts          (head_ts),
-    .flush_mask       (flush_request),
+    .flush_mask       (flush_mask),
     .splice_found     (splice_found),
     .splice_pick      (splice_pick),
     .splice_busy      (splice_busy),
@@ -166,7 +172,7 @@ module vbm_list_formal
   logic [NUM_CELLS-1:0][QUEUE_W-1:0]  cell_queue = '0;
   logic                               splice_update;
   logic                               splice_moving;
-  logic                               spliced_once = 1'b0;
+  logic [NUM_CELLS-1:0]               spliced_cell = '0;
 
   initial begin
     for (int c = 0; c < NUM_CELLS; c++) begin
@@ -218,10 +224,13 @@ module vbm_list_formal
       if (enq_update) state[enq_cell] <= CELL_QUEUED;
       if ((phase == 3'd5) && retire_valid) state[retire_cell] <= CELL_FREE;
       if (enq_update) cell_queue[enq_cell] <= enq_queue;
+      if ((phase == 3'd5) && retire_valid) spliced_cell[retire_cell] <= 1'b0;
       if (splice_update) begin
-        spliced_once <= 1'b1;
         for (int c = 0; c < NUM_CELLS; c++) begin
-          if ((state[c] == CELL_QUEUED) && (cell_queue[c] == splice_queue)) state[c] <= CELL_FREE;
+          if ((state[c] == CELL_QUEUED) && (cell_queue[c] == splice_queue)) begin
+            state[c]        <= CELL_FREE;
+            spliced_cell[c] <= 1'b1;
+          end
         end
       end
     end
@@ -335,8 +344,7 @@ module vbm_list_formal
   always @(posedge clk) begin
     if (rst_n) begin
       c_reuse : cover ((phase == 3'd7) && pop_list);
-      c_splice_reuse : cover ((phase == 3'd7) && pop_list && spliced_once
-                              && (high_water == CELL_COUNT));
+      c_splice_reuse : cover ((phase == 3'd7) && pop_list && spliced_cell[free_head]);
       c_link  : cover (peek_check);
       c_order : cover (tag_active && deq_update && (deq_queue == tag_queue) && (tag_ahead == '0)
                        && (enq_ahead != '0));
