@@ -25,6 +25,14 @@
 #define MPS_INPUT_ENABLE_HI_OFFSET   0x0044u
 #define MPS_OUTPUT_ENABLE_LO_OFFSET  0x0048u
 #define MPS_OUTPUT_ENABLE_HI_OFFSET  0x004Cu
+#define MPS_INPUT_ACTIVE_LO_OFFSET   0x0050u
+#define MPS_INPUT_ACTIVE_HI_OFFSET   0x0054u
+#define MPS_OUTPUT_ACTIVE_LO_OFFSET  0x0058u
+#define MPS_OUTPUT_ACTIVE_HI_OFFSET  0x005Cu
+#define MPS_INPUT_DONE_LO_OFFSET     0x0060u
+#define MPS_INPUT_DONE_HI_OFFSET     0x0064u
+#define MPS_OUTPUT_DONE_LO_OFFSET    0x0068u
+#define MPS_OUTPUT_DONE_HI_OFFSET    0x006Cu
 
 /* Per-port statistics, 16 bytes per port; offsets at and above
  * MPS_STATS_END(n) are unmapped in a build of n ports */
@@ -105,7 +113,9 @@
 #define MPS_GROUP_RESET              0x00000000u
 #define MPS_XSTATS_RESET             0x00000000u
 
-/* Enable bits of existing ports reset to one, the others read zero */
+/* Enable and ACTIVE bits of existing ports reset to one, the others read
+ * zero. DONE bits reset to zero. */
+#define MPS_DONE_RESET               0x00000000u
 #define MPS_ENABLE_LO_RESET(n)       ((n) >= 32 ? 0xFFFFFFFFu : ((1u << (n)) - 1u))
 #define MPS_ENABLE_HI_RESET(n)       ((n) >= 64 ? 0xFFFFFFFFu : (n) <= 32 ? 0u : ((1u << ((n) - 32)) - 1u))
 
@@ -149,9 +159,16 @@
 #define MPS_INT_GROUP_MASK           0x00000004u
 #define MPS_INT_DISABLED_SHIFT       3u
 #define MPS_INT_DISABLED_MASK        0x00000008u
-#define MPS_INT_ALL_MASK             0x0000000Fu
+#define MPS_INT_INPUT_DONE_SHIFT     4u
+#define MPS_INT_INPUT_DONE_MASK      0x00000010u
+#define MPS_INT_OUTPUT_DONE_SHIFT    5u
+#define MPS_INT_OUTPUT_DONE_MASK     0x00000020u
+#define MPS_INT_ALL_MASK             0x0000003Fu
 
-/* Port p enable in the LO register for p < 32, else in the HI register */
+/* Port p enable, ACTIVE and DONE bits in the LO register for p < 32, else in
+ * the HI register. A cleared enable deactivates the port in the next cycle. A
+ * set enable of an inactive port takes effect once its DONE bit is 1, and a
+ * second clear before then cancels it. */
 #define MPS_ENABLE_OFFSET(lo, p)     ((lo) + ((unsigned)(p) >= 32u ? 4u : 0u))
 #define MPS_ENABLE_SHIFT(p)          ((unsigned)(p) % 32u)
 #define MPS_ENABLE_MASK(p)           (1u << MPS_ENABLE_SHIFT(p))

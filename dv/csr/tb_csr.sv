@@ -28,7 +28,7 @@ module tb_csr #(
     logic [31:0] mask;
   } register_t;
 
-  localparam int NUM_REGISTERS = 17;
+  localparam int NUM_REGISTERS = 25;
   localparam int NUM_FIRST     = 4;
   localparam int NUM_EXTENDED  = 16;
   localparam int NUM_GROUPS_TB = 64;
@@ -78,24 +78,41 @@ module tb_csr #(
     registers[8]  = '{16'h0020, "PACK_TIMEOUT",     ACCESS_RW,  32'h0040,      32'h0000_FFFF};
     registers[9]  = '{16'h0024, "RND_SEED",         ACCESS_RW,  32'h2545_F491, 32'hFFFF_FFFF};
     registers[10] = '{16'h0028, "SEARCH_SEED",      ACCESS_RW,  32'h9E37_79B9, 32'hFFFF_FFFF};
-    registers[11] = '{16'h0030, "INT_STATUS",       ACCESS_W1C, 32'h0,         32'h0000_000F};
-    registers[12] = '{16'h0034, "INT_ENABLE",       ACCESS_RW,  32'h0,         32'h0000_000F};
+    registers[11] = '{16'h0030, "INT_STATUS",       ACCESS_W1C, 32'h0,         32'h0000_003F};
+    registers[12] = '{16'h0034, "INT_ENABLE",       ACCESS_RW,  32'h0,         32'h0000_003F};
     registers[13] = '{16'h0040, "INPUT_ENABLE_LO",  ACCESS_RW,  port_mask(0),  port_mask(0)};
     registers[14] = '{16'h0044, "INPUT_ENABLE_HI",  ACCESS_RW,  port_mask(1),  port_mask(1)};
     registers[15] = '{16'h0048, "OUTPUT_ENABLE_LO", ACCESS_RW,  port_mask(0),  port_mask(0)};
     registers[16] = '{16'h004C, "OUTPUT_ENABLE_HI", ACCESS_RW,  port_mask(1),  port_mask(1)};
+    registers[17] = '{16'h0050, "INPUT_ACTIVE_LO",  ACCESS_RO,  port_mask(0),  port_mask(0)};
+    registers[18] = '{16'h0054, "INPUT_ACTIVE_HI",  ACCESS_RO,  port_mask(1),  port_mask(1)};
+    registers[19] = '{16'h0058, "OUTPUT_ACTIVE_LO", ACCESS_RO,  port_mask(0),  port_mask(0)};
+    registers[20] = '{16'h005C, "OUTPUT_ACTIVE_HI", ACCESS_RO,  port_mask(1),  port_mask(1)};
+    registers[21] = '{16'h0060, "INPUT_DONE_LO",    ACCESS_RO,  32'h0,         port_mask(0)};
+    registers[22] = '{16'h0064, "INPUT_DONE_HI",    ACCESS_RO,  32'h0,         port_mask(1)};
+    registers[23] = '{16'h0068, "OUTPUT_DONE_LO",   ACCESS_RO,  32'h0,         port_mask(0)};
+    registers[24] = '{16'h006C, "OUTPUT_DONE_HI",   ACCESS_RO,  32'h0,         port_mask(1)};
   end
 
   localparam int REG_CONTROL    = 2;
   localparam int REG_INT_STATUS = 11;
   localparam int REG_INT_ENABLE = 12;
+  localparam int REG_INPUT_ENABLE_LO  = 13;
+  localparam int REG_INPUT_ENABLE_HI  = 14;
+  localparam int REG_OUTPUT_ENABLE_LO = 15;
+  localparam int REG_OUTPUT_ENABLE_HI = 16;
+  localparam int REG_INPUT_ACTIVE_LO  = 17;
+  localparam int REG_OUTPUT_DONE_HI   = 24;
 
   // INT_STATUS bits
   localparam int INT_DEST     = 0;
   localparam int INT_FORMAT   = 1;
   localparam int INT_GROUP    = 2;
-  localparam int INT_DISABLED = 3;
-  localparam int INT_W        = 4;
+  localparam int INT_DISABLED    = 3;
+  localparam int INT_INPUT_DONE  = 4;
+  localparam int INT_OUTPUT_DONE = 5;
+  localparam int DROP_KINDS      = 4;
+  localparam int INT_W           = 6;
 
   // --------------------------------------------------------------------------
   // Design under test
@@ -163,6 +180,12 @@ module tb_csr #(
   logic [NUM_EVENTS-1:0] events    [NUM_PORTS];
   logic [5:0]            rx_bytes  [NUM_PORTS];
   logic [5:0]            tx_bytes  [NUM_PORTS];
+
+  // The block registers every event at its input, so the counters and
+  // INT_STATUS take the events of the cycle before
+  logic [NUM_EVENTS-1:0] seen_events  [NUM_PORTS];
+  logic [5:0]            seen_rx_bytes[NUM_PORTS];
+  logic [5:0]            seen_tx_bytes[NUM_PORTS];
   logic [10:0]           buf_level [NUM_PORTS];
   logic [6:0]            fifo_level[NUM_PORTS];
 
@@ -307,6 +330,10 @@ module tb_csr #(
   logic [6:0]  model_fifo_hwm [NUM_PORTS];
   logic [63:0] model_group    [NUM_GROUPS_TB];
   logic        model_ready;
+  logic [63:0] model_input_active;
+  logic [63:0] model_output_active;
+  logic [63:0] seen_input_done = '0;
+  logic [63:0] seen_output_done = '0;
   logic        model_irq;
   logic        model_seed_load;
   bit          model_started = 1'b0;
@@ -320,7 +347,17 @@ module tb_csr #(
     area = classify(address, index, word);
     case (area)
       AREA_REGISTER: begin
-        return (registers[index].access == ACCESS_WO) ? '0 : 64'(model_value[index]);
+        case (index)
+          REG_INPUT_ACTIVE_LO + 0: return 64'(model_input_active[31:0]);
+          REG_INPUT_ACTIVE_LO + 1: return 64'(model_input_active[63:32]);
+          REG_INPUT_ACTIVE_LO + 2: return 64'(model_output_active[31:0]);
+          REG_INPUT_ACTIVE_LO + 3: return 64'(model_output_active[63:32]);
+          REG_INPUT_ACTIVE_LO + 4: return 64'(seen_input_done[31:0]);
+          REG_INPUT_ACTIVE_LO + 5: return 64'(seen_input_done[63:32]);
+          REG_INPUT_ACTIVE_LO + 6: return 64'(seen_output_done[31:0]);
+          REG_INPUT_ACTIVE_LO + 7: return 64'(seen_output_done[63:32]);
+          default: return (registers[index].access == ACCESS_WO) ? '0 : 64'(model_value[index]);
+        endcase
       end
       AREA_FIRST: return 64'(model_first[index][word]);
       AREA_GROUP: return 64'(word == 0 ? model_group[index][31:0] : model_group[index][63:32]);
@@ -360,6 +397,13 @@ module tb_csr #(
     for (int g = 0; g < NUM_GROUPS_TB; g++) begin
       model_group[g] = '0;
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      seen_events[p]   = '0;
+      seen_rx_bytes[p] = '0;
+      seen_tx_bytes[p] = '0;
+    end
+    model_input_active  = {port_mask(1), port_mask(0)};
+    model_output_active = {port_mask(1), port_mask(0)};
     model_irq       = 1'b0;
     model_seed_load = 1'b0;
   endtask
@@ -367,6 +411,10 @@ module tb_csr #(
   always @(posedge clk) begin
     logic               write_fire;
     logic [INT_W-1:0]   status_set;
+    logic [63:0]        old_input_enable;
+    logic [63:0]        old_output_enable;
+    logic [63:0]        new_input_enable;
+    logic [63:0]        new_output_enable;
     logic [63:0]        group_bits;
     logic [63:0]        group_mask;
     int                 index;
@@ -386,11 +434,15 @@ module tb_csr #(
       // Interrupt sources of this cycle
       status_set = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        status_set[INT_DEST]     |= events[p][EV_DEST];
-        status_set[INT_FORMAT]   |= events[p][EV_FORMAT];
-        status_set[INT_GROUP]    |= events[p][EV_GROUP];
-        status_set[INT_DISABLED] |= events[p][EV_DISABLED];
+        status_set[INT_DEST]     |= seen_events[p][EV_DEST];
+        status_set[INT_FORMAT]   |= seen_events[p][EV_FORMAT];
+        status_set[INT_GROUP]    |= seen_events[p][EV_GROUP];
+        status_set[INT_DISABLED] |= seen_events[p][EV_DISABLED];
       end
+
+      // Enables before the write, for the activation rule
+      old_input_enable  = {model_value[REG_INPUT_ENABLE_HI], model_value[REG_INPUT_ENABLE_LO]};
+      old_output_enable = {model_value[REG_OUTPUT_ENABLE_HI], model_value[REG_OUTPUT_ENABLE_LO]};
 
       // Register and group writes
       if (write_fire && area == AREA_REGISTER) begin
@@ -418,6 +470,14 @@ module tb_csr #(
       end
       model_value[REG_INT_STATUS][INT_W-1:0] |= status_set;
 
+      // A clear deactivates at once, a set waits for the DONE bit
+      new_input_enable  = {model_value[REG_INPUT_ENABLE_HI], model_value[REG_INPUT_ENABLE_LO]};
+      new_output_enable = {model_value[REG_OUTPUT_ENABLE_HI], model_value[REG_OUTPUT_ENABLE_LO]};
+      model_input_active  = new_input_enable
+                            & (model_input_active | (old_input_enable & seen_input_done));
+      model_output_active = new_output_enable
+                            & (model_output_active | (old_output_enable & seen_output_done));
+
       // Counter clears, then the increments of this cycle
       if (write_fire && area == AREA_FIRST) begin
         model_first[index][word] = '0;
@@ -438,18 +498,21 @@ module tb_csr #(
         endcase
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        model_first[p][0] += 32'(events[p][EV_RX_PACKET]);
-        model_first[p][1] += 32'(events[p][EV_DEST]) + 32'(events[p][EV_FORMAT])
-                             + 32'(events[p][EV_DISABLED]) + 32'(events[p][EV_GROUP]);
-        model_first[p][2] += 32'(events[p][EV_TX_PACKET]);
-        model_first[p][3] += 32'(events[p][EV_TX_ERROR]);
+        model_first[p][0] += 32'(seen_events[p][EV_RX_PACKET]);
+        model_first[p][1] += 32'(seen_events[p][EV_DEST]) + 32'(seen_events[p][EV_FORMAT])
+                             + 32'(seen_events[p][EV_DISABLED]) + 32'(seen_events[p][EV_GROUP]);
+        model_first[p][2] += 32'(seen_events[p][EV_TX_PACKET]);
+        model_first[p][3] += 32'(seen_events[p][EV_TX_ERROR]);
         for (int w = 0; w < NUM_EXTENDED; w++) begin
           if (extended_event(w) >= 0) begin
-            model_extended[p][w] += 32'(events[p][extended_event(w)]);
+            model_extended[p][w] += 32'(seen_events[p][extended_event(w)]);
           end
         end
-        model_wide[p][0] += 64'(rx_bytes[p]);
-        model_wide[p][1] += 64'(tx_bytes[p]);
+        model_wide[p][0] += 64'(seen_rx_bytes[p]);
+        model_wide[p][1] += 64'(seen_tx_bytes[p]);
+        seen_events[p]   = events[p];
+        seen_rx_bytes[p] = rx_bytes[p];
+        seen_tx_bytes[p] = tx_bytes[p];
 
         // High-water marks, loaded with the level by a write
         if (write_fire && area == AREA_EXTENDED && index == p && word == EXT_BUF_HWM) begin
@@ -466,6 +529,264 @@ module tb_csr #(
       model_ready = 1'b1;
     end
   end
+
+
+  // --------------------------------------------------------------------------
+  // Disable sequence sources
+  // --------------------------------------------------------------------------
+  // Each status follows a random plan that starts when the port becomes
+  // inactive, and every status is low while its port is active. Flushes of
+  // the buffer managers run for a random time after any output goes inactive.
+  logic [NUM_PORTS-1:0]                ing_quiet;
+  logic [NUM_PORTS-1:0]                vbm_flushed;
+  logic [NUM_PORTS-1:0]                term_request;
+  logic [NUM_PORTS-1:0]                output_flushing;
+  logic [NUM_PORTS-1:0]                egr_quiet;
+  logic [NUM_PORTS-1:0]                credit_full;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] term_pending;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_state
+    assign port_state[p].ing_quiet       = ing_quiet[p];
+    assign port_state[p].vbm_flushed     = vbm_flushed[p];
+    assign port_state[p].term_request    = term_request[p];
+    assign port_state[p].output_flushing = output_flushing[p];
+    assign port_state[p].egr_quiet       = egr_quiet[p];
+    assign port_state[p].credit_full     = credit_full[p];
+    assign port_state[p].term_pending    = term_pending[p];
+  end
+
+  int          plan_input_cycle [NUM_PORTS];
+  int          plan_output_cycle[NUM_PORTS];
+  int          quiet_at         [NUM_PORTS];
+  int          flushed_at       [NUM_PORTS];
+  int          request_at       [NUM_PORTS];
+  int          pending_until    [NUM_PORTS][NUM_PORTS];
+  int          egress_quiet_at  [NUM_PORTS];
+  int          credit_full_at   [NUM_PORTS];
+  longint      flush_until      [NUM_PORTS];
+  longint      cycle_number = 0;
+  int          sequence_spread = 30;
+
+  function automatic int pick_delay(input int spread);
+    return 1 + int'(next_random() % 64'(spread));
+  endfunction
+
+  // Half of the plans complete every source within a few cycles, so that the
+  // 16-cycle minimum decides when DONE rises
+  function automatic int plan_spread();
+    return (next_random() % 2 == 0) ? 4 : sequence_spread;
+  endfunction
+
+  task automatic plan_input(input int p);
+    int spread;
+    spread        = plan_spread();
+    flushed_at[p] = pick_delay(spread);
+    quiet_at[p]   = pick_delay(spread);
+    request_at[p] = flushed_at[p] - 3 + int'(next_random() % 7);
+    if (request_at[p] < 1) begin
+      request_at[p] = 1;
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      pending_until[j][p] = (next_random() % 4 == 0)
+                            ? request_at[p] + 2 + int'(next_random() % 64'(spread)) : 0;
+    end
+  endtask
+
+  task automatic plan_output(input int p);
+    int     manager;
+    longint flush_end;
+    int     spread;
+    spread             = plan_spread();
+    egress_quiet_at[p] = pick_delay(spread);
+    credit_full_at[p]  = pick_delay(spread);
+    manager = int'(next_random() % 64'(NUM_PORTS));
+    flush_end = cycle_number + 64'(pick_delay(spread));
+    if (flush_until[manager] < flush_end) begin
+      flush_until[manager] = flush_end;
+    end
+  endtask
+
+  initial begin
+    ing_quiet       = '0;
+    vbm_flushed     = '0;
+    term_request    = '0;
+    output_flushing = '0;
+    egr_quiet       = '0;
+    credit_full     = '0;
+    term_pending    = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      plan_input_cycle[p]  = 0;
+      plan_output_cycle[p] = 0;
+      flush_until[p]       = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    cycle_number++;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (cfg.input_enable[p] !== 1'b0) begin
+        plan_input_cycle[p] = 0;
+      end else begin
+        if (plan_input_cycle[p] == 0) begin
+          plan_input(p);
+        end
+        plan_input_cycle[p]++;
+      end
+      if (cfg.output_enable[p] !== 1'b0) begin
+        plan_output_cycle[p] = 0;
+      end else begin
+        if (plan_output_cycle[p] == 0) begin
+          plan_output(p);
+        end
+        plan_output_cycle[p]++;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int t_in;
+      int t_out;
+      t_in  = plan_input_cycle[p];
+      t_out = plan_output_cycle[p];
+      ing_quiet[p]       = (t_in > 0) && (t_in >= quiet_at[p]);
+      vbm_flushed[p]     = (t_in > 0) && (t_in >= flushed_at[p]);
+      term_request[p]    = (t_in > 0) && (t_in == request_at[p]);
+      egr_quiet[p]       = (t_out > 0) && (t_out >= egress_quiet_at[p]);
+      credit_full[p]     = (t_out > 0) && (t_out >= credit_full_at[p]);
+      output_flushing[p] = (cycle_number < flush_until[p]);
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        term_pending[j][p] = (t_in > request_at[p]) && (t_in < pending_until[j][p]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // DONE bits against the completion rules
+  // --------------------------------------------------------------------------
+  // A DONE bit must rise one to three cycles after the first cycle in which
+  // its port has been inactive for 16 cycles and every source is complete,
+  // and never before. The activation and INT_STATUS models take the DONE
+  // bits seen here.
+  localparam int SETTLE_CYCLES = 16;
+  localparam int DONE_LATENCY  = 3;
+
+  int     input_inactive [NUM_PORTS];
+  int     output_inactive[NUM_PORTS];
+  longint input_ready_at [NUM_PORTS];
+  longint output_ready_at[NUM_PORTS];
+  bit     request_seen   [NUM_PORTS];
+  int     input_done_rises;
+  int     output_done_rises;
+  logic [63:0] last_input_done  = '0;
+  logic [63:0] last_output_done = '0;
+
+  always @(posedge clk) begin
+    logic [63:0] input_done;
+    logic [63:0] output_done;
+    #1;
+    input_done  = 64'(u_dut.input_done_q);
+    output_done = 64'(u_dut.output_done_q);
+    if (rst_n) begin
+      model_value[REG_INT_STATUS][INT_INPUT_DONE]  |= |(input_done & ~seen_input_done);
+      model_value[REG_INT_STATUS][INT_OUTPUT_DONE] |= |(output_done & ~seen_output_done);
+    end
+    seen_input_done  = input_done;
+    seen_output_done = output_done;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        input_inactive[p]  = 0;
+        output_inactive[p] = 0;
+        input_ready_at[p]  = -1;
+        output_ready_at[p] = -1;
+        request_seen[p]    = 0;
+      end
+    end else if (model_started) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bit input_ready;
+        bit output_ready;
+        bit pending;
+        bit flushing;
+        pending  = 0;
+        flushing = |output_flushing;
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          pending |= term_pending[j][p];
+        end
+
+        // Input p
+        if (model_input_active[p]) begin
+          input_inactive[p] = 0;
+          input_ready_at[p] = -1;
+          request_seen[p]   = 0;
+          last_input_done[p] = 1'b0;
+          if (seen_input_done[p]) begin
+            errors++;
+            $error("INPUT_DONE[%0d] set while active", p);
+          end
+        end else begin
+          input_inactive[p]++;
+          input_ready = (input_inactive[p] >= SETTLE_CYCLES) && ing_quiet[p] && vbm_flushed[p]
+                        && request_seen[p] && !pending;
+          if (input_ready && input_ready_at[p] < 0) begin
+            input_ready_at[p] = cycle_number;
+          end
+          check_done("INPUT_DONE", p, seen_input_done[p], input_ready_at[p]);
+          request_seen[p] |= term_request[p];
+        end
+
+        // Output p
+        if (model_output_active[p]) begin
+          output_inactive[p] = 0;
+          output_ready_at[p] = -1;
+          last_output_done[p] = 1'b0;
+          if (seen_output_done[p]) begin
+            errors++;
+            $error("OUTPUT_DONE[%0d] set while active", p);
+          end
+        end else begin
+          output_inactive[p]++;
+          output_ready = (output_inactive[p] >= SETTLE_CYCLES) && egr_quiet[p] && credit_full[p]
+                         && !flushing;
+          if (output_ready && output_ready_at[p] < 0) begin
+            output_ready_at[p] = cycle_number;
+          end
+          check_done("OUTPUT_DONE", p, seen_output_done[p], output_ready_at[p]);
+        end
+      end
+    end
+  end
+
+  task automatic check_done(input string name, input int p, input logic done,
+                            input longint ready_at);
+    logic was_done;
+    was_done = (name == "INPUT_DONE") ? last_input_done[p] : last_output_done[p];
+    if (done && !was_done) begin
+      if (ready_at < 0 || cycle_number < ready_at + 1) begin
+        errors++;
+        $error("%s[%0d] rose before its sequence completed", name, p);
+      end
+      if (name == "INPUT_DONE") begin
+        input_done_rises++;
+      end else begin
+        output_done_rises++;
+      end
+    end
+    if (!done && was_done) begin
+      errors++;
+      $error("%s[%0d] fell while the port is inactive", name, p);
+    end
+    if (!done && ready_at >= 0 && cycle_number > ready_at + DONE_LATENCY) begin
+      errors++;
+      $error("%s[%0d] still 0 %0d cycles after its sequence completed", name, p,
+             cycle_number - ready_at);
+    end
+    if (name == "INPUT_DONE") begin
+      last_input_done[p] = done;
+    end else begin
+      last_output_done[p] = done;
+    end
+  endtask
 
   // --------------------------------------------------------------------------
   // Every-cycle checks at the falling edge
@@ -492,8 +813,8 @@ module tb_csr #(
         $error("seed_load %b, expected %b", cfg.seed_load, model_seed_load);
       end
       seed_load_pulses += int'(cfg.seed_load === 1'b1);
-      input_enable  = {model_value[14], model_value[13]};
-      output_enable = {model_value[16], model_value[15]};
+      input_enable  = model_input_active;
+      output_enable = model_output_active;
       if (cfg.input_enable !== input_enable[NUM_PORTS-1:0]
           || cfg.output_enable !== output_enable[NUM_PORTS-1:0]
           || cfg.weight_mode !== weight_mode_e'(model_value[3][0])
@@ -801,9 +1122,12 @@ module tb_csr #(
     #1;
     events[port][kind] = 1'b1;
     @(negedge clk);
+    @(negedge clk);
   endtask
 
-  // Write whose access phase meets one event pulse and one byte count
+  // Write whose access phase meets one event pulse and one byte count at the
+  // counter. The block registers the events, so they are driven in the setup
+  // phase.
   task automatic write_meeting(input logic [15:0] address, input logic [31:0] value,
                                input logic [3:0] strobe, input int port, input int kind,
                                input int byte_count);
@@ -813,14 +1137,14 @@ module tb_csr #(
     paddr   = address;
     pwdata  = value;
     pstrb   = strobe;
-    @(negedge clk);
-    penable = 1'b1;
     #1;
     if (kind >= 0) begin
       events[port][kind] = 1'b1;
     end
     rx_bytes[port] = 6'(byte_count);
     tx_bytes[port] = 6'(byte_count);
+    @(negedge clk);
+    penable = 1'b1;
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
@@ -829,13 +1153,13 @@ module tb_csr #(
   endtask
 
   task automatic check_interrupts();
-    int kinds[INT_W];
+    int kinds[DROP_KINDS];
     kinds = '{EV_DEST, EV_FORMAT, EV_GROUP, EV_DISABLED};
     event_percent = 0;
     idle(2);
     check_write(registers[REG_INT_STATUS].address, 32'hF, 4'hF);
     read(registers[REG_INT_STATUS].address);
-    for (int bit_index = 0; bit_index < INT_W; bit_index++) begin
+    for (int bit_index = 0; bit_index < DROP_KINDS; bit_index++) begin
       int port;
       port = int'(next_random() % 64'(NUM_PORTS));
 
@@ -1052,6 +1376,7 @@ module tb_csr #(
       end
     end
     @(negedge clk);
+    @(negedge clk);
   endtask
 
   task automatic expect_read(input logic [15:0] address, input logic [31:0] value,
@@ -1130,7 +1455,7 @@ module tb_csr #(
 
   task automatic check_unmapped();
     logic [15:0] addresses[$];
-    addresses = '{16'h002C, 16'h0038, 16'h003C, 16'h0050, 16'h00FC, 16'(32'h100 + 16 * NUM_PORTS),
+    addresses = '{16'h002C, 16'h0038, 16'h003C, 16'h0070, 16'h00FC, 16'(32'h100 + 16 * NUM_PORTS),
                   16'(32'h10C + 16 * NUM_PORTS), 16'h07FC, 16'h0A00, 16'h0FFC, 16'h2000,
                   16'hFFFC, 16'h0001, 16'h0042, 16'h0106, 16'h0802, 16'h1003, 16'h8000};
     if (NUM_PORTS < 64) begin
@@ -1148,6 +1473,135 @@ module tb_csr #(
       read(address);
       check_write(address, 32'(next_random()), 4'(next_random()));
     end
+  endtask
+
+
+  // --------------------------------------------------------------------------
+  // Port disable and enable
+  // --------------------------------------------------------------------------
+  int activation_waits;
+  int cancelled_waits;
+
+  function automatic logic [15:0] enable_address(input bit output_side, input int port);
+    return 16'(output_side ? 32'h48 : 32'h40) + ((port >= 32) ? 16'h4 : 16'h0);
+  endfunction
+
+  function automatic logic [15:0] done_address(input bit output_side, input int port);
+    return 16'(output_side ? 32'h68 : 32'h60) + ((port >= 32) ? 16'h4 : 16'h0);
+  endfunction
+
+  function automatic logic [15:0] active_address(input bit output_side, input int port);
+    return 16'(output_side ? 32'h58 : 32'h50) + ((port >= 32) ? 16'h4 : 16'h0);
+  endfunction
+
+  function automatic logic [31:0] enable_word(input bit output_side, input int port);
+    logic [63:0] enables;
+    enables = output_side ? {model_value[REG_OUTPUT_ENABLE_HI], model_value[REG_OUTPUT_ENABLE_LO]}
+                          : {model_value[REG_INPUT_ENABLE_HI], model_value[REG_INPUT_ENABLE_LO]};
+    return (port >= 32) ? enables[63:32] : enables[31:0];
+  endfunction
+
+  // Writes one enable bit and keeps the others of its word
+  task automatic write_enable(input bit output_side, input int port, input bit value);
+    logic [31:0] word;
+    word = enable_word(output_side, port);
+    word[port%32] = value;
+    check_write(enable_address(output_side, port), word, 4'hF);
+  endtask
+
+  task automatic expect_bit(input logic [15:0] address, input int port, input bit value,
+                            input string what);
+    logic [31:0] data;
+    check_read(address, data);
+    if (data[port%32] !== value) begin
+      errors++;
+      $error("%s: bit %0d of 0x%04h reads %b, expected %b", what, port % 32, address,
+             data[port%32], value);
+    end
+  endtask
+
+  task automatic check_disable_port(input bit output_side, input int port);
+    string side;
+    side = output_side ? "output" : "input";
+    check_write(registers[REG_INT_STATUS].address, 32'h30, 4'hF);
+
+    // A clear takes effect in the next cycle
+    write_enable(output_side, port, 1'b0);
+    expect_bit(active_address(output_side, port), port, 1'b0, {side, " ACTIVE after a clear"});
+    expect_bit(done_address(output_side, port), port, 1'b0, {side, " DONE at the disable"});
+
+    // A set waits while the sequence runs, then the port wakes on DONE
+    idle(4);
+    write_enable(output_side, port, 1'b1);
+    expect_bit(enable_address(output_side, port), port, 1'b1, {side, " enable while waiting"});
+    expect_bit(active_address(output_side, port), port, 1'b0, {side, " ACTIVE while waiting"});
+    activation_waits++;
+    idle(3 * sequence_spread + 2 * SETTLE_CYCLES);
+    expect_bit(active_address(output_side, port), port, 1'b1, {side, " ACTIVE after the wait"});
+    expect_bit(done_address(output_side, port), port, 1'b0, {side, " DONE once active"});
+    expect_bit(registers[REG_INT_STATUS].address, output_side ? INT_OUTPUT_DONE : INT_INPUT_DONE,
+               1'b1, {side, " DONE interrupt"});
+
+    // A second clear cancels the wait, and DONE then holds
+    write_enable(output_side, port, 1'b0);
+    idle(2);
+    write_enable(output_side, port, 1'b1);
+    idle(2);
+    write_enable(output_side, port, 1'b0);
+    cancelled_waits++;
+    idle(3 * sequence_spread + 2 * SETTLE_CYCLES);
+    expect_bit(active_address(output_side, port), port, 1'b0, {side, " ACTIVE after a cancel"});
+    expect_bit(done_address(output_side, port), port, 1'b1, {side, " DONE after a cancel"});
+    idle(20);
+    expect_bit(done_address(output_side, port), port, 1'b1, {side, " DONE held"});
+
+    // A set after DONE wakes the port in the cycle after the enable reads 1
+    write_enable(output_side, port, 1'b1);
+    idle(1);
+    expect_bit(active_address(output_side, port), port, 1'b1, {side, " ACTIVE after DONE"});
+    expect_bit(done_address(output_side, port), port, 1'b0, {side, " DONE after the wake"});
+  endtask
+
+  task automatic check_disable();
+    event_percent = 0;
+    level_percent = 0;
+    check_write(registers[REG_INT_ENABLE].address, 32'h30, 4'hF);
+
+    // Every port active first, some of them after a wait for DONE
+    for (int r = REG_INPUT_ENABLE_LO; r <= REG_OUTPUT_ENABLE_HI; r++) begin
+      check_write(registers[r].address, 32'hFFFF_FFFF, 4'hF);
+    end
+    idle(3 * sequence_spread + 2 * SETTLE_CYCLES);
+    for (int r = REG_INPUT_ACTIVE_LO; r <= REG_INPUT_ACTIVE_LO + 3; r++) begin
+      expect_read(registers[r].address, registers[r].reset_value, "ACTIVE after every enable");
+    end
+    check_disable_port(1'b0, 0);
+    check_disable_port(1'b1, NUM_PORTS - 1);
+    check_disable_port(1'b0, int'(next_random() % 64'(NUM_PORTS)));
+    check_disable_port(1'b1, int'(next_random() % 64'(NUM_PORTS)));
+
+    // Whole words of both sides at once, with sources far apart
+    sequence_spread = 60;
+    check_write(registers[REG_INPUT_ENABLE_LO].address, 32'h0, 4'hF);
+    check_write(registers[REG_OUTPUT_ENABLE_HI].address, 32'h0, 4'hF);
+    check_write(registers[REG_OUTPUT_ENABLE_LO].address, 32'h0, 4'hF);
+    idle(3 * sequence_spread + 2 * SETTLE_CYCLES);
+    read(registers[REG_INPUT_ACTIVE_LO].address);
+    for (int r = REG_INPUT_ACTIVE_LO; r <= REG_OUTPUT_DONE_HI; r++) begin
+      read(registers[r].address);
+    end
+    check_write(registers[REG_INPUT_ENABLE_LO].address, 32'hFFFF_FFFF, 4'hF);
+    check_write(registers[REG_OUTPUT_ENABLE_LO].address, 32'hFFFF_FFFF, 4'h3);
+    check_write(registers[REG_OUTPUT_ENABLE_HI].address, 32'hFFFF_FFFF, 4'hF);
+    idle(4);
+    for (int r = REG_INPUT_ACTIVE_LO; r <= REG_OUTPUT_DONE_HI; r++) begin
+      read(registers[r].address);
+    end
+    check_write(registers[REG_OUTPUT_ENABLE_LO].address, 32'hFFFF_FFFF, 4'hF);
+    sequence_spread = 30;
+    idle(4);
+    check_write(registers[REG_INT_STATUS].address, 32'h3F, 4'hF);
+    check_write(registers[REG_INT_ENABLE].address, 32'h0, 4'hF);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1216,6 +1670,7 @@ module tb_csr #(
     check_masks();
     check_control();
     check_interrupts();
+    check_disable();
     check_counter_meetings();
     check_high_water();
     check_wide_counters();
@@ -1235,7 +1690,13 @@ module tb_csr #(
     read(first_address(0, 0));
     random_traffic(iterations / 4);
 
-    $display("%0d accesses, %0d seed loads", accesses, seed_load_pulses);
+    $display("%0d accesses, %0d seed loads, %0d input and %0d output DONE rises",
+             accesses, seed_load_pulses, input_done_rises, output_done_rises);
+    if (input_done_rises < 4 || output_done_rises < 4 || activation_waits == 0
+        || cancelled_waits == 0) begin
+      errors++;
+      $error("disable sequences not reached");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

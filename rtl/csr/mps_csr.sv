@@ -35,7 +35,9 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   localparam int DATA_W = 32;
   localparam int PORT_W = $clog2(NUM_PORTS);
-  localparam int INT_W = 4;
+  localparam int INT_W = 6;
+  localparam int SETTLE_CYCLES = 16;
+  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   localparam logic [15:0] ADDR_ID = 16'h0000;
   localparam logic [15:0] ADDR_BUILD = 16'h0004;
@@ -54,6 +56,14 @@ module mps_csr #(
   localparam logic [15:0] ADDR_INPUT_ENABLE_HI = 16'h0044;
   localparam logic [15:0] ADDR_OUTPUT_ENABLE_LO = 16'h0048;
   localparam logic [15:0] ADDR_OUTPUT_ENABLE_HI = 16'h004C;
+  localparam logic [15:0] ADDR_INPUT_ACTIVE_LO = 16'h0050;
+  localparam logic [15:0] ADDR_INPUT_ACTIVE_HI = 16'h0054;
+  localparam logic [15:0] ADDR_OUTPUT_ACTIVE_LO = 16'h0058;
+  localparam logic [15:0] ADDR_OUTPUT_ACTIVE_HI = 16'h005C;
+  localparam logic [15:0] ADDR_INPUT_DONE_LO = 16'h0060;
+  localparam logic [15:0] ADDR_INPUT_DONE_HI = 16'h0064;
+  localparam logic [15:0] ADDR_OUTPUT_DONE_LO = 16'h0068;
+  localparam logic [15:0] ADDR_OUTPUT_DONE_HI = 16'h006C;
   localparam logic [11:0] STAT_BASE_WORD = 12'h010;
   localparam logic [6:0] GROUP_BASE_PAGE = 7'h04;
   localparam logic [3:0] EXTENDED_BASE_BLOCK = 4'h1;
@@ -72,6 +82,8 @@ module mps_csr #(
   localparam int INT_FORMAT = 1;
   localparam int INT_GROUP = 2;
   localparam int INT_DISABLED = 3;
+  localparam int INT_INPUT_DONE = 4;
+  localparam int INT_OUTPUT_DONE = 5;
 
   if (NUM_PORTS > MAX_PORTS || NUM_PORTS < 2) begin : g_ports_check
     $error("mps_csr supports 2 to 64 ports");
@@ -148,7 +160,15 @@ module mps_csr #(
       ADDR_INPUT_ENABLE_LO,
       ADDR_INPUT_ENABLE_HI,
       ADDR_OUTPUT_ENABLE_LO,
-      ADDR_OUTPUT_ENABLE_HI:
+      ADDR_OUTPUT_ENABLE_HI,
+      ADDR_INPUT_ACTIVE_LO,
+      ADDR_INPUT_ACTIVE_HI,
+      ADDR_OUTPUT_ACTIVE_LO,
+      ADDR_OUTPUT_ACTIVE_HI,
+      ADDR_INPUT_DONE_LO,
+      ADDR_INPUT_DONE_HI,
+      ADDR_OUTPUT_DONE_LO,
+      ADDR_OUTPUT_DONE_HI:
       register_hit = 1'b1;
       default: register_hit = 1'b0;
     endcase
@@ -229,37 +249,171 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0] input_enable_q;
   logic [NUM_PORTS-1:0] output_enable_q;
-  logic [ 2*DATA_W-1:0] input_enable_word;
-  logic [ 2*DATA_W-1:0] output_enable_word;
+  logic [NUM_PORTS-1:0] input_enable_next;
+  logic [NUM_PORTS-1:0] output_enable_next;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_enable
     localparam logic [15:0] INPUT_ADDR = (p < DATA_W) ? ADDR_INPUT_ENABLE_LO : ADDR_INPUT_ENABLE_HI;
     localparam logic [15:0] OUTPUT_ADDR = (p < DATA_W) ? ADDR_OUTPUT_ENABLE_LO : ADDR_OUTPUT_ENABLE_HI;
     localparam int BIT = p % DATA_W;
 
+    always_comb begin
+      input_enable_next[p]  = input_enable_q[p];
+      output_enable_next[p] = output_enable_q[p];
+      if (write_to(INPUT_ADDR) && pstrb[BIT/8]) begin
+        input_enable_next[p] = pwdata[BIT];
+      end
+      if (write_to(OUTPUT_ADDR) && pstrb[BIT/8]) begin
+        output_enable_next[p] = pwdata[BIT];
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         input_enable_q[p]  <= 1'b1;
         output_enable_q[p] <= 1'b1;
       end else begin
-        if (write_to(INPUT_ADDR) && pstrb[BIT/8]) begin
-          input_enable_q[p] <= pwdata[BIT];
-        end
-        if (write_to(OUTPUT_ADDR) && pstrb[BIT/8]) begin
-          output_enable_q[p] <= pwdata[BIT];
-        end
+        input_enable_q[p]  <= input_enable_next[p];
+        output_enable_q[p] <= output_enable_next[p];
       end
     end
   end
 
-  assign input_enable_word  = (2 * DATA_W)'(input_enable_q);
-  assign output_enable_word = (2 * DATA_W)'(output_enable_q);
+  // --------------------------------------------------------------------------
+  // Disable status
+  // --------------------------------------------------------------------------
+  // Every output waits on one OR of all buffer managers' flush flags. A flush
+  // for another output can only delay a DONE bit, never complete it early, and
+  // no buffer manager needs a flag per output.
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] term_pending;
+  logic [NUM_PORTS-1:0]                output_flushing;
+  logic [NUM_PORTS-1:0]                term_request;
+  logic [NUM_PORTS-1:0]                source_pending;
+  logic [NUM_PORTS-1:0]                port_input_ready;
+  logic [NUM_PORTS-1:0]                port_output_ready;
+  logic                                any_flushing;
+  logic [NUM_PORTS-1:0]                input_clear_q;
+  logic [NUM_PORTS-1:0]                output_clear_q;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_status
+    assign term_pending[p]    = port[p].term_pending;
+    assign output_flushing[p] = port[p].output_flushing;
+    assign term_request[p]    = port[p].term_request;
+    assign port_input_ready[p]  = port[p].ing_quiet && port[p].vbm_flushed;
+    assign port_output_ready[p] = port[p].egr_quiet && port[p].credit_full;
+  end
+
+  // Source i is pending when any egress still holds its termination
+  always_comb begin
+    source_pending = '0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      source_pending = source_pending | term_pending[j];
+    end
+  end
+
+  assign any_flushing = |output_flushing;
+
+  // One register stage after the wide ORs, so every DONE decision reads one
+  // consistent sample of its sources, one cycle old
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_clear_q  <= '0;
+      output_clear_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        input_clear_q[p]  <= port_input_ready[p] && !source_pending[p];
+        output_clear_q[p] <= port_output_ready[p] && !any_flushing;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Active and done bits
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0] input_active_q;
+  logic [NUM_PORTS-1:0] output_active_q;
+  logic [NUM_PORTS-1:0] input_done_q;
+  logic [NUM_PORTS-1:0] output_done_q;
+  logic [NUM_PORTS-1:0] input_active_next;
+  logic [NUM_PORTS-1:0] output_active_next;
+  logic [NUM_PORTS-1:0] input_done_next;
+  logic [NUM_PORTS-1:0] output_done_next;
+  logic [NUM_PORTS-1:0] term_seen_q;
+  logic [NUM_PORTS-1:0] term_settled_q;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_active
+    logic [SETTLE_W-1:0] input_settle_q;
+    logic [SETTLE_W-1:0] output_settle_q;
+    logic                input_settled;
+    logic                output_settled;
+
+    assign input_settled   = (input_settle_q == SETTLE_W'(SETTLE_CYCLES));
+    assign output_settled  = (output_settle_q == SETTLE_W'(SETTLE_CYCLES));
+
+    // A set enable waits for DONE, and a clear wins over a pending set
+    assign input_active_next[p]  = input_enable_next[p]
+                                   && (input_active_q[p] || (input_enable_q[p] && input_done_q[p]));
+    assign output_active_next[p] = output_enable_next[p]
+                                   && (output_active_q[p] || (output_enable_q[p] && output_done_q[p]));
+
+    // DONE holds once the sequence completes, until the port is active again
+    assign input_done_next[p]  = !input_active_next[p] && !input_active_q[p]
+                                 && (input_done_q[p]
+                                     || (input_settled && term_settled_q[p] && input_clear_q[p]));
+    assign output_done_next[p] = !output_active_next[p] && !output_active_q[p]
+                                 && (output_done_q[p] || (output_settled && output_clear_q[p]));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        input_active_q[p]  <= 1'b1;
+        output_active_q[p] <= 1'b1;
+        input_done_q[p]    <= 1'b0;
+        output_done_q[p]   <= 1'b0;
+        input_settle_q     <= '0;
+        output_settle_q    <= '0;
+        term_seen_q[p]     <= 1'b0;
+        term_settled_q[p]  <= 1'b0;
+      end else begin
+        input_active_q[p]  <= input_active_next[p];
+        output_active_q[p] <= output_active_next[p];
+        input_done_q[p]    <= input_done_next[p];
+        output_done_q[p]   <= output_done_next[p];
+
+        if (input_active_q[p]) begin
+          input_settle_q <= '0;
+        end else if (!input_settled) begin
+          input_settle_q <= input_settle_q + 1'b1;
+        end
+        if (output_active_q[p]) begin
+          output_settle_q <= '0;
+        end else if (!output_settled) begin
+          output_settle_q <= output_settle_q + 1'b1;
+        end
+
+        // The egresses raise term_pending up to one cycle after the request,
+        // so the request is seen two cycles before the pending flags are read.
+        if (input_active_q[p]) begin
+          term_seen_q[p]    <= 1'b0;
+          term_settled_q[p] <= 1'b0;
+        end else begin
+          term_seen_q[p]    <= term_seen_q[p] || term_request[p];
+          term_settled_q[p] <= term_seen_q[p];
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Group table
   // --------------------------------------------------------------------------
   logic [NUM_GROUPS-1:0][NUM_PORTS-1:0] group_q;
   logic [  2*DATA_W-1:0]                group_word;
+  logic [  2*DATA_W-1:0]                input_enable_word;
+  logic [  2*DATA_W-1:0]                output_enable_word;
+  logic [  2*DATA_W-1:0]                input_active_word;
+  logic [  2*DATA_W-1:0]                output_active_word;
+  logic [  2*DATA_W-1:0]                input_done_word;
+  logic [  2*DATA_W-1:0]                output_done_word;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     logic group_write;
@@ -280,7 +434,13 @@ module mps_csr #(
     end
   end
 
-  assign group_word = (2 * DATA_W)'(group_q[group_index]);
+  assign group_word         = (2 * DATA_W)'(group_q[group_index]);
+  assign input_enable_word  = (2 * DATA_W)'(input_enable_q);
+  assign output_enable_word = (2 * DATA_W)'(output_enable_q);
+  assign input_active_word  = (2 * DATA_W)'(input_active_q);
+  assign output_active_word = (2 * DATA_W)'(output_active_q);
+  assign input_done_word    = (2 * DATA_W)'(input_done_q);
+  assign output_done_word   = (2 * DATA_W)'(output_done_q);
 
   // --------------------------------------------------------------------------
   // Statistics and interrupt sources
@@ -312,11 +472,6 @@ module mps_csr #(
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stat
-    assign drop_dest[p]     = stat[p].drop_dest;
-    assign drop_format[p]   = stat[p].drop_format;
-    assign drop_group[p]    = stat[p].drop_group;
-    assign drop_disabled[p] = stat[p].drop_disabled;
-
     mps_csr_stats u_stats (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -327,7 +482,11 @@ module mps_csr #(
       .read_capture  (capture && !pwrite && stat_hit && (stat_port == PORT_W'(p))),
       .read_extended (extended_hit),
       .read_word     (stat_word),
-      .read_data     (stat_data[p])
+      .read_data     (stat_data[p]),
+      .drop_dest     (drop_dest[p]),
+      .drop_format   (drop_format[p]),
+      .drop_group    (drop_group[p]),
+      .drop_disabled (drop_disabled[p])
     );
   end
 
@@ -345,6 +504,8 @@ module mps_csr #(
     int_set[INT_FORMAT]   = |drop_format;
     int_set[INT_GROUP]    = |drop_group;
     int_set[INT_DISABLED] = |drop_disabled;
+    int_set[INT_INPUT_DONE] = |(input_done_next & ~input_done_q);
+    int_set[INT_OUTPUT_DONE] = |(output_done_next & ~output_done_q);
   end
 
   assign int_clear = (write_to(ADDR_INT_STATUS) && pstrb[0]) ? pwdata[INT_W-1:0] : '0;
@@ -392,6 +553,14 @@ module mps_csr #(
         ADDR_INPUT_ENABLE_HI:  read_value = input_enable_word[2*DATA_W-1:DATA_W];
         ADDR_OUTPUT_ENABLE_LO: read_value = output_enable_word[DATA_W-1:0];
         ADDR_OUTPUT_ENABLE_HI: read_value = output_enable_word[2*DATA_W-1:DATA_W];
+        ADDR_INPUT_ACTIVE_LO:  read_value = input_active_word[DATA_W-1:0];
+        ADDR_INPUT_ACTIVE_HI:  read_value = input_active_word[2*DATA_W-1:DATA_W];
+        ADDR_OUTPUT_ACTIVE_LO: read_value = output_active_word[DATA_W-1:0];
+        ADDR_OUTPUT_ACTIVE_HI: read_value = output_active_word[2*DATA_W-1:DATA_W];
+        ADDR_INPUT_DONE_LO:    read_value = input_done_word[DATA_W-1:0];
+        ADDR_INPUT_DONE_HI:    read_value = input_done_word[2*DATA_W-1:DATA_W];
+        ADDR_OUTPUT_DONE_LO:   read_value = output_done_word[DATA_W-1:0];
+        ADDR_OUTPUT_DONE_HI:   read_value = output_done_word[2*DATA_W-1:DATA_W];
         default:               read_value = '0;
       endcase
     end
@@ -413,8 +582,8 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   // Configuration outputs
   // --------------------------------------------------------------------------
-  assign cfg.input_enable     = input_enable_q;
-  assign cfg.output_enable    = output_enable_q;
+  assign cfg.input_enable     = input_active_q;
+  assign cfg.output_enable    = output_active_q;
   assign cfg.class_weight     = class_weight_q;
   assign cfg.weight_mode      = weight_mode_e'(weight_mode_q);
   assign cfg.age_threshold    = age_threshold_q;

@@ -3,7 +3,9 @@
 // ============================================================================
 
 module mps_csr_chk #(
-  parameter int PORT_W = 4
+  parameter int NUM_PORTS = 16,
+  parameter int PORT_W    = 4,
+  parameter int INT_W     = 6
 ) (
   input logic              clk,
   input logic              rst_n,
@@ -21,12 +23,102 @@ module mps_csr_chk #(
   input logic              access_extended_q,
   input logic [PORT_W-1:0] access_port_q,
   input logic [       3:0] access_word_q,
-  input logic [       3:0] int_set,
-  input logic [       3:0] int_status_q,
-  input logic [       3:0] int_enable_q,
+  input logic [ INT_W-1:0] int_set,
+  input logic [ INT_W-1:0] int_status_q,
+  input logic [ INT_W-1:0] int_enable_q,
   input logic              seed_load_q,
-  input logic              irq
+  input logic              irq,
+
+  input logic [NUM_PORTS-1:0] input_enable_q,
+  input logic [NUM_PORTS-1:0] output_enable_q,
+  input logic [NUM_PORTS-1:0] input_active_q,
+  input logic [NUM_PORTS-1:0] output_active_q,
+  input logic [NUM_PORTS-1:0] input_done_q,
+  input logic [NUM_PORTS-1:0] output_done_q
 );
+
+  localparam int SETTLE_CYCLES = 16;
+  localparam int INT_INPUT_DONE = 4;
+  localparam int INT_OUTPUT_DONE = 5;
+
+  // --------------------------------------------------------------------------
+  // Enables, active and done bits
+  // --------------------------------------------------------------------------
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_input_active_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n) input_active_q[p] |-> input_enable_q[p])
+    else $error("input %0d active with its enable clear", p);
+
+    a_output_active_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n) output_active_q[p] |-> output_enable_q[p])
+    else $error("output %0d active with its enable clear", p);
+
+    a_input_done_inactive :
+    assert property (@(posedge clk) disable iff (!rst_n) !(input_done_q[p] && input_active_q[p]))
+    else $error("input %0d done while active", p);
+
+    a_output_done_inactive :
+    assert property (@(posedge clk) disable iff (!rst_n) !(output_done_q[p] && output_active_q[p]))
+    else $error("output %0d done while active", p);
+
+    // An activation needs DONE and the enable in the cycle before
+    a_input_wakes_on_done :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(input_active_q[p]) |->
+      $past(input_done_q[p] && input_enable_q[p]))
+    else $error("input %0d active again before its DONE bit", p);
+
+    a_output_wakes_on_done :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(output_active_q[p]) |->
+      $past(output_done_q[p] && output_enable_q[p]))
+    else $error("output %0d active again before its DONE bit", p);
+
+    // DONE holds until the port is active again
+    a_input_done_holds :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(input_done_q[p]) |->
+      input_active_q[p])
+    else $error("input %0d DONE fell while inactive", p);
+
+    a_output_done_holds :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(output_done_q[p]) |->
+      output_active_q[p])
+    else $error("output %0d DONE fell while inactive", p);
+
+    // DONE rises no earlier than 16 cycles after the port became inactive
+    int input_inactive_cycles;
+    int output_inactive_cycles;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || input_active_q[p]) begin
+        input_inactive_cycles <= 0;
+      end else if (input_inactive_cycles < SETTLE_CYCLES) begin
+        input_inactive_cycles <= input_inactive_cycles + 1;
+      end
+      if (!rst_n || output_active_q[p]) begin
+        output_inactive_cycles <= 0;
+      end else if (output_inactive_cycles < SETTLE_CYCLES) begin
+        output_inactive_cycles <= output_inactive_cycles + 1;
+      end
+    end
+
+    a_input_done_settled :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(input_done_q[p]) |->
+      input_inactive_cycles >= SETTLE_CYCLES)
+    else $error("input %0d DONE within 16 cycles of the disable", p);
+
+    a_output_done_settled :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(output_done_q[p]) |->
+      output_inactive_cycles >= SETTLE_CYCLES)
+    else $error("output %0d DONE within 16 cycles of the disable", p);
+  end
+
+  a_input_done_interrupt :
+  assert property (@(posedge clk) disable iff (!rst_n) ((input_done_q & ~$past(input_done_q)) != '0) |-> int_status_q[INT_INPUT_DONE])
+  else $error("INPUT_DONE rose without its interrupt bit");
+
+  a_output_done_interrupt :
+  assert property (@(posedge clk) disable iff (!rst_n) ((output_done_q & ~$past(output_done_q)) != '0) |-> int_status_q[INT_OUTPUT_DONE])
+  else $error("OUTPUT_DONE rose without its interrupt bit");
+
 
   // No access completes in reset or in the cycle after it
   a_ready_in_reset :
@@ -84,7 +176,9 @@ module mps_csr_chk #(
 endmodule
 
 bind mps_csr mps_csr_chk #(
-  .PORT_W(PORT_W)
+  .NUM_PORTS(NUM_PORTS),
+  .PORT_W   (PORT_W),
+  .INT_W    (INT_W)
 ) u_csr_chk (
   .clk              (clk),
   .rst_n            (rst_n),
@@ -106,5 +200,11 @@ bind mps_csr mps_csr_chk #(
   .int_status_q     (int_status_q),
   .int_enable_q     (int_enable_q),
   .seed_load_q      (seed_load_q),
-  .irq              (irq)
+  .irq              (irq),
+  .input_enable_q   (input_enable_q),
+  .output_enable_q  (output_enable_q),
+  .input_active_q   (input_active_q),
+  .output_active_q  (output_active_q),
+  .input_done_q     (input_done_q),
+  .output_done_q    (output_done_q)
 );

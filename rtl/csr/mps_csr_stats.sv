@@ -16,7 +16,13 @@ module mps_csr_stats (
   input  logic        read_capture,
   input  logic        read_extended,
   input  logic [ 3:0] read_word,
-  output logic [31:0] read_data
+  output logic [31:0] read_data,
+
+  // Drop pulses as the counters see them
+  output logic        drop_dest,
+  output logic        drop_format,
+  output logic        drop_group,
+  output logic        drop_disabled
 );
 
   import mps_pkg::*;
@@ -85,27 +91,88 @@ module mps_csr_stats (
   endfunction
 
   // --------------------------------------------------------------------------
+  // Event register
+  // --------------------------------------------------------------------------
+  // Every pulse and byte count is registered here, and the four drop kinds
+  // are summed before the register, so a counter adds a registered value.
+  // The counters, their clears and INT_STATUS all see an event one cycle
+  // after its unit presents it.
+  logic                    rx_packet_q;
+  logic                    rx_multicast_q;
+  logic [STAT_BYTES_W-1:0] rx_bytes_q;
+  logic                    drop_dest_q;
+  logic                    drop_format_q;
+  logic                    drop_disabled_q;
+  logic                    drop_group_q;
+  logic [ INCREMENT_W-1:0] drop_sum_q;
+  logic                    cell_enqueued_q;
+  logic                    no_credit_q;
+  logic                    tx_packet_q;
+  logic                    tx_error_q;
+  logic                    tx_multicast_q;
+  logic [STAT_BYTES_W-1:0] tx_bytes_q;
+  logic                    null_cell_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_packet_q     <= 1'b0;
+      rx_multicast_q  <= 1'b0;
+      rx_bytes_q      <= '0;
+      drop_dest_q     <= 1'b0;
+      drop_format_q   <= 1'b0;
+      drop_disabled_q <= 1'b0;
+      drop_group_q    <= 1'b0;
+      drop_sum_q      <= '0;
+      cell_enqueued_q <= 1'b0;
+      no_credit_q     <= 1'b0;
+      tx_packet_q     <= 1'b0;
+      tx_error_q      <= 1'b0;
+      tx_multicast_q  <= 1'b0;
+      tx_bytes_q      <= '0;
+      null_cell_q     <= 1'b0;
+    end else begin
+      rx_packet_q     <= stat.rx_packet;
+      rx_multicast_q  <= stat.rx_multicast;
+      rx_bytes_q      <= stat.rx_bytes;
+      drop_dest_q     <= stat.drop_dest;
+      drop_format_q   <= stat.drop_format;
+      drop_disabled_q <= stat.drop_disabled;
+      drop_group_q    <= stat.drop_group;
+      drop_sum_q      <= INCREMENT_W'(stat.drop_dest) + INCREMENT_W'(stat.drop_format)
+                         + INCREMENT_W'(stat.drop_disabled) + INCREMENT_W'(stat.drop_group);
+      cell_enqueued_q <= stat.cell_enqueued;
+      no_credit_q     <= stat.no_credit;
+      tx_packet_q     <= stat.tx_packet;
+      tx_error_q      <= stat.tx_error;
+      tx_multicast_q  <= stat.tx_multicast;
+      tx_bytes_q      <= stat.tx_bytes;
+      null_cell_q     <= stat.null_cell;
+    end
+  end
+
+  assign drop_dest     = drop_dest_q;
+  assign drop_format   = drop_format_q;
+  assign drop_group    = drop_group_q;
+  assign drop_disabled = drop_disabled_q;
+
+  // --------------------------------------------------------------------------
   // Increments
   // --------------------------------------------------------------------------
   logic [NUM_COUNTERS-1:0][INCREMENT_W-1:0] increment;
 
-  // Drop kinds are separate pulses, so one cycle can count several
-  assign increment[CNT_RX_PACKETS] = INCREMENT_W'(stat.rx_packet);
-  assign increment[CNT_RX_DROPS]      = INCREMENT_W'(stat.drop_dest)
-                                        + INCREMENT_W'(stat.drop_format)
-                                        + INCREMENT_W'(stat.drop_disabled)
-                                        + INCREMENT_W'(stat.drop_group);
-  assign increment[CNT_TX_PACKETS] = INCREMENT_W'(stat.tx_packet);
-  assign increment[CNT_TX_ERRORS] = INCREMENT_W'(stat.tx_error);
-  assign increment[CNT_RX_MCAST] = INCREMENT_W'(stat.rx_multicast);
-  assign increment[CNT_DROP_DEST] = INCREMENT_W'(stat.drop_dest);
-  assign increment[CNT_DROP_FORMAT] = INCREMENT_W'(stat.drop_format);
-  assign increment[CNT_DROP_DISABLED] = INCREMENT_W'(stat.drop_disabled);
-  assign increment[CNT_DROP_GROUP] = INCREMENT_W'(stat.drop_group);
-  assign increment[CNT_RX_CELLS] = INCREMENT_W'(stat.cell_enqueued);
-  assign increment[CNT_TX_MCAST] = INCREMENT_W'(stat.tx_multicast);
-  assign increment[CNT_NO_CREDIT] = INCREMENT_W'(stat.no_credit);
-  assign increment[CNT_NULL_CELLS] = INCREMENT_W'(stat.null_cell);
+  assign increment[CNT_RX_PACKETS]    = INCREMENT_W'(rx_packet_q);
+  assign increment[CNT_RX_DROPS]      = drop_sum_q;
+  assign increment[CNT_TX_PACKETS]    = INCREMENT_W'(tx_packet_q);
+  assign increment[CNT_TX_ERRORS]     = INCREMENT_W'(tx_error_q);
+  assign increment[CNT_RX_MCAST]      = INCREMENT_W'(rx_multicast_q);
+  assign increment[CNT_DROP_DEST]     = INCREMENT_W'(drop_dest_q);
+  assign increment[CNT_DROP_FORMAT]   = INCREMENT_W'(drop_format_q);
+  assign increment[CNT_DROP_DISABLED] = INCREMENT_W'(drop_disabled_q);
+  assign increment[CNT_DROP_GROUP]    = INCREMENT_W'(drop_group_q);
+  assign increment[CNT_RX_CELLS]      = INCREMENT_W'(cell_enqueued_q);
+  assign increment[CNT_TX_MCAST]      = INCREMENT_W'(tx_multicast_q);
+  assign increment[CNT_NO_CREDIT]     = INCREMENT_W'(no_credit_q);
+  assign increment[CNT_NULL_CELLS]    = INCREMENT_W'(null_cell_q);
 
   // --------------------------------------------------------------------------
   // 32-bit counters
@@ -141,8 +208,8 @@ module mps_csr_stats (
   logic [  WIDE_W-1:0]                   wide_q         [NUM_WIDE];
   logic [  DATA_W-1:0]                   hold_q         [NUM_WIDE];
 
-  assign byte_increment[WIDE_RX_BYTES] = stat.rx_bytes;
-  assign byte_increment[WIDE_TX_BYTES] = stat.tx_bytes;
+  assign byte_increment[WIDE_RX_BYTES] = rx_bytes_q;
+  assign byte_increment[WIDE_TX_BYTES] = tx_bytes_q;
 
   for (genvar k = 0; k < NUM_WIDE; k++) begin : g_wide
     localparam logic [3:0] LO_WORD = (k == WIDE_RX_BYTES) ? EXT_RX_BYTES_LO : EXT_TX_BYTES_LO;
