@@ -89,6 +89,8 @@ module tb_wgt;
   logic [NUM_PORTS-1:0][TS_W-1:0]   enq_head_ts;
   logic [NUM_PORTS-1:0]             deq_valid;
   logic [NUM_PORTS-1:0]             deq_null;
+  logic [NUM_PORTS-1:0]             flush_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] flush_output;
   logic [NUM_PORTS-1:0][PORT_W-1:0] deq_output;
   logic [NUM_PORTS-1:0][TS_W-1:0]   deq_head_ts;
   logic [NUM_PORTS-1:0]             credit_ret;
@@ -103,8 +105,8 @@ module tb_wgt;
     assign qevt[p].deq_null    = deq_null[p];
     assign qevt[p].deq_output  = deq_output[p];
     assign qevt[p].deq_head_ts = deq_head_ts[p];
-    assign qevt[p].flush_valid  = 1'b0;
-    assign qevt[p].flush_output = '0;
+    assign qevt[p].flush_valid  = flush_valid[p];
+    assign qevt[p].flush_output = flush_output[p];
     assign credit[p].ret       = credit_ret[p];
     assign grant_kind[p]       = grant[p].kind;
     assign grant_port[p]       = grant[p].output_port;
@@ -133,6 +135,9 @@ module tb_wgt;
   int                   chosen_perm  [NUM_PORTS];
   bit                   chosen_seen;
   bit                   grant_exp    [NUM_PORTS];
+  bit                   kept_exp     [NUM_PORTS];
+  int                   grant_to     [NUM_PORTS];
+  longint               round_grants;
   bit                   deq_due      [NUM_PORTS];
   int                   deq_port     [NUM_PORTS];
   bit                   select_valid [2][NUM_PORTS];
@@ -150,6 +155,8 @@ module tb_wgt;
   longint               saturated_weights;
   longint               held_ages;
   longint               saturations_cleared;
+  longint               flushes;
+  longint               flushes_below_gif;
 
   function automatic int compress_ref(int x);
     if (x < 64) return x;
@@ -163,12 +170,17 @@ module tb_wgt;
     return (x > 255) ? 255 : x;
   endfunction
 
+  function automatic bit edge_open(int i, int j);
+    return input_enable_s[i] && output_enable_s[j] && (occ[i][j] - gif[i][j] > 0)
+        && (credits[j] > 0);
+  endfunction
+
   function automatic logic [WEIGHT_W-1:0] weight_ref(int i, int j);
     int avail;
     int age;
     avail = occ[i][j] - gif[i][j];
     age   = (slot_count - int'(ts[i][j])) & 32'hFFFF;
-    if (avail == 0 || !input_enable_s[i] || !output_enable_s[j] || credits[j] == 0) begin
+    if (avail <= 0 || !input_enable_s[i] || !output_enable_s[j] || credits[j] == 0) begin
       return '0;
     end
     if (saturated[i][j]) begin
@@ -250,15 +262,24 @@ module tb_wgt;
         end
         for (int i = 0; i < NUM_PORTS; i++) begin
           if (grant_exp[i]) begin
-            gif[i][chosen_perm[i]]++;
-            credits[chosen_perm[i]]--;
-            owed[chosen_perm[i]]++;
-            select_valid[0][chosen_perm[i]] = 1'b1;
-            select_input[0][chosen_perm[i]] = i;
+            gif[i][grant_to[i]]++;
+            credits[grant_to[i]]--;
+            owed[grant_to[i]]++;
+            select_valid[0][grant_to[i]] = 1'b1;
+            select_input[0][grant_to[i]] = i;
             deq_due[i]  = 1'b1;
-            deq_port[i] = chosen_perm[i];
+            deq_port[i] = grant_to[i];
           end
           grant_exp[i] = 1'b0;
+        end
+
+        // Flushes empty occ after every other event of the slot
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (flush_valid[i]) begin
+            occ[i][flush_output[i]] = 0;
+            flushes++;
+            if (gif[i][flush_output[i]] > 0) flushes_below_gif++;
+          end
         end
         chosen_seen     = 1'b0;
         input_enable_s  = cfg.input_enable;
@@ -314,13 +335,37 @@ module tb_wgt;
         errors++;
       end
 
-      // Grants of the chosen matching under the current ledger
+      // Grants under the current ledger. Every open edge of the chosen
+      // matching is kept. The fill's round may add grants between the ports
+      // that the matching leaves open, so those are taken as observed and only
+      // checked to lie on open edges of free ports.
       if (phase == int'(PHASE_EVENT)) begin
+        bit output_taken[NUM_PORTS];
+        for (int j = 0; j < NUM_PORTS; j++) output_taken[j] = 0;
         for (int i = 0; i < NUM_PORTS; i++) begin
           int j;
           j = chosen_perm[i];
-          grant_exp[i] = chosen_seen && input_enable_s[i] && output_enable_s[j]
-                      && (occ[i][j] - gif[i][j] > 0) && (credits[j] > 0);
+          kept_exp[i] = chosen_seen && edge_open(i, j);
+          if (kept_exp[i]) output_taken[j] = 1;
+        end
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          grant_exp[i] = (grant_kind[i] == GRANT_UNICAST);
+          grant_to[i]  = int'(grant_port[i]);
+          if (kept_exp[i]) begin
+            if (!grant_exp[i] || grant_to[i] != chosen_perm[i]) begin
+              $error("slot %0d input %0d: kept edge to %0d not granted", slot_count, i,
+                     chosen_perm[i]);
+              errors++;
+            end
+          end else if (grant_exp[i]) begin
+            round_grants++;
+            if (!chosen_seen || !edge_open(i, grant_to[i]) || output_taken[grant_to[i]]) begin
+              $error("slot %0d input %0d: round grant to %0d on a closed or taken edge",
+                     slot_count, i, grant_to[i]);
+              errors++;
+            end
+            output_taken[grant_to[i]] = 1;
+          end
         end
       end
 
@@ -332,13 +377,9 @@ module tb_wgt;
           $error("slot %0d phase %0d input %0d: grant kind %s, expected %0d", slot_count,
                  phase, i, grant_kind[i].name(), valid_exp);
           errors++;
-        end else if (valid_exp && int'(grant_port[i]) != chosen_perm[i]) begin
-          $error("slot %0d input %0d: grant to %0d, expected %0d", slot_count, i,
-                 grant_port[i], chosen_perm[i]);
-          errors++;
         end
         if (issue.grant_valid[i] != valid_exp
-            || (valid_exp && int'(issue.grant_output[i]) != chosen_perm[i])) begin
+            || (valid_exp && int'(issue.grant_output[i]) != grant_to[i])) begin
           $error("slot %0d phase %0d input %0d: issued grant differs", slot_count, phase, i);
           errors++;
         end
@@ -422,11 +463,18 @@ module tb_wgt;
       enq_output[i]  = PORT_W'(j);
       enq_head_ts[i] = head_ts(i, j, occ[i][j] == 0);
 
-      // Dequeue of last slot's grant
+      // Dequeue of last slot's grant, null when a flush has taken the cell
       deq_valid[i]   = deq_due[i];
       deq_output[i]  = PORT_W'(deq_port[i]);
-      deq_null[i]    = deq_due[i] && ($urandom_range(0, 99) < 10);
+      deq_null[i]    = deq_due[i] && ($urandom_range(0, 99) < 10 || occ[i][deq_port[i]] == 0);
       deq_head_ts[i] = head_ts(i, deq_port[i], 1'b0);
+
+      // Flush of an edge, often the one granted in this slot
+      // Edge (0, 0) is never flushed, because the fill and the park need its cells
+      flush_valid[i]  = $urandom_range(0, 99) < 2;
+      flush_output[i] = ($urandom_range(0, 1) == 0) ? PORT_W'(chosen_perm[i])
+                                                     : PORT_W'($urandom_range(0, NUM_PORTS - 1));
+      if (i == 0 && flush_output[i] == 0) flush_valid[i] = 1'b0;
     end
   endtask
 
@@ -439,6 +487,8 @@ module tb_wgt;
       deq_null[i]    = 1'($urandom());
       deq_output[i]  = PORT_W'($urandom());
       deq_head_ts[i] = TS_W'($urandom());
+      flush_valid[i]  = 1'($urandom());
+      flush_output[i] = PORT_W'($urandom());
     end
   endtask
 
@@ -510,6 +560,9 @@ module tb_wgt;
     saturated_weights = 0;
     held_ages = 0;
     saturations_cleared = 0;
+    flushes = 0;
+    flushes_below_gif = 0;
+    round_grants = 0;
     parked = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", run_slots)) run_slots = 3000;
@@ -590,10 +643,12 @@ module tb_wgt;
     $display("boosted weights %0d, weights in age mode %0d", boosted_weights, age_mode_weights);
     $display("weights with a held age %0d, saturations cleared %0d", held_ages,
              saturations_cleared);
+    $display("flushes %0d, with grants in flight %0d, round grants %0d", flushes,
+             flushes_below_gif, round_grants);
     if (grants_seen == 0 || zero_credit_cycles == 0 || saturated_weights == 0
         || boosted_weights == 0 || age_mode_weights == 0 || held_ages == 0
-        || saturations_cleared == 0) begin
-      $error("stimulus missed a case: grants, credit, saturation, boost, age mode or held age");
+        || saturations_cleared == 0 || flushes_below_gif == 0) begin
+      $error("stimulus missed a case: grants, credit, saturation, boost, age mode, held age or flush");
       errors++;
     end
     if (errors == 0) begin

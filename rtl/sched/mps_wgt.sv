@@ -20,6 +20,7 @@ module mps_wgt
   localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int AVAIL_W = $clog2(NUM_CELLS + 1);
   localparam int GIF_W = 2;
+  localparam int SURPLUS_W = AVAIL_W + 1;
 
   // --------------------------------------------------------------------------
   // Queue events per input
@@ -31,6 +32,8 @@ module mps_wgt
   logic [NUM_PORTS-1:0]             deq_null;
   logic [NUM_PORTS-1:0][PORT_W-1:0] deq_output;
   logic [NUM_PORTS-1:0][  TS_W-1:0] deq_age;
+  logic [NUM_PORTS-1:0]             flush_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] flush_output;
 
   // The age of the new head is taken once per input here, so the edges only
   // select it or increment their own age.
@@ -42,22 +45,29 @@ module mps_wgt
     assign deq_null[i]   = qevt[i].deq_null;
     assign deq_output[i] = qevt[i].deq_output;
     assign deq_age[i]    = slot.slot - qevt[i].deq_head_ts;
+    assign flush_valid[i]  = qevt[i].flush_valid;
+    assign flush_output[i] = qevt[i].flush_output;
   end
 
   // --------------------------------------------------------------------------
   // Ledger
   // --------------------------------------------------------------------------
-  // Each edge keeps avail = occ - gif instead of occ, and the head age
-  // (T - ts) mod 2^16 instead of ts. Both are exact, and they keep the
-  // subtractions out of the phase 7 weight path. The age keeps wrapping under
+  // Each edge keeps the signed surplus occ - gif instead of occ, and the head
+  // age (T - ts) mod 2^16 instead of ts. Both are exact, and they keep the
+  // subtractions out of the phase 7 weight path. The surplus is negative only
+  // after a flush, until the null dequeues of the grants in flight arrive, and
+  // avail is the surplus when it is positive. The age keeps wrapping under
   // the saturation flag, so that an event that loads the same head timestamp
   // is still seen as age_q + 1 and leaves the flag set.
-  logic                                             ledger_update;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              enq_hit;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              deq_hit;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              grant_hit;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][AVAIL_W-1:0] avail_q;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][AVAIL_W-1:0] avail_next;
+  logic                                               ledger_update;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                enq_hit;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                deq_hit;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                grant_hit;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                flush_hit;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][SURPLUS_W-1:0] surplus_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][SURPLUS_W-1:0] surplus_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][  AVAIL_W-1:0] avail_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                avail_next_nonzero;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][  GIF_W-1:0] gif_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][  GIF_W-1:0] gif_next;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   TS_W-1:0] age_q;
@@ -73,12 +83,20 @@ module mps_wgt
         enq_hit[i][j] = enq_valid[i] && (enq_output[i] == PORT_W'(unsigned'(j)));
         deq_hit[i][j] = deq_valid[i] && (deq_output[i] == PORT_W'(unsigned'(j)));
         grant_hit[i][j] = issue.grant_valid[i] && (issue.grant_output[i] == PORT_W'(unsigned'(j)));
+        flush_hit[i][j] = flush_valid[i] && (flush_output[i] == PORT_W'(unsigned'(j)));
 
-        avail_next[i][j] = avail_q[i][j]
-                         + AVAIL_W'(enq_hit[i][j])
-                         + AVAIL_W'(deq_hit[i][j] && deq_null[i])
-                         - AVAIL_W'(grant_hit[i][j]);
         gif_next[i][j] = gif_q[i][j] + GIF_W'(grant_hit[i][j]) - GIF_W'(deq_hit[i][j]);
+
+        // A flush empties occ after the other events, leaving -gif
+        if (flush_hit[i][j]) begin
+          surplus_next[i][j] = -SURPLUS_W'(gif_next[i][j]);
+        end else begin
+          surplus_next[i][j] = surplus_q[i][j]
+                             + SURPLUS_W'(enq_hit[i][j])
+                             + SURPLUS_W'(deq_hit[i][j] && deq_null[i])
+                             - SURPLUS_W'(grant_hit[i][j]);
+        end
+        avail_next_nonzero[i][j] = !surplus_next[i][j][SURPLUS_W-1] && (surplus_next[i][j] != '0);
 
         if (deq_hit[i][j]) begin
           age_next[i][j] = deq_age[i];
@@ -91,7 +109,7 @@ module mps_wgt
         // Saturation at the largest age
         age_saturated_next[i][j] = ((age_saturated_q[i][j] && age_next[i][j] == age_q[i][j] + 1'b1)
                                     || age_next[i][j] == '1)
-                                 && avail_next[i][j] != '0;
+                                 && avail_next_nonzero[i][j];
       end
     end
   end
@@ -99,11 +117,11 @@ module mps_wgt
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (!rst_n) begin
-        avail_q[i]         <= '0;
+        surplus_q[i]       <= '0;
         gif_q[i]           <= '0;
         age_saturated_q[i] <= '0;
       end else if (ledger_update) begin
-        avail_q[i]         <= avail_next[i];
+        surplus_q[i]       <= surplus_next[i];
         gif_q[i]           <= gif_next[i];
         age_saturated_q[i] <= age_saturated_next[i];
       end
@@ -157,7 +175,8 @@ module mps_wgt
         logic [WEIGHT_W-1:0] boost;
         logic                edge_open;
 
-        avail_nonzero[i][j] = (avail_q[i][j] != '0);
+        avail_q[i][j]       = surplus_q[i][j][SURPLUS_W-1] ? '0 : surplus_q[i][j][AVAIL_W-1:0];
+        avail_nonzero[i][j] = !surplus_q[i][j][SURPLUS_W-1] && (surplus_q[i][j] != '0);
         edge_open = avail_nonzero[i][j] && input_enable_q[i] && output_enable_q[j]
                  && issue.credit_nonzero[j];
 

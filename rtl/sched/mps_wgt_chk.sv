@@ -15,7 +15,10 @@ module mps_wgt_chk #(
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               enq_hit,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               deq_hit,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               grant_hit,
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               flush_hit,
   input logic [NUM_PORTS-1:0]                              deq_null,
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   AVAIL_W:0] surplus_q,
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   AVAIL_W:0] surplus_next,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ AVAIL_W-1:0] avail_q,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   GIF_W-1:0] gif_q,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               age_saturated_q,
@@ -32,14 +35,27 @@ module mps_wgt_chk #(
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
     for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
       int gif_after;
+      int occ_before;
+      int occ_events;
       int occ_after;
-      int avail_after;
+      int surplus_after;
 
       assign gif_after = int'(gif_q[i][j]) + int'(grant_hit[i][j]) - int'(deq_hit[i][j]);
-      assign occ_after   = int'(avail_q[i][j]) + int'(gif_q[i][j]) + int'(enq_hit[i][j])
-                         - int'(deq_hit[i][j] && !deq_null[i]);
-      assign avail_after = int'(avail_q[i][j]) + int'(enq_hit[i][j])
-                         + int'(deq_hit[i][j] && deq_null[i]) - int'(grant_hit[i][j]);
+      assign occ_before = int'($signed(surplus_q[i][j])) + int'(gif_q[i][j]);
+      assign occ_events = occ_before + int'(enq_hit[i][j]) - int'(deq_hit[i][j] && !deq_null[i]);
+      assign occ_after = flush_hit[i][j] ? 0 : occ_events;
+      assign surplus_after = occ_after - gif_after;
+
+      occ_before_flush :
+      assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> (occ_before >= 0))
+      else $error("occ of edge (%0d, %0d) is negative", i, j);
+
+      flush_empties :
+      assert property (
+        @(posedge clk) disable iff (!rst_n)
+        ledger_update && flush_hit[i][j] |-> int'($signed(surplus_next[i][j])) == -gif_after
+      )
+      else $error("flush of edge (%0d, %0d) left cells", i, j);
 
       gif_range :
       assert property (
@@ -49,15 +65,22 @@ module mps_wgt_chk #(
       else $error("gif of edge (%0d, %0d) leaves its range: %0d", i, j, gif_after);
 
       occ_nonnegative :
-      assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> (occ_after >= 0))
+      assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> (occ_events >= 0))
       else $error("occ of edge (%0d, %0d) underflows", i, j);
 
       avail_range :
       assert property (
         @(posedge clk) disable iff (!rst_n)
-        ledger_update |-> (avail_after >= 0) && (avail_after <= AVAIL_MAX)
+        ledger_update |-> (surplus_after >= -GIF_MAX) && (surplus_after <= AVAIL_MAX)
       )
-      else $error("avail of edge (%0d, %0d) leaves its range: %0d", i, j, avail_after);
+      else $error("occ - gif of edge (%0d, %0d) leaves its range: %0d", i, j, surplus_after);
+
+      avail_clamped :
+      assert property (
+        @(posedge clk) disable iff (!rst_n)
+        avail_q[i][j] == ((int'($signed(surplus_q[i][j])) > 0) ? surplus_q[i][j][AVAIL_W-1:0] : '0)
+      )
+      else $error("avail of edge (%0d, %0d) differs from occ - gif", i, j);
 
       saturated_with_cells :
       assert property (
@@ -70,7 +93,7 @@ module mps_wgt_chk #(
       assert property (
         @(posedge clk) disable iff (!rst_n)
         ledger_update && age_saturated_q[i][j] && !enq_hit[i][j] && !deq_hit[i][j]
-        && avail_after != 0 |=> age_saturated_q[i][j]
+        && surplus_after > 0 |=> age_saturated_q[i][j]
       )
       else $error("saturated age of edge (%0d, %0d) cleared without a queue event", i, j);
     end
@@ -102,7 +125,10 @@ bind mps_wgt mps_wgt_chk #(
   .enq_hit        (enq_hit),
   .deq_hit        (deq_hit),
   .grant_hit      (grant_hit),
+  .flush_hit      (flush_hit),
   .deq_null       (deq_null),
+  .surplus_q      (surplus_q),
+  .surplus_next   (surplus_next),
   .avail_q        (avail_q),
   .gif_q          (gif_q),
   .age_saturated_q(age_saturated_q),
