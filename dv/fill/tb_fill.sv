@@ -31,6 +31,11 @@ module tb_fill;
   mps_credit_if                          credit [NUM_PORTS] ();
   mps_stat_if                            stat   [NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state [NUM_PORTS] ();
+  logic [NUM_PORTS-1:0]                credit_full;
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_credit_full
+    assign credit_full[j] = port_state[j].credit_full;
+  end
 
   mps_slot_timer u_timer (
     .clk  (clk),
@@ -137,6 +142,7 @@ module tb_fill;
   longint cycles;
   int count_kept, count_round, count_multicast, count_copies, count_free, count_partial;
   int count_release, count_reserved, count_held_max, count_aged_max, count_dropped, count_no_credit;
+  int count_inactive_clears, count_credit_full;
   int count_disabled_input;
 
   // --------------------------------------------------------------------------
@@ -402,6 +408,13 @@ module tb_fill;
           errors++;
         end
         if (no_credit[j]) count_no_credit++;
+        if (credit_full[j] !== (!cfg.output_enable[j] && !ledger_output_enable[j]
+                                           && ref_credit[j] == EGR_FIFO_CELLS)) begin
+          $error("slot %0d phase %0d output %0d: credit_full %0d, credit %0d", slot_t, phase, j,
+                 credit_full[j], ref_credit[j]);
+          errors++;
+        end
+        if (credit_full[j] === 1'b1) count_credit_full++;
         returns_seen[j] += int'(credit_ret[j]);
       end
 
@@ -468,6 +481,15 @@ module tb_fill;
         ledger_input_enable  = cfg.input_enable;
         ledger_output_enable = cfg.output_enable;
         ledger_threshold     = int'(cfg.mc_age_threshold);
+
+        // An inactive input loses its residual and loaded flag at every update
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (!ledger_input_enable[i]) begin
+            if (ref_loaded[i] || ref_residual[i] != '0) count_inactive_clears++;
+            ref_residual[i] = '0;
+            ref_loaded[i]   = 1'b0;
+          end
+        end
         update_heads(slot_t);
         expect_valid = 1'b0;
         for (int i = 0; i < NUM_PORTS; i++) begin
@@ -569,13 +591,15 @@ module tb_fill;
              count_kept, count_round, count_multicast, count_copies, count_free, count_partial);
     $display("releases %0d, reservations %0d, held ages %0d, aged at 65,535 %0d", count_release,
              count_reserved, count_held_max, count_aged_max);
-    $display("disable drops %0d", count_dropped);
+    $display("disable drops %0d, inactive input clears %0d, cycles with a full inactive output %0d",
+             count_dropped, count_inactive_clears, count_credit_full);
     $display("no-credit events %0d, heads at disabled inputs %0d", count_no_credit,
              count_disabled_input);
     if (count_kept == 0 || count_round == 0 || count_free == 0 || count_partial == 0
         || count_release == 0 || count_reserved == 0 || count_held_max == 0
         || count_aged_max == 0
-        || count_dropped == 0 || count_no_credit == 0 || count_disabled_input == 0) begin
+        || count_dropped == 0 || count_no_credit == 0 || count_disabled_input == 0
+        || count_inactive_clears == 0 || count_credit_full == 0) begin
       $error("stimulus missed a case");
       errors++;
     end

@@ -116,6 +116,8 @@ module mps_fill
     .input_enable   (input_enable_q),
     .output_enable  (output_enable_q),
     .credit_nonzero (credit_nonzero),
+    .ledger_update  (ledger_update),
+    .input_inactive (~cfg.input_enable),
     .age_threshold  (mc_age_threshold_q),
     .head_valid     (head_valid),
     .head_fanout    (head_fanout),
@@ -308,8 +310,14 @@ module mps_fill
   assign xsel.valid      = (slot.phase == PHASE_SELECT) ? select_valid_q[1] : '0;
   assign xsel.input_port = select_source_q[1];
 
+  // Output j is full once the ledger has sampled it inactive, so every grant
+  // to it has already been taken from its counter
+  logic [NUM_PORTS-1:0] credit_full;
+
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_port_state
-    assign port[j].credit_full = 1'b0;
+    assign credit_full[j]      = !cfg.output_enable[j] && !output_enable_q[j]
+                                 && (credit_q[j] == CREDIT_RESET);
+    assign port[j].credit_full = credit_full[j];
   end
 
 endmodule

@@ -35,7 +35,10 @@ module mps_fill_chk
   input logic        [NUM_PORTS-1:0]                credit_return,
   input logic        [NUM_PORTS-1:0]                no_credit,
   input logic        [NUM_PORTS-1:0]                xsel_valid,
-  input logic        [NUM_PORTS-1:0][   PORT_W-1:0] xsel_input
+  input logic        [NUM_PORTS-1:0][   PORT_W-1:0] xsel_input,
+  input logic        [NUM_PORTS-1:0]                credit_full,
+  input logic        [NUM_PORTS-1:0]                loaded,
+  input logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] held_residual
 );
 
   localparam int CREDIT_MAX = EGR_FIFO_CELLS;
@@ -265,6 +268,28 @@ module mps_fill_chk
     else $error("select of output %0d differs from the grants two slots earlier", j);
   end
 
+  // --------------------------------------------------------------------------
+  // Disable sequences
+  // --------------------------------------------------------------------------
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_full
+    full_no_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_full[j] |->
+      !output_granted[j] && credit_q[j] == CREDIT_W'(CREDIT_MAX))
+    else $error("output %0d reported full with a grant or a missing credit", j);
+
+    full_holds :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_full[j] && !output_enable[j] |=>
+      credit_full[j] || output_enable[j])
+    else $error("inactive output %0d lost its full credit", j);
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_inactive
+    inactive_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) ledger_update && !input_enable[i] |=>
+      !loaded[i] && held_residual[i] == '0)
+    else $error("inactive input %0d kept its residual past a ledger update", i);
+  end
+
 endmodule
 
 bind mps_fill mps_fill_chk #(
@@ -297,5 +322,8 @@ bind mps_fill mps_fill_chk #(
   .credit_return (credit_return),
   .no_credit     (no_credit_q),
   .xsel_valid    (xsel.valid),
-  .xsel_input    (xsel.input_port)
+  .xsel_input    (xsel.input_port),
+  .credit_full   (credit_full),
+  .loaded        (u_mcast.loaded_q),
+  .held_residual (u_mcast.held_residual_q)
 );

@@ -15,6 +15,8 @@ module mps_fill_mcast
   input  logic [NUM_PORTS-1:0]                input_enable,
   input  logic [NUM_PORTS-1:0]                output_enable,
   input  logic [NUM_PORTS-1:0]                credit_nonzero,
+  input  logic                                ledger_update,
+  input  logic [NUM_PORTS-1:0]                input_inactive,
   input  logic [     TS_W-1:0]                age_threshold,
   input  logic [NUM_PORTS-1:0]                head_valid,
   input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_fanout,
@@ -177,6 +179,14 @@ module mps_fill_mcast
       for (int j = 0; j < NUM_PORTS; j++) begin
         if (copy_output[j]) begin
           pointer_q[j] <= winner[j] + 1'b1;
+        end
+      end
+    end else if (ledger_update) begin
+      // An inactive input's queues are being flushed, so its head is dropped
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (input_inactive[i]) begin
+          held_residual_q[i] <= '0;
+          loaded_q[i]        <= 1'b0;
         end
       end
     end

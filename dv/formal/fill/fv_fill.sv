@@ -316,6 +316,12 @@ module fv_fill (
         assert (OWED_W'(u_fill.credit_q[j]) + OWED_W'(u_fill.return_count_q[j]) + owed_q[j]
                 == OWED_W'(EGR_FIFO_CELLS));
         assert (u_fill.credit_q[j] <= CREDIT_W'(EGR_FIFO_CELLS));
+
+        // A full inactive output has no grant and no cell in flight
+        if (u_fill.credit_full[j]) begin
+          assert (!u_fill.output_granted_q[j]);
+          assert (owed_q[j] == '0);
+        end
       end
 
       // Selects in phase 0 only
@@ -339,6 +345,7 @@ module fv_fill (
              && u_fill.output_granted_q[0] && (u_fill.output_source_q[0] == 2'd1)
              && u_fill.output_granted_q[2] && (u_fill.output_source_q[2] == 2'd1));
       cover (grant_kind[2] == GRANT_RELEASE);
+      cover (u_fill.credit_full[1] && (u_fill.residual_q[0] != '0));
       cover ((reserved != '0) && (grant_kind[3] == GRANT_MULTICAST) && !grant[3].free);
     end
   end
