@@ -30,6 +30,42 @@ module mps_csr_stats (
   localparam int DATA_W = 32;
   localparam int WIDE_W = 64;
   localparam int INCREMENT_W = 3;
+  localparam int SEGMENT_W = 8;
+  localparam int SEGMENTS = WIDE_W / SEGMENT_W;
+
+  // Counter sum in 8-bit segments. The lowest segment adds the increment,
+  // and every segment above adds the carry that reaches it, which is the low
+  // carry ANDed with registered all-ones flags of the segments between. No
+  // carry chain runs longer than two segments, whatever the counter width.
+  function automatic logic [WIDE_W-1:0] counter_sum(input logic [WIDE_W-1:0] value,
+                                                    input logic [STAT_BYTES_W-1:0] increment,
+                                                    input logic [WIDE_W/SEGMENT_W-1:0] full,
+                                                    input int segments);
+    logic [WIDE_W-1:0]    sum;
+    logic [SEGMENT_W:0]   low_sum;
+    logic                 carry;
+    logic [SEGMENT_W-1:0] segment;
+    sum     = value;
+    low_sum = {1'b0, value[SEGMENT_W-1:0]} + (SEGMENT_W + 1)'(increment);
+    sum[SEGMENT_W-1:0] = low_sum[SEGMENT_W-1:0];
+    carry = low_sum[SEGMENT_W];
+    for (int k = 1; k < WIDE_W / SEGMENT_W; k++) begin
+      if (k < segments) begin
+        segment = value[k*SEGMENT_W+:SEGMENT_W];
+        sum[k*SEGMENT_W+:SEGMENT_W] = segment + SEGMENT_W'(carry);
+        carry = carry && full[k];
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [WIDE_W/SEGMENT_W-1:0] segments_full(input logic [WIDE_W-1:0] value);
+    logic [WIDE_W/SEGMENT_W-1:0] full;
+    for (int k = 0; k < WIDE_W / SEGMENT_W; k++) begin
+      full[k] = &value[k*SEGMENT_W+:SEGMENT_W];
+    end
+    return full;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Counter indices
@@ -189,12 +225,21 @@ module mps_csr_stats (
       assign clear = clear_valid && clear_extended && (clear_word == extended_word(k));
     end
 
+    logic [  DATA_W-1:0] value_next;
+    logic [SEGMENTS-1:0] full_q;
+
     // The clear selects after the adder to keep the decode off the carry chain
+    assign value_next = clear ? DATA_W'(increment[k])
+                      : DATA_W'(counter_sum(WIDE_W'(value_q), STAT_BYTES_W'(increment[k]),
+                                            full_q, DATA_W / SEGMENT_W));
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         value_q <= '0;
+        full_q  <= '0;
       end else begin
-        value_q <= clear ? DATA_W'(increment[k]) : value_q + DATA_W'(increment[k]);
+        value_q <= value_next;
+        full_q  <= segments_full(WIDE_W'(value_next));
       end
     end
 
@@ -218,17 +263,23 @@ module mps_csr_stats (
     logic              hold_load;
     logic [WIDE_W-1:0] value_q;
     logic [DATA_W-1:0] hold_value_q;
+    logic [WIDE_W-1:0] value_next;
+    logic [SEGMENTS-1:0] full_q;
 
     assign clear = clear_valid && clear_extended
                    && ((clear_word == LO_WORD) || (clear_word == HI_WORD));
     assign hold_load = read_capture && read_extended && (read_word == LO_WORD);
+    assign value_next = clear ? WIDE_W'(byte_increment[k])
+                      : counter_sum(value_q, byte_increment[k], full_q, SEGMENTS);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         value_q      <= '0;
+        full_q       <= '0;
         hold_value_q <= '0;
       end else begin
-        value_q <= clear ? WIDE_W'(byte_increment[k]) : value_q + WIDE_W'(byte_increment[k]);
+        value_q <= value_next;
+        full_q  <= segments_full(value_next);
         if (clear) begin
           hold_value_q <= '0;
         end else if (hold_load) begin
