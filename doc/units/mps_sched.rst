@@ -69,22 +69,27 @@ to the end of cycle 14, so every fill step reads them without a copy.
 ----------
 
 Every edge keeps three counts in flops. The representation differs from the
-ledger of the specification but is exact.
+ledger of the specification but is exact. The following table gives the fields.
 
 ============ ======= ==================================================================
 Field        Bits    Content
 ============ ======= ==================================================================
-avail        11      occ - gif, up to NUM_CELLS (1,024)
+surplus      12      occ - gif in two's complement, from -3 to NUM_CELLS (1,024)
 gif          2       Grants in flight (at most 1 in legal operation)
 age          16      (T - ts) mod 2^16 of the head cell
 ============ ======= ==================================================================
 
 At the end of phase 6 each edge applies the events of its input in one step.
-An enqueue adds 1 to avail, a null dequeue adds 1 to avail, a grant subtracts
-1 from avail, and gif follows grants and dequeues. A dequeue event loads the
-age T - deq_head_ts, else an enqueue event loads T - enq_head_ts, else the age
-increments by 1, which is the same as keeping ts while T advances. The two
-subtractions T - head_ts are formed once per input, not per edge.
+An enqueue adds 1 to the surplus, a null dequeue adds 1, a grant subtracts 1,
+and gif follows grants and dequeues. A flush event sets the surplus to -gif
+after these, which is occ = 0. A dequeue event loads the age T - deq_head_ts,
+else an enqueue event loads T - enq_head_ts, else the age increments by 1,
+which is the same as keeping ts while T advances. The two subtractions
+T - head_ts are formed once per input, not per edge.
+
+The surplus is negative only after a flush, while the null dequeues of the
+grants in flight are still to come. avail is the surplus when it is positive
+and 0 otherwise, so the sign bit and a zero test give ``avail_nonzero``.
 
 The ages are not reset. Every edge with avail > 0 has had a queue event since
 reset, which loaded its age, and the weight reads the age only when avail > 0.
@@ -184,8 +189,10 @@ State            Bits          Update
 g(j)             log2(N) x N   i + 1 when output j's grant to input i is accepted
 a(i)             log2(N) x N   j + 1 when input i accepts output j
 m(j)             log2(N) x N   i + 1 when output j is a copy granted to input i
-R(i)             N x N         Residual after the step 7 update, disabled outputs dropped
-loaded(i)        N             Set with a valid head, cleared by a free or release grant
+R(i)             N x N         Residual after the step 7 update, disabled outputs dropped,
+                               cleared at a ledger update that samples input i inactive
+loaded(i)        N             Set with a valid head, cleared by a free or release grant and
+                               at a ledger update that samples input i inactive
 saturated(i)     N             Head age at 65,535, cleared when the head leaves
 ================ ============= =========================================================
 
@@ -233,6 +240,12 @@ otherwise, and a release grant takes no credit. ``issue.credit_nonzero`` is the
 counter after that update. ``stat[j].no_credit`` pulses in phase 7 when the
 update has left the counter of output j at 0.
 
+``port[j].credit_full`` is set while output j is inactive in the registers,
+the last ledger update sampled it inactive, and its counter is 64. Grants in
+phase 5 read the enables of the last update, so once that update saw output j
+inactive, every grant to j has already been taken from the counter, and a
+counter of 64 then means no grant or cell of output j is in flight.
+
 3.6 Crossbar selects
 --------------------
 
@@ -251,7 +264,7 @@ The following table gives the flops of both units per build.
 ============================================ =========== ===========
 Storage                                      N = 16      N = 64
 ============================================ =========== ===========
-Ledger (avail, gif, age), 29 bits per edge   7,424       118,784
+Ledger (surplus, gif, age), 30 bits per edge 7,680       122,880
 Snapshot, 8 bits per edge                    2,048       32,768
 Sampled configuration in mps_wgt             57          153
 Fill (state, stages, grants, credits)        2,113       21,841
@@ -267,8 +280,10 @@ assertion in a checker bound to its unit.
 Checker property           Rule
 ========================== ==========================================================
 gif_range                  gif after an update is within 0 and its 2-bit range
-occ_nonnegative            occ = avail + gif never underflows
-avail_range                avail after an update is within 0 and its 11-bit range
+occ_nonnegative            occ = surplus + gif never underflows through the events
+avail_range                the surplus after an update is within -3 and NUM_CELLS
+avail_clamped              avail is the surplus when positive and 0 otherwise
+flush_empties              a flush leaves the surplus at -gif, so occ is 0
 snapshot_hold              the snapshot changes only at the end of phase 7
 avail_hold                 avail_nonzero changes only at the end of phase 6
 chosen_phase               ``chosen.valid`` only in phase 4
@@ -292,6 +307,10 @@ credit_range               the counter stays within 0 and 64
 credit_flag                ``credit_nonzero`` matches the counter
 no_credit_event            ``stat.no_credit`` pulses in phase 7 exactly when the counter is 0
 select_phase, select_match selects in phase 0 only, equal to the grants two slots back
+full_no_grant              a full output has no grant and a counter of 64
+full_holds                 a full output stays full while it is inactive
+inactive_cleared           an update that samples an input inactive clears its residual
+                           and loaded flag
 ========================== ==========================================================
 
 The proof takes ``mps_fill`` at four ports with a reset that is free after
@@ -306,8 +325,9 @@ every multicast copy takes an enabled output with credit, that unicast grants
 lie on enabled, nonempty edges, that round grants join only ports whose chosen
 edges were dropped and that are neither released, reserving nor reserved, that
 a release needs an empty residual, and that credit + pending returns + owed
-returns stays at 64, so a counter never leaves 0 to 64. The following table
-lists the tasks.
+returns stays at 64, so a counter never leaves 0 to 64, and that a full
+inactive output has no grant and no cell owed. The following table lists the
+tasks.
 
 =============== ======================= ============================================
 Task            Engine                  Result
@@ -318,7 +338,8 @@ reach           smtbmc yices, cover     Full matching, partial grant, grant with
                                         return in the same update, four selects,
                                         round grant, multicast grant with two
                                         copies and free set, release, reserved
-                                        output with a partial multicast grant
+                                        output with a partial multicast grant,
+                                        full inactive output beside a residual
 =============== ======================= ============================================
 
 An output out of credit is not covered in the proof, because the counter
@@ -334,10 +355,5 @@ are held. Every grant, issued grant, select, credit flag and no-credit event
 is compared with a reference fill that the testbench computes from the
 Interface Specification (section 8.4), and a run fails when it has not
 reached kept edges, round grants, partial and freeing multicast grants,
-releases, reservations, held ages, residual drops and outputs out of credit.
-
-6. Not Built
-============
-
-The disable sequences of the Interface Specification (section 13) are not
-built.
+releases, reservations, held ages, residual drops, outputs out of credit,
+residual clears of inactive inputs and full inactive outputs.
