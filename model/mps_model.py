@@ -337,6 +337,40 @@ class BufferManagers:
         self.last_class = [NUM_CLASSES - 1] * ports
         self.last_fanout = [[0] * NUM_CLASSES for _ in range(ports)]
         self.next = [None] * ports
+        self.flush_pending = [set() for _ in range(ports)]
+
+    def flush_input(self, i):
+        self.flush_pending[i].update(range(self.ports))
+
+    def flush_multicast(self, i):
+        for queue in self.mqueue[i]:
+            self.stored[i] -= len(queue)
+            queue.clear()
+        self.current[i] = None
+        self.next[i] = None
+
+    def flush_output(self, j):
+        for pending in self.flush_pending:
+            pending.add(j)
+
+    def flush_step(self, i, granted=None):
+        """Flushes one pending edge of input i that holds cells and returns
+        its output, or None. The edge of a unicast grant presented in the slot
+        goes first, then the lowest. Empty pending edges are dropped without
+        an event."""
+        order = sorted(self.flush_pending[i])
+        if granted in self.flush_pending[i]:
+            order.remove(granted)
+            order.insert(0, granted)
+        for j in order:
+            self.flush_pending[i].discard(j)
+            cells = sum(len(queue) for queue in self.fifo[i][j])
+            if cells:
+                for queue in self.fifo[i][j]:
+                    queue.clear()
+                self.stored[i] -= cells
+                return j
+        return None
 
     def multicast_update(self, i, cell, leave, groups):
         """Heads of input i after the update of one slot.
@@ -441,8 +475,10 @@ class Fill:
         age = np.array([0 if head is None else min(slot_count - head['slot'], AGE_MAX)
                         for head in heads], np.int64)
 
-        # Residuals
-        for i in np.flatnonzero(valid & ~self.loaded):
+        # Residuals, cleared and never loaded while the input is inactive
+        self.residual[~in_en] = False
+        self.loaded &= in_en
+        for i in np.flatnonzero(valid & ~self.loaded & in_en):
             self.residual[i] = port_bits(heads[i]['fanout'], n)
             self.loaded[i] = True
         self.residual &= out_en[None, :]
@@ -543,7 +579,7 @@ class SchedulerModel:
         self.fill = Fill(ports)
         self.heads = [None] * ports
 
-    def ledger_update(self, slot, enq, deq, grants, returns, config):
+    def ledger_update(self, slot, enq, deq, grants, returns, config, flush=None):
         previous_ts = self.ts.copy()
         for i, event in enumerate(enq):
             if event is not None:
@@ -562,9 +598,14 @@ class SchedulerModel:
                 self.gif[i, j] += 1
                 self.credit[j] -= 1
         self.credit += returns
+
+        # Flushes act after the other events of their edge
+        for i, j in enumerate(flush or []):
+            if j is not None:
+                self.occ[i, j] = 0
         self.config = config
-        avail = self.occ - self.gif
-        assert (avail >= 0).all(), f'negative avail in slot {slot}'
+        assert (self.occ >= 0).all() and (self.gif >= 0).all(), f'negative count in slot {slot}'
+        avail = self.avail()
         assert (self.credit >= 0).all() and (self.credit <= RESET_CREDITS).all()
 
         # An age that reaches AGE_MAX holds until ts changes or avail is 0
@@ -573,6 +614,10 @@ class SchedulerModel:
                               & (avail > 0))
         return edge_weights(avail, self.ts, self.credit, config, slot % TS_MOD,
                             self.age_saturated)
+
+    def avail(self):
+        # A flush can leave occ below gif until the null dequeues arrive
+        return np.maximum(self.occ - self.gif, 0)
 
     def compute(self, slot, next_snapshot):
         ports = self.ports
@@ -598,7 +643,7 @@ class SchedulerModel:
         chosen = candidates[chosen_index]
 
         # Fill against ledger k and the heads after the update of slot k
-        fill = self.fill.run(chosen, self.occ - self.gif, self.credit, self.config,
+        fill = self.fill.run(chosen, self.avail(), self.credit, self.config,
                              self.heads, slot + 1)
         grants = fill['grants']
 
@@ -762,7 +807,12 @@ def run_scheduler(args, ports, slots, rng, sink=None):
              'mc_offered': 0, 'mc_accepted': 0, 'mc_grants': 0, 'mc_copies': 0,
              'mc_free': 0, 'releases': 0, 'round_grants': 0, 'aged_heads': 0,
              'reserved_outputs': 0, 'reserved_from_matching': 0,
-             'release_while_matched': 0, 'creditless_aged': 0, 'group_changed_in_packet': 0}
+             'release_while_matched': 0, 'creditless_aged': 0, 'group_changed_in_packet': 0,
+             'discarded': 0, 'flushes': 0, 'flushed_cells': 0, 'input_disables': 0,
+             'output_disables': 0}
+    active_in = np.ones(ports, bool)
+    active_out = np.ones(ports, bool)
+    discarding = [False] * ports
 
     for slot in range(slots + 3):
         line = timeline.line(slot)
@@ -774,6 +824,22 @@ def run_scheduler(args, ports, slots, rng, sink=None):
         ledger_config = wire
         if line['phase'] == 7:
             wire = line['value']
+
+        # Disables as the buffer managers see them, with the ledger sample
+        in_en = port_bits(ledger_config['in_en'], ports)
+        out_en = port_bits(ledger_config['out_en'], ports)
+        stopped_in = np.flatnonzero(active_in & ~in_en)
+        for j in np.flatnonzero(active_out & ~out_en):
+            bm.flush_output(j)
+            stats['output_disables'] += 1
+        for i in stopped_in:
+            bm.flush_input(i)
+            stats['input_disables'] += 1
+        active_in, active_out = in_en, out_en
+        for i in range(ports):
+            for j in bm.flush_pending[i]:
+                if in_en[i] and out_en[j]:
+                    raise SystemExit(f'slot {slot}: edge ({i}, {j}) enabled before its flush')
 
         # Egress drains and credit returns
         returns = late_returns.copy()
@@ -798,6 +864,19 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 continue
             stats['offered'] += 1
             stats['mc_offered'] += isinstance(cell, dict)
+
+            # The rest of a multicast packet cut by a disable goes too
+            if isinstance(cell, dict):
+                discarding[i] = (not in_en[i]) or (discarding[i] and cell['cont'] == 1)
+                if discarding[i]:
+                    stats['discarded'] += 1
+                    continue
+            elif not (in_en[i] and out_en[cell[0]]):
+                discarding[i] = False
+                stats['discarded'] += 1
+                continue
+            else:
+                discarding[i] = False
             if bm.stored[i] >= cells_cap:
                 stats['refused'] += 1
                 continue
@@ -820,6 +899,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
             if pending is None:
                 continue
             j, cls = pending
+            if cls is not None and not bm.fifo[i][j][cls]:
+                cls = None
             if cls is None:
                 deq_edges[i] = (j, 1)
                 stats['null'] += 1
@@ -831,6 +912,16 @@ def run_scheduler(args, ports, slots, rng, sink=None):
         enq = [None if j is None else (j, bm.head_ts(i, j, slot)) for i, j in enumerate(enq_edges)]
         deq = [None if d is None else (d[0], d[1], bm.head_ts(i, d[0], slot))
                for i, d in enumerate(deq_edges)]
+
+        # One flush event per input, after the head timestamps of the events
+        flush = []
+        for i in range(ports):
+            stored = int(bm.stored[i])
+            j = bm.flush_step(i, presented[i])
+            flush.append(None if j is None else int(j))
+            if j is not None:
+                stats['flushes'] += 1
+                stats['flushed_cells'] += stored - int(bm.stored[i])
 
         # Class pick for the grants of this slot
         for i, j in enumerate(presented):
@@ -844,6 +935,10 @@ def run_scheduler(args, ports, slots, rng, sink=None):
             leave = kind == GRANT_RELEASE or (kind == GRANT_MULTICAST and presented_fill['free'][i])
             before = bm.current[i]
             bm.multicast_update(i, mcast_cells[i], leave, ledger_config['groups'])
+            if i in stopped_in:
+                stored = int(bm.stored[i])
+                bm.flush_multicast(i)
+                stats['flushed_cells'] += stored - int(bm.stored[i])
             head = bm.current[i]
             if (head is not None and head is not before and head['cell']['cont']
                     and head['fanout'] != ledger_config['groups'][head['cell']['group']]):
@@ -855,7 +950,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
         heads = [(bm.current[i], bm.next[i]) for i in range(ports)]
 
         # Ledger, snapshot k + 1 and computation k
-        next_snapshot = sched.ledger_update(slot, enq, deq, presented, returns, ledger_config)
+        next_snapshot = sched.ledger_update(slot, enq, deq, presented, returns, ledger_config,
+                                            flush)
         credit_zero = [int(c == 0) for c in sched.credit]
         snapshot = sched.snapshot
         result = sched.compute(slot, next_snapshot)
@@ -907,7 +1003,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                     selects[j] = i
         select_history.append(selects)
         record = {
-            'arrivals': arrivals, 'enq': enq, 'deq': deq, 'grants': list(presented),
+            'arrivals': arrivals, 'enq': enq, 'deq': deq, 'flush': flush,
+            'grants': list(presented),
             'grant_kind': list(presented_fill['kind']), 'grant_free': list(presented_fill['free']),
             'heads': heads,
             'xsel': xsel, 'snapshot': snapshot, 'result': result, 'line': line,
@@ -997,6 +1094,8 @@ def write_sched_vectors(run, out):
             if record['deq'][i] is not None:
                 j, null, head = record['deq'][i]
                 word |= (1 << 32) | (null << 33) | (j << 40) | (head << 48)
+            if record['flush'][i] is not None:
+                word |= (1 << 64) | (record['flush'][i] << 72)
             qevt.append(word)
             grant = record['grants'][i]
             grants.append((0 if grant is None else grant) | (record['grant_kind'][i] << 8)
@@ -1027,7 +1126,7 @@ def write_sched_vectors(run, out):
             compute_row.append(word)
 
     hex_lines(os.path.join(out, 'arrivals.hex'), arrivals, 4)
-    hex_lines(os.path.join(out, 'qevt.hex'), qevt, 16)
+    hex_lines(os.path.join(out, 'qevt.hex'), qevt, 20)
     hex_lines(os.path.join(out, 'egress.hex'), egress, 2)
     hex_lines(os.path.join(out, 'grant.hex'), grants, 4)
     hex_lines(os.path.join(out, 'xsel.hex'), xsel, 4)

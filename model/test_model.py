@@ -258,6 +258,67 @@ def test_age_saturates_until_head_changes():
     assert seen[111][2:] == (0, 0)
     assert seen[65642][2:] == (1, 1)
 
+
+def _ledger_slots(sched, slots, config, enq=None, deq=None, grants=None, flush=None):
+    """Ledger updates of slots 0 to slots - 1 with per-slot event rows, and
+    the weights under each."""
+    none = [None] * sched.ports
+    returns = np.zeros(sched.ports, np.int64)
+    weights = {}
+    for slot in range(slots):
+        weights[slot] = sched.ledger_update(
+            slot, (enq or {}).get(slot, none), (deq or {}).get(slot, none),
+            (grants or {}).get(slot, none), returns, config, (flush or {}).get(slot, none))
+    return weights
+
+
+def test_flush_with_two_grants_in_flight():
+    ports = 4
+    config = _config(ports)
+    sched = model.SchedulerModel(ports, config)
+    cell = [None, (1, 0), None, None]
+    # Three cells on edge (1, 1), two granted, then flushed with both grants
+    # out: avail is held at 0 until the two null dequeues have arrived
+    enq = {0: cell, 1: cell, 2: cell, 8: cell, 9: cell}
+    grants = {3: [None, 1, None, None], 4: [None, 1, None, None]}
+    flush = {4: [None, 1, None, None]}
+    null = [None, (1, True, 0), None, None]
+    deq = {8: null, 10: null}
+    seen = {}
+    for slot in range(12):
+        w = sched.ledger_update(slot, enq.get(slot, [None] * 4), deq.get(slot, [None] * 4),
+                                grants.get(slot, [None] * 4), np.zeros(4, np.int64), config,
+                                flush.get(slot, [None] * 4))
+        seen[slot] = (int(sched.occ[1, 1]), int(sched.gif[1, 1]), int(w[1, 1]))
+    assert seen[3] == (3, 1, 2)
+    assert seen[4] == (0, 2, 0)
+    # One enqueue and one null dequeue: occ 1 below gif 1 still weighs 0
+    assert seen[8] == (1, 1, 0)
+    assert seen[9] == (2, 1, 1)
+    assert seen[10] == (2, 0, 2)
+    assert (sched.avail() >= 0).all()
+
+
+def test_flush_after_dequeue_and_enqueue_of_its_slot():
+    ports = 4
+    config = _config(ports)
+    sched = model.SchedulerModel(ports, config)
+    enq = {0: [None, None, (2, 0), None], 1: [None, None, (2, 0), None],
+           2: [None, None, (3, 2), None],
+           4: [None, None, (2, 0), None], 6: [None, None, (2, 6), None]}
+    grants = {3: [None, None, 2, None]}
+    deq = {4: [None, None, (2, False, 1), None]}
+    flush = {4: [None, None, 2, None]}
+    weights = _ledger_slots(sched, 5, config, enq, deq, grants, flush)
+    assert weights[3][2, 2] == 1 and weights[3][2, 3] == 1
+    # The flush acts last, so the enqueue of its slot does not survive it
+    assert sched.occ[2, 2] == 0 and sched.gif[2, 2] == 0 and weights[4][2, 2] == 0
+    assert sched.occ[2, 3] == 1 and weights[4][2, 3] == 1
+    none = [None] * ports
+    sched.ledger_update(5, none, none, none, np.zeros(4, np.int64), config, none)
+    w = sched.ledger_update(6, enq[6], none, none, np.zeros(4, np.int64), config, none)
+    assert sched.occ[2, 2] == 1 and w[2, 2] == 1 and sched.ts[2, 2] == 6
+
 # =============================================================================
 # Argmax, corrections and fill
 # =============================================================================
@@ -338,6 +399,30 @@ def test_fill_release_and_dropped_outputs():
     result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads)
     assert result['kind'] == [0, 2, 0, 0] and result['copies'] == [0, 0b0010, 0, 0]
     assert result['free'] == [0, 1, 0, 0] and not fill.loaded[1]
+
+
+def test_fill_inactive_input_residual_cleared_and_reloaded():
+    fill = model.Fill(4)
+    avail = np.zeros((4, 4), int)
+    heads = [None, _head(0b1101), None, _head(0b0011)]
+    # Only output 2 has credit: input 1 sends one copy and keeps {0, 3}
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, credit=(0, 0, 64, 0))
+    assert result['copies'][1] == 0b0100 and result['free'][1] == 0
+    assert list(fill.residual[1]) == [True, False, False, True] and fill.loaded[1]
+    assert fill.loaded[3] and list(fill.residual[3]) == [True, True, False, False]
+    # Input 1 inactive: nothing granted, residual and loaded flag cleared,
+    # input 3 untouched
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, credit=(0, 0, 64, 0), in_en=0b1101)
+    assert result['kind'][1] == model.GRANT_NONE
+    assert not fill.residual[1].any() and not fill.loaded[1]
+    assert fill.loaded[3] and list(fill.residual[3]) == [True, True, False, False]
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads, in_en=0b1101)
+    assert result['kind'][1] == model.GRANT_NONE and not fill.loaded[1]
+    # Enabled again, the head is loaded afresh with its whole fanout
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads)
+    assert result['kind'][1] == model.GRANT_MULTICAST
+    assert result['copies'][1] == 0b1101 and result['free'][1] == 1
+    assert not fill.loaded[1]
 
 
 def test_fill_aged_head_takes_reserved_outputs():
@@ -756,6 +841,41 @@ def test_multicast_run_delivers_every_fanout_once():
                     if (copies >> j) & 1 and k + 3 < 800:
                         assert selected == i
     assert stats['mc_free'] + stats['releases'] <= stats['mc_accepted']
+
+
+def test_disables_flush_queues_and_answer_grants_with_nulls():
+    run = _scheduler_records(['--mode', 'sched', '--ports', '4', '--traffic', 'uniform',
+                              '--load', '0.9', '--slots', '600', '--seed', '5',
+                              '--stall-prob', '0.05', '--mcast-rate', '0.05',
+                              '--mcast-cells', '3', '--groups', '1=6,2=f',
+                              '--event', '100:3:in_en=d', '--event', '250:0:in_en=f',
+                              '--event', '300:6:out_en=b', '--event', '450:0:out_en=f'])
+    stats = run['stats']
+    records = run['records']
+    assert stats['input_disables'] == 1 and stats['output_disables'] == 1
+    assert stats['flushes'] > 0 and stats['null'] > 0 and stats['discarded'] > 0
+    for t, record in enumerate(records):
+        in_off = t in range(100, 250)
+        out_off = t in range(300, 450)
+        # Nothing enqueued for an inactive port, and no grants to input 1
+        # once the computation before has been presented
+        assert not (in_off and record['enq'][1] is not None)
+        assert not (out_off and any(e is not None and e[0] == 2 for e in record['enq']))
+        if t in range(101, 251):
+            assert record['grants'][1] is None and record['grant_kind'][1] == 0
+        if in_off:
+            assert record['heads'][1] == (None, None)
+        # Flushes only on edges of inactive ports
+        for i, j in enumerate(record['flush']):
+            if j is not None:
+                assert (i == 1 and in_off) or (j == 2 and out_off), (t, i, j)
+        # A null dequeue answers a grant whose edge was flushed in its slot
+        for i, event in enumerate(record['deq']):
+            if event is not None and event[1]:
+                assert records[t - 1]['flush'][i] == event[0]
+                assert records[t - 1]['grants'][i] == event[0]
+    assert records[100]['flush'][1] == records[100]['grants'][1] == 1
+    assert records[101]['deq'][1] == (1, 1, 0)
 
 
 def test_stalled_output_loses_credit():
