@@ -808,7 +808,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
              'mc_free': 0, 'releases': 0, 'round_grants': 0, 'aged_heads': 0,
              'reserved_outputs': 0, 'reserved_from_matching': 0,
              'release_while_matched': 0, 'creditless_aged': 0, 'group_changed_in_packet': 0,
-             'discarded': 0, 'flushes': 0, 'flushed_cells': 0, 'input_disables': 0,
+             'discarded': 0, 'flushes': 0, 'flushed_cells': 0, 'flushed_mc_cells': 0,
+             'input_disables': 0,
              'output_disables': 0}
     active_in = np.ones(ports, bool)
     active_out = np.ones(ports, bool)
@@ -939,6 +940,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 stored = int(bm.stored[i])
                 bm.flush_multicast(i)
                 stats['flushed_cells'] += stored - int(bm.stored[i])
+                stats['flushed_mc_cells'] += stored - int(bm.stored[i])
             head = bm.current[i]
             if (head is not None and head is not before and head['cell']['cont']
                     and head['fanout'] != ledger_config['groups'][head['cell']['group']]):

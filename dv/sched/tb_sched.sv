@@ -78,6 +78,8 @@ module tb_sched #(
   logic [NUM_PORTS-1:0]             deq_null;
   logic [NUM_PORTS-1:0][PORT_W-1:0] deq_output;
   logic [NUM_PORTS-1:0][TS_W-1:0]   deq_head_ts;
+  logic [NUM_PORTS-1:0]             flush_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] flush_output;
   logic [NUM_PORTS-1:0]             credit_ret;
   grant_kind_e                      grant_kind   [NUM_PORTS];
   logic [PORT_W-1:0]                grant_output [NUM_PORTS];
@@ -92,8 +94,8 @@ module tb_sched #(
     assign qevt_if[g].deq_null    = deq_null[g];
     assign qevt_if[g].deq_output  = deq_output[g];
     assign qevt_if[g].deq_head_ts = deq_head_ts[g];
-    assign qevt_if[g].flush_valid  = 1'b0;
-    assign qevt_if[g].flush_output = '0;
+    assign qevt_if[g].flush_valid  = flush_valid[g];
+    assign qevt_if[g].flush_output = flush_output[g];
     assign credit_if[g].ret       = credit_ret[g];
     assign grant_kind[g]          = grant_if[g].kind;
     assign grant_output[g]        = grant_if[g].output_port;
@@ -107,7 +109,7 @@ module tb_sched #(
   logic [31:0]      meta_mem        [0:2];
   logic [255:0]     config_mem      [0:MAX_SLOTS-1];
   logic [15:0]      arrival_mem     [0:ROWS-1];
-  logic [63:0]      qevt_mem        [0:ROWS-1];
+  logic [79:0]      qevt_mem        [0:ROWS-1];
   logic [7:0]       egress_mem      [0:ROWS-1];
   logic [15:0]      grant_mem       [0:ROWS-1];
   logic [15:0]      xsel_mem        [0:ROWS-1];
@@ -144,6 +146,8 @@ module tb_sched #(
   int          checked_grants;
   int          multicast_grants;
   int          release_grants;
+  int          flush_events;
+  int          null_dequeues;
   int          no_credit_seen   [NUM_PORTS];
   int          no_credit_model  [NUM_PORTS];
   int          no_credit_last   [NUM_PORTS];
@@ -259,13 +263,15 @@ module tb_sched #(
     enq_valid                = '0;
     deq_valid                = '0;
     deq_null                 = '0;
+    flush_valid              = '0;
     credit_ret               = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      head_word[i]   = '0;
-      enq_output[i]  = PORT_W'($urandom);
-      enq_head_ts[i] = TS_W'($urandom);
-      deq_output[i]  = PORT_W'($urandom);
-      deq_head_ts[i] = TS_W'($urandom);
+      head_word[i]    = '0;
+      enq_output[i]   = PORT_W'($urandom);
+      enq_head_ts[i]  = TS_W'($urandom);
+      deq_output[i]   = PORT_W'($urandom);
+      deq_head_ts[i]  = TS_W'($urandom);
+      flush_output[i] = PORT_W'($urandom);
     end
   endtask
 
@@ -275,7 +281,8 @@ module tb_sched #(
     int          row;
     logic [255:0] line;
     logic [15:0] arrival;
-    logic [63:0] expected_event;
+    logic [79:0] expected_event;
+    int          cells;
     logic [7:0]  egress;
     int          j;
     int          c;
@@ -327,19 +334,22 @@ module tb_sched #(
     end
 
     // Queue events in phase 6, noise on the idle fields otherwise
-    enq_valid = '0;
-    deq_valid = '0;
-    deq_null  = '0;
+    enq_valid   = '0;
+    deq_valid   = '0;
+    deq_null    = '0;
+    flush_valid = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      enq_output[i]  = PORT_W'($urandom);
-      enq_head_ts[i] = TS_W'($urandom);
-      deq_output[i]  = PORT_W'($urandom);
-      deq_head_ts[i] = TS_W'($urandom);
+      enq_output[i]   = PORT_W'($urandom);
+      enq_head_ts[i]  = TS_W'($urandom);
+      deq_output[i]   = PORT_W'($urandom);
+      deq_head_ts[i]  = TS_W'($urandom);
+      flush_output[i] = PORT_W'($urandom);
     end
     if (valid_noise && phase != int'(PHASE_EVENT)) begin
-      enq_valid = NUM_PORTS'({$urandom, $urandom});
-      deq_valid = NUM_PORTS'({$urandom, $urandom});
-      deq_null  = NUM_PORTS'({$urandom, $urandom});
+      enq_valid   = NUM_PORTS'({$urandom, $urandom});
+      deq_valid   = NUM_PORTS'({$urandom, $urandom});
+      deq_null    = NUM_PORTS'({$urandom, $urandom});
+      flush_valid = NUM_PORTS'({$urandom, $urandom});
     end
     if (phase == int'(PHASE_EVENT)) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
@@ -355,8 +365,10 @@ module tb_sched #(
         if (pick_valid[i]) begin
           deq_valid[i]  = 1'b1;
           deq_output[i] = PORT_W'(pick_output[i]);
-          if (pick_class[i] < 0) begin
+          // A flush after the class pick leaves the grant without its cell
+          if (pick_class[i] < 0 || stamp_q[i][pick_output[i]][pick_class[i]].size() == 0) begin
             deq_null[i] = 1'b1;
+            null_dequeues++;
           end else begin
             void'(stamp_q[i][pick_output[i]][pick_class[i]].pop_front());
           end
@@ -376,6 +388,24 @@ module tb_sched #(
           env_fail($sformatf("slot %0d input %0d queue event %h %h %h / %h %h %h %h, model %h",
                              slot, i, enq_valid[i], enq_output[i], enq_head_ts[i], deq_valid[i],
                              deq_null[i], deq_output[i], deq_head_ts[i], expected_event));
+      end
+
+      // Flushes from the vectors, after the head timestamps of the slot
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        expected_event = qevt_mem[slot * NUM_PORTS + i];
+        if (expected_event[64]) begin
+          j     = int'(expected_event[79:72]);
+          cells = 0;
+          for (c = 0; c < NUM_CLASSES; c++) begin
+            cells += stamp_q[i][j][c].size();
+            stamp_q[i][j][c].delete();
+          end
+          if (cells == 0)
+            env_fail($sformatf("slot %0d input %0d flush of empty edge to %0d", slot, i, j));
+          flush_valid[i]  = 1'b1;
+          flush_output[i] = PORT_W'(j);
+          flush_events++;
+        end
       end
     end
   endtask
@@ -582,6 +612,8 @@ module tb_sched #(
     checked_grants  = 0;
     multicast_grants = 0;
     release_grants   = 0;
+    flush_events     = 0;
+    null_dequeues    = 0;
     latency_min   = 1 << 30;
     latency_max   = -1;
     latency_count = 0;
@@ -646,6 +678,7 @@ module tb_sched #(
       $display("computations won: held %0d, searchers %0d, random %0d", wins[0], searcher_wins,
                wins[RANDOM_INDEX]);
       $display("multicast grants %0d, release grants %0d", multicast_grants, release_grants);
+      $display("flush events %0d, null dequeues %0d", flush_events, null_dequeues);
       for (int o = 0; o < NUM_PORTS; o++)
         if (no_credit_seen[o] < no_credit_last[o] || no_credit_seen[o] > no_credit_model[o])
           fail($sformatf("output %0d: %0d no-credit events, expected %0d to %0d", o,
