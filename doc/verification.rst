@@ -107,6 +107,37 @@ absolute slot count, held at 65,535. Every output of a multicast grant takes
 one credit at the update of its grant slot and receives one crossbar select
 two slots later.
 
+The buffer managers see a port as inactive in slot s when its enable is clear
+in the configuration sampled by ledger s, and follow section 10.2 of the
+specification with the timing below.
+
+* In the first slot in which input i is inactive, every edge of the input is
+  marked for a flush, and its multicast queues and heads are emptied after the
+  multicast update of that slot. The fill of that computation sees no head.
+* In the first slot in which output j is inactive, edge (i, j) of every input
+  is marked for a flush.
+* In every slot each input flushes at most one marked edge that holds cells.
+  It empties the four class FIFOs of the edge and presents the flush event
+  after the head timestamps of the slot's events have been taken. The edge of
+  a unicast grant presented in the same slot goes first, and the others follow
+  in increasing output order. A marked edge that is empty is unmarked with no
+  event.
+* The class pick of a grant runs after the flush of its slot, and a dequeue
+  whose picked FIFO has been flushed is a null dequeue. A grant presented in
+  the first inactive slot of its input or output therefore finds its edge
+  flushed and is answered by a null dequeue event in the next slot.
+* An arrival at an inactive input, and a unicast arrival for an inactive
+  output, is discarded before the vectors are written. The remaining cells of
+  a multicast packet cut by an input disable are discarded as well.
+* A port is enabled again only after every flush of its edges has been
+  presented, because its DONE bit rises no earlier. The model stops with an
+  error when a stimulus enables an edge that is still marked.
+
+The fill of computation k neither keeps nor loads the residual of an input that
+is inactive in ledger k, so after that computation its residual is empty and
+its loaded flag clear. An input enabled again loads the whole fanout of its
+current head.
+
 1.2 Configuration timeline
 --------------------------
 
@@ -377,14 +408,17 @@ heads are driven from ``mchead.hex``: the heads after the update of slot s
 from phase 7 of slot s to phase 6 of slot s + 1, and none before the first
 update. The group table on the configuration interface stays zero. Inputs change
 one time unit after the rising edge and outputs are sampled on the falling edge.
-Outside phase 6 the queue-event valids are low and the other event fields carry
-random values. With ``+valid_noise`` the valids are random outside phase 6 as
+The flush events are driven from
+``qevt.hex``, and the testbench empties its own FIFOs of the flushed edge at
+the same point as the model. Outside phase 6 the queue-event valids (flush
+valid included) are low and the other event fields carry random values. With ``+valid_noise`` the valids are random outside phase 6 as
 well. ``+reset_at=S`` with ``+reset_phase=P`` asserts reset in phase P of slot S
 and then runs the vectors again from slot 0. ``+slots=S`` shortens a run and
 ``+seed`` sets the random choices of the testbench (reset length and idle
 fields). ``+min_searcher_wins=W`` fails the run when fewer than W computations
 chose a searcher, so a run meant to exercise the searchers cannot pass without
-them.
+them. ``+min_null_dequeues=D`` and ``+min_release_grants=R`` do the same for the
+null dequeue events of flushed grants and for release grants.
 
 The testbench reads one vector set given by ``+vecdir``. The Makefile writes
 each set with the model from one line of ``dv/sched/vectors.txt`` (a name, then
@@ -414,7 +448,8 @@ Egress                         No egress FIFO above 64 cells
 No-credit events               Pulses of ``stat.no_credit`` per output over the run, between the
                                updates that left the counter at zero before the last slot and all
                                of them
-Environment                    Queue events and credit returns equal ``qevt.hex`` and ``egress.hex``
+Environment                    Queue events, flush events included, and credit returns equal
+                               ``qevt.hex`` and ``egress.hex``, and every flushed edge holds cells
 ============================== ==================================================================
 
 3.2 Runs
@@ -432,9 +467,9 @@ uniform64_s3       64    Uniform traffic at 0.9, 1,200 slots, egress stalls at 2
 single16_s4        16    Traffic single at 0.95, mostly single-cell queues. The fill sees
                          each cell in the ledger of its enqueue slot, so the round grants
                          nearly all of them before a snapshot weighs them
-tie16_s5           16    Outputs disabled for 400 slots while every queue fills, then an age
-                         threshold of 0 and a boost of 255 make every nonempty edge weigh 255,
-                         so most computations are ties that the held matching must win
+tie16_s5           16    Every output stalled for 400 slots while every queue fills, then an
+                         age threshold of 0 and a boost of 255 make every nonempty edge weigh
+                         255, so most computations are ties that the held matching must win
 creditless16_s6    16    Output 3 stalled in slots 200 to 1,399 and output 9 in 1,000 to 1,799,
                          so their credits run out and their edges weigh 0
 config16_s7        16    Seed changes and seed loads in phases 0, 5 and 7, weight mode, class
@@ -481,6 +516,22 @@ mcast64_s27        64    Uniform unicast at 0.6 with multicast to groups in both
                          group write in slot 300, 600 slots
 mcage16_s28        16    Uniform unicast at 0.8 with multicast, MC_AGE_THRESHOLD changed
                          between 2, 0 and 65,535 in phases 0, 3, 6 and 7
+indis16_s30        16    Uniform traffic at 0.9 with input 1, then inputs 1, 6 and 15, then
+                         every input disabled and enabled again, so grants in flight meet
+                         flushed queues and are answered by null dequeues
+indis16_reset      16    The vectors of indis16_s30 with reset in phase 6 of slot 301, while
+                         input 1 flushes its edges
+outdis16_s31       16    Every input to output 5 at 0.5 with multicast to groups that hold
+                         output 5, which is disabled twice, so residuals drop it and heads
+                         whose residual empties are released
+multiout16_s32     16    Uniform traffic at 0.9 with multicast, eight outputs disabled at
+                         once, later four inputs and eight outputs in one write, so inputs
+                         queue several flushes
+mcdis16_s33        16    Inputs 0 to 3 send multicast packets of up to 4 cells under egress
+                         stalls of 30%, and are disabled with their class queues and heads
+                         full
+disable4_s34       4     Input and output disables one at a time, together, and of every
+                         input and every output, with multicast
 ================== ===== ======================================================================
 
 Every run checks the searcher candidates. A searcher wins in every run except
@@ -495,9 +546,9 @@ Run                Round     Multicast  Releases Reserved   Reserved     Release
                    grants    grants              outputs    from the     while
                                                             matching     matched
 ================== ========= ========== ======== ========== ============ ==========
-mcast16_s21        14,848    4,720      0        1,831      680          0
+mcast16_s21        15,464    4,919      0        1,570      502          0
 agedmc16_s22       1         1,196      0        2,586      594          0
-release16_s23      937       193        84       107        104          31
+release16_s23      1,095     226        84       100        89           31
 groupwrite16_s24   9,580     6,002      48       214        24           5
 b2b16_s25          10,051    1,027      0        0          0            0
 round16_s26        7,874     0          0        0          0            0
@@ -506,6 +557,24 @@ mcage16_s28        1,929     3,860      0        9,303      22           0
 ================== ========= ========== ======== ========== ============ ==========
 
 The continuation cells of groupwrite16_s24 met a changed group 242 times.
+
+The following table gives the disable events of the runs that disable ports,
+counted by the model over the run. Flushed cells include the multicast cells,
+which are also given alone. Discarded arrivals are those of inactive ports.
+
+================== ======== ======== ========= ======== ========== ========
+Run                Flush    Flushed  Flushed   Null     Discarded  Releases
+                   events   cells    multicast dequeues arrivals
+================== ======== ======== ========= ======== ========== ========
+config16_s7        13       14       0         2        503        0
+mcast16_s21        4        51       37        1        402        0
+release16_s23      4        28       0         2        728        84
+indis16_s30        140      191      0         19       3,592      0
+outdis16_s31       32       4,422    0         2        3,593      291
+multiout16_s32     108      246      108       15       4,730      58
+mcdis16_s33        14       1,125    1,109     2        1,286      0
+disable4_s34       31       215      163       12       2,174      156
+================== ======== ======== ========= ======== ========== ========
 
 4. Quality Run
 ==============

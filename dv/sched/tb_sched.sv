@@ -156,6 +156,8 @@ module tb_sched #(
   int          latency_count;
   int          wins [NUM_CANDIDATES];
   int          min_searcher_wins;
+  int          min_null_dequeues;
+  int          min_release_grants;
   int          searcher_wins;
   longint      cycle_total;
   longint      snap_seen [0:MAX_SLOTS-1];
@@ -632,6 +634,8 @@ module tb_sched #(
         $fatal(1, "TEST FAILED: vectors %s carry %0d candidates, the testbench %0d", vector_dir,
                meta_mem[2], NUM_CANDIDATES);
       if (!$value$plusargs("min_searcher_wins=%d", min_searcher_wins)) min_searcher_wins = 0;
+      if (!$value$plusargs("min_null_dequeues=%d", min_null_dequeues)) min_null_dequeues = 0;
+      if (!$value$plusargs("min_release_grants=%d", min_release_grants)) min_release_grants = 0;
       slots = int'(meta_mem[1]);
       if (slots > MAX_SLOTS || slots < 8)
         $fatal(1, "TEST FAILED: %0d slots outside the testbench range", slots);
@@ -686,6 +690,11 @@ module tb_sched #(
       if (searcher_wins < min_searcher_wins)
         fail($sformatf("%0d computations won by a searcher, the run needs %0d", searcher_wins,
                        min_searcher_wins));
+      if (null_dequeues < min_null_dequeues)
+        fail($sformatf("%0d null dequeues, the run needs %0d", null_dequeues, min_null_dequeues));
+      if (release_grants < min_release_grants)
+        fail($sformatf("%0d release grants, the run needs %0d", release_grants,
+                       min_release_grants));
       if (latency_count > 0 && (latency_min != 24 || latency_max != 24))
         fail($sformatf("snapshot to select latency %0d to %0d cycles, expected 24",
                        latency_min, latency_max));
