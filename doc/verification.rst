@@ -408,11 +408,11 @@ heads are driven from ``mchead.hex``: the heads after the update of slot s
 from phase 7 of slot s to phase 6 of slot s + 1, and none before the first
 update. The group table on the configuration interface stays zero. Inputs change
 one time unit after the rising edge and outputs are sampled on the falling edge.
-The flush events are driven from
-``qevt.hex``, and the testbench empties its own FIFOs of the flushed edge at
-the same point as the model. Outside phase 6 the queue-event valids (flush
-valid included) are low and the other event fields carry random values. With ``+valid_noise`` the valids are random outside phase 6 as
-well. ``+reset_at=S`` with ``+reset_phase=P`` asserts reset in phase P of slot S
+The flush events are driven from ``qevt.hex``, and the testbench empties its
+own FIFOs of the flushed edge at the same point as the model. Outside phase 6
+the queue-event valids (flush valid included) are low and the other event
+fields carry random values. With ``+valid_noise`` the valids are random outside
+phase 6 as well. ``+reset_at=S`` with ``+reset_phase=P`` asserts reset in phase P of slot S
 and then runs the vectors again from slot 0. ``+slots=S`` shortens a run and
 ``+seed`` sets the random choices of the testbench (reset length and idle
 fields). ``+min_searcher_wins=W`` fails the run when fewer than W computations
