@@ -303,16 +303,17 @@ def test_flush_after_dequeue_and_enqueue_of_its_slot():
     ports = 4
     config = _config(ports)
     sched = model.SchedulerModel(ports, config)
-    enq = {0: [None, None, (2, 0), None], 1: [None, None, (2, 0), None],
+    enq = {0: [None, None, (2, 0), (1, 0)], 1: [None, None, (2, 0), None],
            2: [None, None, (3, 2), None],
-           4: [None, None, (2, 0), None], 6: [None, None, (2, 6), None]}
+           4: [None, None, (2, 0), (1, 0)], 6: [None, None, (2, 6), None]}
     grants = {3: [None, None, 2, None]}
     deq = {4: [None, None, (2, False, 1), None]}
-    flush = {4: [None, None, 2, None]}
+    flush = {4: [None, None, 2, 1]}
     weights = _ledger_slots(sched, 5, config, enq, deq, grants, flush)
     assert weights[3][2, 2] == 1 and weights[3][2, 3] == 1
     # The flush acts last, so the enqueue of its slot does not survive it
     assert sched.occ[2, 2] == 0 and sched.gif[2, 2] == 0 and weights[4][2, 2] == 0
+    assert sched.occ[3, 1] == 0 and weights[4][3, 1] == 0
     assert sched.occ[2, 3] == 1 and weights[4][2, 3] == 1
     none = [None] * ports
     sched.ledger_update(5, none, none, none, np.zeros(4, np.int64), config, none)
