@@ -1130,6 +1130,34 @@ def group_table(args):
     return groups, writes
 
 
+ENABLE_AFTER_DONE = 0xFFFF
+ENABLE_NEVER = 0xFFFE
+
+
+def disable_sequences(args, ports):
+    """Port disables under traffic as (cycle, kind, port, enable delay). The
+    delay counts cycles from the disable write to the enable write, or is
+    ENABLE_AFTER_DONE or ENABLE_NEVER."""
+    sequences = []
+    for item in args.disable or []:
+        parts = item.split(':')
+        if len(parts) != 4 or parts[0] not in ('input', 'output'):
+            raise SystemExit(f'--disable {item} is malformed')
+        port, cycle = int(parts[1], 0), int(parts[2], 0)
+        if parts[3] == 'done':
+            after = ENABLE_AFTER_DONE
+        elif parts[3] == 'never':
+            after = ENABLE_NEVER
+        else:
+            after = int(parts[3], 0)
+            if not 0 < after < ENABLE_NEVER:
+                raise SystemExit(f'--disable {item}: enable delay out of range')
+        if not 0 <= port < ports or not 0 <= cycle < 1 << 32:
+            raise SystemExit(f'--disable {item} names a port or cycle out of range')
+        sequences.append((cycle, 1 if parts[0] == 'output' else 0, port, after))
+    return sorted(sequences)
+
+
 def make_packets(args, rng, ports):
     length = length_sampler(args.lengths, rng)
     disabled = set(port_list(args.disable_output, ports))
@@ -1160,6 +1188,9 @@ def make_packets(args, rng, ports):
                 dest = p if rng.random() < 2.0 / 3.0 else (p + 1) % ports
             elif args.traffic == 'incast':
                 dest = args.hot % ports
+            elif args.traffic == 'hotspot':
+                # Half of every input's packets go to the hot output
+                dest = args.hot % ports if rng.random() < 0.5 else int(rng.integers(0, ports))
             else:
                 raise SystemExit(f'traffic {args.traffic} has no top-level form')
             cls = int(rng.integers(0, NUM_CLASSES)) if args.classes == 'all' else int(args.classes)
@@ -1340,6 +1371,14 @@ def run_top(args, ports, rng):
 
     outcomes = [ingress_outcome(packet, ports, groups, written, held | disabled)
                 for packet in packets]
+
+    # A packet of a disabled input, or its copy at a disabled output, may be
+    # dropped, cut by a termination or delivered whole, depending on timing
+    sequences = disable_sequences(args, ports)
+    cut_inputs = {port for _, kind, port, _ in sequences if kind == 0}
+    cut_outputs = {port for _, kind, port, _ in sequences if kind == 1}
+    if cut_outputs & (held | disabled):
+        raise SystemExit('a held or disabled output is not disabled again under traffic')
     expected = []
     direct = []
     low = [[0] * len(COUNTER_NAMES) for _ in range(ports)]
@@ -1355,11 +1394,30 @@ def run_top(args, ports, rng):
         low[port][index[name]] += sure
         high[port][index[name]] += sure + maybe
 
+    rx_bytes_low = [0] * ports
+    rx_cells_loose = [False] * ports
     for packet, (fate, cause, size, error, outputs) in zip(packets, outcomes):
         p = packet['port']
-        if fate == 'drop' or error:
+        either = set().union(*outputs)
+        # Drop for an inactive input, or for a unicast output that is inactive
+        # when the first beat arrives
+        loose = p in cut_inputs or (not packet['mcast'] and either & cut_outputs)
+        if loose:
+            rx_cells_loose[p] = True
+        if error and loose:
+            # A disable before the bad beat makes it a DISABLED drop
+            count(p, 'RX_DROPS', 1)
+            count(p, 'RX_DROP_FORMAT', 0, 1)
+            count(p, 'RX_DROP_DISABLED', 0, 1)
+        elif fate == 'drop' or error:
             count(p, 'RX_DROPS', 1)
             count(p, 'RX_DROP_' + cause.upper(), 1)
+        elif loose:
+            count(p, 'RX_PACKETS', 0, 1)
+            count(p, 'RX_DROPS', 0, 1)
+            count(p, 'RX_DROP_DISABLED', 0, 1)
+            if packet['mcast']:
+                count(p, 'RX_MCAST_PACKETS', 0, 1)
         else:
             count(p, 'RX_PACKETS', 1)
             if packet['mcast']:
@@ -1367,20 +1425,30 @@ def run_top(args, ports, rng):
         if fate == 'drop':
             continue
         rx_bytes[p] += size
+        if not loose:
+            rx_bytes_low[p] += size
         beats_placed[p] += -(-size // BEAT_BYTES)
         truncated[p] += error
         every = set(outputs[0]).intersection(*outputs[1:])
-        either = set().union(*outputs)
         for out in sorted(either):
             sure = 1 if out in every else 0
             maybe = 1 - sure
-            count(out, 'TX_ERRORS' if error else 'TX_PACKETS', sure, maybe)
-            if packet['mcast']:
-                count(out, 'TX_MCAST_PACKETS', sure, maybe)
-            out_bytes_low[out] += size * sure
-            out_bytes_high[out] += size
+            cut = 1 if p in cut_inputs or out in cut_outputs else 0
+            if cut:
+                # Whole, absent, or ended by a termination beat
+                count(out, 'TX_PACKETS', 0, 0 if error else 1)
+                count(out, 'TX_ERRORS', 0, 1)
+                if packet['mcast']:
+                    count(out, 'TX_MCAST_PACKETS', 0, 1)
+                out_bytes_high[out] += size
+            else:
+                count(out, 'TX_ERRORS' if error else 'TX_PACKETS', sure, maybe)
+                if packet['mcast']:
+                    count(out, 'TX_MCAST_PACKETS', sure, maybe)
+                out_bytes_low[out] += size * sure
+                out_bytes_high[out] += size
             expected.append((out, packet['cls'], p, packet['mcast'], packet['n'], size, error,
-                             maybe))
+                             maybe, cut))
         for out in outputs[0]:
             direct.append((out, packet['cls'], p, packet['mcast'], packet['n'], size, error))
 
@@ -1401,9 +1469,11 @@ def run_top(args, ports, rng):
                 cells_to[out] += -(-size // PAYLOAD_BYTES) + 1
                 beats_to[out] += -(-size // BEAT_BYTES)
     for p in range(ports):
-        for word, value in (('RX_BYTES_LO', rx_bytes[p] & MASK32),
-                            ('RX_BYTES_HI', rx_bytes[p] >> 32)):
-            low[p][index[word]] = high[p][index[word]] = value
+        for word, shift in (('RX_BYTES_LO', 0), ('RX_BYTES_HI', 32)):
+            low[p][index[word]] = (rx_bytes_low[p] >> shift) & MASK32
+            high[p][index[word]] = (rx_bytes[p] >> shift) & MASK32
+        if rx_bytes_low[p] >> 32 != rx_bytes[p] >> 32:
+            low[p][index['RX_BYTES_LO']], high[p][index['RX_BYTES_LO']] = 0, MASK32
         for word, shift in (('TX_BYTES_LO', 0), ('TX_BYTES_HI', 32)):
             low[p][index[word]] = (out_bytes_low[p] >> shift) & MASK32
             high[p][index[word]] = (out_bytes_high[p] >> shift) & MASK32
@@ -1412,10 +1482,10 @@ def run_top(args, ports, rng):
         # A cell closed early by the timeout only adds cells, at most one per
         # beat, and a truncated packet can add an error end cell after one
         most = cells[p] + beats_placed[p] + truncated[p]
-        low[p][index['RX_CELLS']] = cells[p]
+        low[p][index['RX_CELLS']] = 0 if rx_cells_loose[p] else cells[p]
         high[p][index['RX_CELLS']] = most
         high[p][index['BUF_HWM']] = min(cell_capacity, most)
-        low[p][index['BUF_HWM']] = 1 if cells[p] else 0
+        low[p][index['BUF_HWM']] = 1 if cells[p] and not rx_cells_loose[p] else 0
         # Every output that sends a packet has held a cell; none holds more than its FIFO
         low[p][index['EGR_FIFO_HWM']] = 1 if out_bytes_low[p] and p not in held else 0
         high[p][index['EGR_FIFO_HWM']] = EGRESS_FIFO_CELLS
@@ -1427,12 +1497,20 @@ def run_top(args, ports, rng):
             for name in ('TX_PACKETS', 'TX_ERRORS', 'TX_MCAST_PACKETS', 'TX_BYTES_LO',
                          'TX_BYTES_HI'):
                 low[p][index[name]] = high[p][index[name]] = 0
+        # Grants in flight to a flushed queue come back as null cells, at any
+        # output for an input disable and at the output for an output disable
+        if cut_inputs or p in cut_outputs:
+            high[p][index['TX_NULL_CELLS']] = MASK32
+        if p in cut_outputs:
+            low[p][index['EGR_FIFO_HWM']] = 0
+            high[p][index['TX_NO_CREDIT_SLOTS']] = MASK32
     counters = [[(high[p][k] << 32) | low[p][k] for k in range(len(COUNTER_NAMES))]
                 for p in range(ports)]
-    return packets, expected, counters, disabled, groups, writes
+    return packets, expected, counters, disabled, groups, writes, sequences
 
 
-def write_top_vectors(args, ports, packets, expected, counters, disabled, groups, writes, out):
+def write_top_vectors(args, ports, packets, expected, counters, disabled, groups, writes, out,
+                      sequences=()):
     os.makedirs(out, exist_ok=True)
 
     def write(name, words):
@@ -1448,11 +1526,11 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, groups
     write('stim.hex', stim)
 
     expect = []
-    for out_port, cls, source, mcast, n, size, error, maybe in sorted(
+    for out_port, cls, source, mcast, n, size, error, maybe, cut in sorted(
             expected, key=lambda e: (e[0], (e[3] << 8) | (e[1] << 6) | e[2], e[4])):
         tid = source | (cls << 6) | (mcast << 8)
-        expect.append(size | (error << 16) | (maybe << 17) | (out_port << 24) | (tid << 32)
-                      | (n << 48))
+        expect.append(size | (error << 16) | (maybe << 17) | (cut << 18) | (out_port << 24)
+                      | (tid << 32) | (n << 48))
     write('expect.hex', expect)
 
     words = []
@@ -1478,6 +1556,10 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, groups
     write('events.hex', [address | (cycle << 16) | (data << 32)
                          for cycle, address, data in sorted(writes)])
 
+    # Port disables: cycle from the start of traffic, port, kind, enable delay
+    write('disables.hex', [cycle | (port << 32) | (kind << 40) | (after << 48)
+                           for cycle, kind, port, after in sequences])
+
     offered = sum(p['length'] for p in packets)
     with open(os.path.join(out, 'top_summary.txt'), 'w') as handle:
         handle.write(f'packets                  {len(packets)}\n')
@@ -1496,7 +1578,8 @@ def build_parser():
     parser = argparse.ArgumentParser(description='Mariposite-IQS reference model')
     parser.add_argument('--ports', type=int, default=16, choices=sorted(STAGE_LENGTHS))
     parser.add_argument('--traffic', default='uniform',
-                        choices=['uniform', 'diagonal', 'incast', 'single', 'permutation'])
+                        choices=['uniform', 'diagonal', 'incast', 'single', 'permutation',
+                                 'hotspot'])
     parser.add_argument('--load', type=float, default=0.9)
     parser.add_argument('--slots', type=int, default=4000)
     parser.add_argument('--seed', type=int, default=1)
@@ -1523,6 +1606,7 @@ def build_parser():
     parser.add_argument('--group', action='append', metavar='G:MASK')
     parser.add_argument('--write', action='append', metavar='CYCLE:ADDR:DATA')
     parser.add_argument('--held-output', default='')
+    parser.add_argument('--disable', action='append', metavar='KIND:PORT:CYCLE:AFTER')
     return parser
 
 
@@ -1549,10 +1633,10 @@ def main(argv=None):
         if args.traffic == 'single':
             raise SystemExit('single traffic has no top-level form')
         folder = os.path.join(args.out, 'top') if args.mode == 'both' else args.out
-        packets, expected, counters, disabled, groups, writes = run_top(
+        packets, expected, counters, disabled, groups, writes, sequences = run_top(
             args, ports, np.random.default_rng(args.seed + 0x5EED))
         write_top_vectors(args, ports, packets, expected, counters, disabled, groups, writes,
-                          folder)
+                          folder, sequences)
         print(f'top: packets={len(packets)} delivered={len(expected)}')
     return 0
 

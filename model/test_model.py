@@ -901,6 +901,40 @@ def test_top_permutation_traffic_balances_outputs():
             assert sorted(dests[start:start + 16]) == list(range(16))
 
 
+def test_top_disable_marks_cut_copies():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.6',
+                   '--slots', '200', '--seed', '4', '--lengths', 'imix', '--mcast-rate', '0.2',
+                   '--mcast-groups', '1', '--group', '1:0x0330',
+                   '--disable', 'input:2:1000:10', '--disable', 'output:5:1500:done'])
+    assert _words(folder, 'disables.hex') == [
+        1000 | (2 << 32) | (10 << 48),
+        1500 | (5 << 32) | (1 << 40) | (model.ENABLE_AFTER_DONE << 48)]
+    seen = {False: 0, True: 0}
+    for word in _words(folder, 'expect.hex'):
+        out, source, cut = (word >> 24) & 0xFF, (word >> 32) & 0x3F, (word >> 18) & 1
+        assert cut == (source == 2 or out == 5)
+        seen[bool(cut)] += 1
+    assert seen[False] and seen[True]
+    counters = _counters(folder, 16)
+    # Packets of the input and to the output may be dropped, cut or whole
+    assert counters[2]['RX_PACKETS'][0] == 0 and counters[2]['RX_DROP_DISABLED'][1] > 0
+    assert counters[5]['TX_PACKETS'][0] == 0 and counters[5]['TX_ERRORS'][1] > 0
+    assert all(c['TX_NULL_CELLS'][1] == model.MASK32 for c in counters)
+    assert all(c['BUF_CELLS'] == (0, 0) for c in counters)
+    for p in (0, 1, 3):
+        assert counters[p]['RX_DROP_FORMAT'] == (0, 0)
+        assert counters[p]['RX_DROPS'][0] <= counters[p]['RX_DROPS'][1]
+
+
+def test_top_disable_refuses_malformed():
+    for item in ('input:2:100', 'port:2:100:done', 'input:16:100:done', 'output:1:5:0'):
+        try:
+            _run(['--mode', 'top', '--ports', '16', '--slots', '20', '--disable', item])
+        except SystemExit:
+            continue
+        raise AssertionError(f'--disable {item} was taken')
+
+
 if __name__ == '__main__':
     failures = 0
     for name, function in sorted(globals().items()):
