@@ -26,6 +26,7 @@ module mps_top_scoreboard
     int unsigned bytes;
     bit          error;
     bit          optional;
+    bit          cut;
     int unsigned index;
   } expected_t;
 
@@ -38,6 +39,13 @@ module mps_top_scoreboard
   bit          discard[NUM_PORTS][NUM_TIDS];
   bit          data_reported[NUM_PORTS][NUM_TIDS];
   int unsigned beat_index[NUM_PORTS][NUM_TIDS];
+
+  // Port disables: an output that may start no packet after stop_cycle, an
+  // output or a source that may send nothing at all
+  longint      stop_cycle[NUM_PORTS];
+  longint      presented_since[NUM_PORTS];
+  bit          output_closed[NUM_PORTS];
+  bit          source_closed[NUM_PORTS];
 
   int unsigned errors;
   int unsigned index_offset;
@@ -62,6 +70,11 @@ module mps_top_scoreboard
   longint      mcast_bytes;
   longint      unicast_bytes;
   longint      first_beat_cycle;
+  longint      port_cut_packets[NUM_PORTS];
+  longint      port_cut_whole[NUM_PORTS];
+  longint      source_cut_packets[NUM_PORTS];
+  longint      last_end_cycle;
+  int unsigned last_end_index;
 
   // Outputs reached by each packet that may take one of two fanouts, by
   // (tid without the output, index)
@@ -91,7 +104,16 @@ module mps_top_scoreboard
       port_mcast_packets[o] = 0;
       port_bytes[o]         = 0;
       window_port_bytes[o]  = 0;
+      port_cut_packets[o]   = 0;
+      port_cut_whole[o]     = 0;
+      source_cut_packets[o] = 0;
+      stop_cycle[o]         = 64'h7FFF_FFFF_FFFF_FFFF;
+      presented_since[o]    = -1;
+      output_closed[o]      = 1'b0;
+      source_closed[o]      = 1'b0;
     end
+    last_end_cycle          = -1;
+    last_end_index          = 0;
     optional_outputs.delete();
     mcast_bytes             = 0;
     unicast_bytes           = 0;
@@ -109,17 +131,44 @@ module mps_top_scoreboard
 
   task automatic add(input int unsigned port, input int unsigned stream_id,
                      input int unsigned bytes, input bit error, input int unsigned index,
-                     input bit optional = 1'b0);
+                     input bit optional = 1'b0, input bit cut = 1'b0);
     expected_t item;
     item.bytes    = bytes;
     item.error    = error;
     item.optional = optional;
+    item.cut      = cut;
     item.index    = index;
     expected[port][stream_id].push_back(item);
-    if (!optional) begin
+    if (!optional && !cut) begin
       outstanding++;
       packets_expected++;
     end
+  endtask
+
+  // Packets that a disable may have cut become required again: those of the
+  // source from its first index on, at one output or at every output
+  task automatic promote(input int unsigned source, input int unsigned first_index,
+                         input int output_port, input logic [NUM_PORTS-1:0] still_cut);
+    int unsigned promoted;
+    promoted = 0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if ((output_port >= 0 && o != output_port) || still_cut[o]) continue;
+      for (int t = 0; t < NUM_TIDS; t++) begin
+        if (t % 64 != source) continue;
+        foreach (expected[o][t][k]) begin
+          if (expected[o][t][k].cut && expected[o][t][k].index >= first_index) begin
+            expected[o][t][k].cut = 1'b0;
+            if (!expected[o][t][k].optional) begin
+              outstanding++;
+              packets_expected++;
+            end
+            promoted++;
+          end
+        end
+      end
+    end
+    $display("scoreboard: %0d packets of input %0d from index %0d required again", promoted,
+             source, first_index);
   endtask
 
   function automatic int unsigned optional_key(input int unsigned stream_id,
@@ -129,9 +178,10 @@ module mps_top_scoreboard
 
   // True when the first beat holds the leading bytes of this packet
   function automatic bit first_beat_matches(input int unsigned source, input expected_t item,
-                                            input logic [255:0] data);
+                                            input logic [255:0] data, input logic [31:0] keep);
     for (int k = 0; k < 32 && k < int'(item.bytes); k++) begin
-      if (data[8*k+:8] !== pattern_byte(source, item.index + index_offset, k)) return 1'b0;
+      if (keep[k] && data[8*k+:8] !== pattern_byte(source, item.index + index_offset, k))
+        return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -174,6 +224,11 @@ module mps_top_scoreboard
 
     // Packet start
     if (!in_packet[o][t]) begin
+      if (output_closed[o] || source_closed[source]) begin
+        fail($sformatf("out %0d tid %03h: packet starts after the disable completed", o, t));
+      end else if ((presented_since[o] < 0 ? cycle : presented_since[o]) > stop_cycle[o]) begin
+        fail($sformatf("out %0d tid %03h: packet starts after the output was disabled", o, t));
+      end
       if (expected[o][t].size() == 0) begin
         fail($sformatf("out %0d tid %03h: unexpected packet (keep %h last %0b user %0b)", o, t,
                        keep, last, user));
@@ -182,17 +237,19 @@ module mps_top_scoreboard
       end
       // Optional packets went to the other fanout when the arriving one is later
       for (int k = 0; k < expected[o][t].size(); k++) begin
-        if (first_beat_matches(source, expected[o][t][k], data)) begin
+        if (first_beat_matches(source, expected[o][t][k], data, keep)) begin
           repeat (k) void'(expected[o][t].pop_front());
           break;
         end
-        if (!expected[o][t][k].optional) break;
+        if (!expected[o][t][k].optional && !expected[o][t][k].cut) break;
       end
       current[o][t]       = expected[o][t].pop_front();
       in_packet[o][t]     = 1'b1;
-      if (current[o][t].optional) begin
+      if (current[o][t].optional || current[o][t].cut) begin
         outstanding++;
         packets_expected++;
+      end
+      if (current[o][t].optional) begin
         if (optional_outputs.exists(optional_key(t, current[o][t].index)))
           optional_outputs[optional_key(t, current[o][t].index)] |= NUM_PORTS'(1) << o;
         else optional_outputs[optional_key(t, current[o][t].index)] = NUM_PORTS'(1) << o;
@@ -212,6 +269,50 @@ module mps_top_scoreboard
     // with an extra termination beat of tkeep zero, when its end came in a
     // cell of its own
     empty_end = item.error && item.bytes != 0 && item.bytes % 32 == 0;
+
+    // A packet cut by a disable ends early with a termination beat: bytes
+    // under a contiguous or empty tkeep, tlast and the error flag
+    if (item.cut && last && user === 1'b1 && (b < beats - 1 || keep !== last_keep(item.bytes)) &&
+        !(b == beats - 1 && item.error && !empty_end)) begin
+      if (keep != 0 && !keep_is_contiguous(keep)) begin
+        fail($sformatf("out %0d tid %03h n %0d beat %0d: termination tkeep %h", o, t, item.index,
+                       b, keep));
+      end
+      if (32 * b + keep_bytes(keep) >= item.bytes && !item.error) begin
+        fail($sformatf("out %0d tid %03h n %0d: cut after all %0d bytes", o, t, item.index,
+                       item.bytes));
+      end
+      for (int lane = 0; lane < 32; lane++) begin
+        k = 32 * b + lane;
+        if (keep[lane] && !data_reported[o][t] &&
+            data[8*lane+:8] !== pattern_byte(source, item.index + index_offset, k)) begin
+          data_reported[o][t] = 1'b1;
+          fail($sformatf("out %0d tid %03h n %0d byte %0d of a cut packet: %h, expected %h", o,
+                         t, item.index, k, data[8*lane+:8],
+                         pattern_byte(source, item.index + index_offset, k)));
+        end
+      end
+      in_packet[o][t] = 1'b0;
+      outstanding--;
+      packets_delivered++;
+      error_packets_delivered++;
+      bytes_delivered += 32 * b + keep_bytes(keep);
+      port_packets[o]++;
+      port_error_packets[o]++;
+      port_cut_packets[o]++;
+      source_cut_packets[source]++;
+      port_bytes[o] += 32 * b + keep_bytes(keep);
+      if (t[8]) begin
+        port_mcast_packets[o]++;
+        mcast_bytes += 32 * b + keep_bytes(keep);
+      end else begin
+        unicast_bytes += 32 * b + keep_bytes(keep);
+      end
+      last_packet_cycle = cycle;
+      last_end_cycle    = cycle;
+      last_end_index    = item.index;
+      return;
+    end
 
     // Form of the beat
     if (b < beats - 1) keep_expected = 32'hFFFF_FFFF;
@@ -261,6 +362,9 @@ module mps_top_scoreboard
       end else begin
         port_good_packets[o]++;
       end
+      if (item.cut) port_cut_whole[o]++;
+      last_end_cycle = cycle;
+      last_end_index = item.index;
       if (t[8]) begin
         port_mcast_packets[o]++;
         mcast_bytes += item.bytes;
@@ -301,9 +405,25 @@ module mps_top_scoreboard
           end
           check_beat(o, tdata[o], tkeep[o], tlast[o], tid[o], tuser[o]);
         end
+        if (tvalid[o] && !tready[o]) begin
+          if (presented_since[o] < 0) presented_since[o] = cycle;
+        end else begin
+          presented_since[o] = -1;
+        end
       end
     end
   end
+
+  // True when an output holds an open packet of the source, or of any source
+  function automatic bit source_open(input int source, input int output_port);
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (output_port >= 0 && o != output_port) continue;
+      for (int t = 0; t < NUM_TIDS; t++) begin
+        if (in_packet[o][t] && (source < 0 || t % 64 == source)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // --------------------------------------------------------------------------
   // End of run
@@ -316,7 +436,7 @@ module mps_top_scoreboard
                          current[o][t].index, beat_index[o][t]));
         end
         foreach (expected[o][t][k]) begin
-          if (!expected[o][t][k].optional) begin
+          if (!expected[o][t][k].optional && !expected[o][t][k].cut) begin
             fail($sformatf("out %0d tid %03h: packet n %0d missing, %0d entries left", o, t,
                            expected[o][t][k].index, expected[o][t].size()));
             break;

@@ -31,6 +31,14 @@ module tb_top
   localparam logic [15:0] ADDR_INPUT_ENABLE_HI  = 16'h0044;
   localparam logic [15:0] ADDR_OUTPUT_ENABLE_LO = 16'h0048;
   localparam logic [15:0] ADDR_OUTPUT_ENABLE_HI = 16'h004C;
+  localparam logic [15:0] ADDR_INPUT_ACTIVE_LO  = 16'h0050;
+  localparam logic [15:0] ADDR_INPUT_ACTIVE_HI  = 16'h0054;
+  localparam logic [15:0] ADDR_OUTPUT_ACTIVE_LO = 16'h0058;
+  localparam logic [15:0] ADDR_OUTPUT_ACTIVE_HI = 16'h005C;
+  localparam logic [15:0] ADDR_INPUT_DONE_LO    = 16'h0060;
+  localparam logic [15:0] ADDR_INPUT_DONE_HI    = 16'h0064;
+  localparam logic [15:0] ADDR_OUTPUT_DONE_LO   = 16'h0068;
+  localparam logic [15:0] ADDR_OUTPUT_DONE_HI   = 16'h006C;
   localparam logic [15:0] ADDR_STATISTICS       = 16'h0100;
   localparam logic [15:0] ADDR_GROUP            = 16'h0800;
   localparam logic [15:0] ADDR_EXTENDED         = 16'h1000;
@@ -49,8 +57,16 @@ module tb_top
   localparam int INT_DEST     = 0;
   localparam int INT_FORMAT   = 1;
   localparam int INT_GROUP    = 2;
-  localparam int INT_DISABLED = 3;
-  localparam int INT_BITS     = 4;
+  localparam int INT_DISABLED    = 3;
+  localparam int INT_INPUT_DONE  = 4;
+  localparam int INT_OUTPUT_DONE = 5;
+  localparam int INT_BITS        = 6;
+
+  // Port disable sequences
+  localparam int ENABLE_AFTER_DONE = 16'hFFFF;
+  localparam int ENABLE_NEVER      = 16'hFFFE;
+  localparam int DONE_MIN_CYCLES   = 16;
+  localparam int DISABLE_LIMIT     = 200_000;
 
   // Counter words of counters.hex: the first statistics block, then the
   // extended block in offset order
@@ -185,6 +201,11 @@ module tb_top
   bit           expect_error[$];
   int unsigned  expect_index[$];
   bit           expect_optional[$];
+  bit           expect_cut[$];
+  int unsigned  disable_at[$];
+  int unsigned  disable_port[$];
+  bit           disable_output[$];
+  int unsigned  disable_after[$];
   logic [31:0]  counter_low[$];
   logic [31:0]  counter_high[$];
   logic [15:0]  setup_address[$];
@@ -202,6 +223,25 @@ module tb_top
   logic [63:0]  output_enabled;
 
   int unsigned  tb_errors;
+
+  // Enables as written, ports left inactive at the end, inputs whose
+  // tready must stay high, and what the disable runs saw
+  logic [63:0]  input_enable_shadow;
+  logic [63:0]  output_enable_shadow;
+  logic [63:0]  inputs_left_off;
+  logic [63:0]  outputs_left_off;
+  logic [NUM_PORTS-1:0] input_off;
+  longint       input_off_since[NUM_PORTS];
+  longint       null_cells_added;
+  int unsigned  waits_seen;
+  int unsigned  sequences_done;
+  bit           expect_null;
+  bit           expect_cuts;
+  bit           expect_wait;
+  int           timeout_source;
+  int           timeout_dest;
+  int unsigned  pack_timeout;
+  longint       timeout_latency;
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -405,12 +445,15 @@ module tb_top
     bit          disabled_dest;
 
     for (int p = 0; p < NUM_PORTS; p++) next_index[p] = 0;
-    status_must = '0;
-    status_may  = '0;
+    status_must      = '0;
+    status_may       = '0;
+    inputs_left_off  = '0;
+    outputs_left_off = '0;
 
     // Register writes applied before traffic, and a shadow of what they set
     for (int g = 0; g < NUM_GROUPS; g++) group_before[g] = '0;
-    output_enabled = 64'(PORT_MASK) | (64'(PORT_MASK_HI) << 32);
+    output_enabled      = 64'(PORT_MASK) | (64'(PORT_MASK_HI) << 32);
+    input_enable_shadow = output_enabled;
     read_words({vec_dir, "/regs.hex"}, words);
     foreach (words[i]) begin
       if (words[i][31:16] != 0 || words[i][1:0] != 0)
@@ -420,6 +463,7 @@ module tb_top
       shadow_write(words[i][15:0], words[i][63:32], group_before);
     end
     for (int g = 0; g < NUM_GROUPS; g++) group_after[g] = group_before[g];
+    output_enable_shadow = output_enabled;
 
     // Writes made while traffic runs
     read_words({vec_dir, "/events.hex"}, words);
@@ -430,6 +474,37 @@ module tb_top
       event_data.push_back(words[i][63:32]);
       if (words[i][15:0] >= ADDR_GROUP && words[i][15:0] < ADDR_GROUP + 16'(8 * NUM_GROUPS))
         shadow_write(words[i][15:0], words[i][63:32], group_after);
+    end
+
+    // Port disables under traffic
+    read_words({vec_dir, "/disables.hex"}, words);
+    foreach (words[i]) begin
+      if (words[i][39:32] >= NUM_PORTS || words[i][47:41] != 0 || words[i][63:48] == 0)
+        $fatal(1, "TEST FAILED disables.hex entry %0d malformed: %h", i, words[i]);
+      disable_at.push_back(words[i][31:0]);
+      disable_port.push_back(words[i][39:32]);
+      disable_output.push_back(words[i][40]);
+      disable_after.push_back(words[i][63:48]);
+      if (words[i][40]) status_must[INT_OUTPUT_DONE] = 1'b1;
+      else status_must[INT_INPUT_DONE] = 1'b1;
+      status_may[INT_DISABLED] = 1'b1;
+      if (words[i][63:48] == ENABLE_NEVER) begin
+        if (words[i][40]) outputs_left_off[words[i][39:32]] = 1'b1;
+        else inputs_left_off[words[i][39:32]] = 1'b1;
+      end
+    end
+
+    // Outputs disabled before traffic finish their sequence, those disabled
+    // under traffic may not, because a held output takes no termination beat
+    outputs_left_off |= build_mask() & ~output_enabled;
+    if ((build_mask() & ~output_enabled) != 0) status_must[INT_OUTPUT_DONE] = 1'b1;
+    foreach (event_address[i]) begin
+      if (event_address[i] == ADDR_OUTPUT_ENABLE_LO || event_address[i] == ADDR_OUTPUT_ENABLE_HI) begin
+        status_may[INT_OUTPUT_DONE] = 1'b1;
+        if (event_address[i] == ADDR_OUTPUT_ENABLE_LO)
+          outputs_left_off[31:0] |= PORT_MASK & ~event_data[i];
+        else outputs_left_off[63:32] |= PORT_MASK_HI & ~event_data[i];
+      end
     end
 
     // Stimulus
@@ -474,13 +549,14 @@ module tb_top
     // Expected output packets
     read_words({vec_dir, "/expect.hex"}, words);
     foreach (words[i]) begin
-      if (words[i][23:18] != 0 || words[i][47:41] != 0 || words[i][31:24] >= NUM_PORTS ||
+      if (words[i][23:19] != 0 || words[i][47:41] != 0 || words[i][31:24] >= NUM_PORTS ||
           words[i][37:32] >= NUM_PORTS) begin
         $fatal(1, "TEST FAILED expect.hex entry %0d malformed: %h", i, words[i]);
       end
       expect_bytes.push_back(words[i][15:0]);
       expect_error.push_back(words[i][16]);
       expect_optional.push_back(words[i][17]);
+      expect_cut.push_back(words[i][18]);
       expect_port.push_back(words[i][31:24]);
       expect_tid.push_back(words[i][40:32]);
       expect_index.push_back(words[i][63:48]);
@@ -503,9 +579,11 @@ module tb_top
       counter_high.push_back(words[i][63:32]);
     end
 
-    $display("vectors %s: %0d packets in, %0d out, %0d writes under traffic, INT_STATUS must %04b may %04b",
-             vec_dir, stim.size(), expect_bytes.size(), event_address.size(), status_must,
-             status_may);
+    if (timeout_source >= 0) add_timeout_counters();
+
+    $display("vectors %s: %0d packets in, %0d out, %0d writes and %0d disables under traffic, INT_STATUS must %06b may %06b",
+             vec_dir, stim.size(), expect_bytes.size(), event_address.size(), disable_at.size(),
+             status_must, status_may);
   endtask
 
   function automatic logic [63:0] build_mask();
@@ -520,6 +598,10 @@ module tb_top
       group = (address - ADDR_GROUP) / 8;
       if (address[2]) table_entries[group][63:32] = data;
       else table_entries[group][31:0] = data;
+    end else if (address == ADDR_INPUT_ENABLE_LO) begin
+      input_enable_shadow[31:0] = data & PORT_MASK;
+    end else if (address == ADDR_INPUT_ENABLE_HI) begin
+      input_enable_shadow[63:32] = data & PORT_MASK_HI;
     end else if (address == ADDR_OUTPUT_ENABLE_LO) begin
       output_enabled[31:0] = data & PORT_MASK;
     end else if (address == ADDR_OUTPUT_ENABLE_HI) begin
@@ -533,7 +615,7 @@ module tb_top
     u_scoreboard.index_offset = shift;
     foreach (expect_bytes[i]) begin
       u_scoreboard.add(expect_port[i], expect_tid[i], expect_bytes[i], expect_error[i],
-                       expect_index[i], expect_optional[i]);
+                       expect_index[i], expect_optional[i], expect_cut[i]);
     end
     feed_items.delete();
     feed_ports.delete();
@@ -618,7 +700,15 @@ module tb_top
     r = '{ADDR_RND_SEED,         32'h2545_F491,    32'hFFFF_FFFF, "RND_SEED"};            registers.push_back(r);
     r = '{ADDR_SEARCH_SEED,      32'h9E37_79B9,    32'hFFFF_FFFF, "SEARCH_SEED"};         registers.push_back(r);
     r = '{ADDR_INT_STATUS,       32'h0,            32'h0,         "INT_STATUS"};          registers.push_back(r);
-    r = '{ADDR_INT_ENABLE,       32'h0,            32'hF,         "INT_ENABLE"};          registers.push_back(r);
+    r = '{ADDR_INT_ENABLE,       32'h0,            32'h3F,        "INT_ENABLE"};          registers.push_back(r);
+    r = '{ADDR_INPUT_ACTIVE_LO,  PORT_MASK,        32'h0,         "INPUT_ACTIVE_LO"};     registers.push_back(r);
+    r = '{ADDR_INPUT_ACTIVE_HI,  PORT_MASK_HI,     32'h0,         "INPUT_ACTIVE_HI"};     registers.push_back(r);
+    r = '{ADDR_OUTPUT_ACTIVE_LO, PORT_MASK,        32'h0,         "OUTPUT_ACTIVE_LO"};    registers.push_back(r);
+    r = '{ADDR_OUTPUT_ACTIVE_HI, PORT_MASK_HI,     32'h0,         "OUTPUT_ACTIVE_HI"};    registers.push_back(r);
+    r = '{ADDR_INPUT_DONE_LO,    32'h0,            32'h0,         "INPUT_DONE_LO"};       registers.push_back(r);
+    r = '{ADDR_INPUT_DONE_HI,    32'h0,            32'h0,         "INPUT_DONE_HI"};       registers.push_back(r);
+    r = '{ADDR_OUTPUT_DONE_LO,   32'h0,            32'h0,         "OUTPUT_DONE_LO"};      registers.push_back(r);
+    r = '{ADDR_OUTPUT_DONE_HI,   32'h0,            32'h0,         "OUTPUT_DONE_HI"};      registers.push_back(r);
     r = '{ADDR_INPUT_ENABLE_LO,  PORT_MASK,        PORT_MASK,     "INPUT_ENABLE_LO"};     registers.push_back(r);
     r = '{ADDR_INPUT_ENABLE_HI,  PORT_MASK_HI,     PORT_MASK_HI,  "INPUT_ENABLE_HI"};     registers.push_back(r);
     r = '{ADDR_OUTPUT_ENABLE_LO, PORT_MASK,        PORT_MASK,     "OUTPUT_ENABLE_LO"};    registers.push_back(r);
@@ -685,6 +775,15 @@ module tb_top
       reg_write(registers[i].address, registers[i].reset_value);
     end
 
+    // Clearing the enables started disable sequences, and the enables written
+    // back waited for them: every port is active again, and both DONE bits of
+    // INT_STATUS were set
+    wait_all_active(5000);
+    reg_expect(ADDR_INT_STATUS, 32'(1 << INT_INPUT_DONE | 1 << INT_OUTPUT_DONE),
+               "INT_STATUS after the enable writes");
+    reg_write(ADDR_INT_STATUS, 32'(1 << INT_INPUT_DONE | 1 << INT_OUTPUT_DONE));
+    check_port_status_registers();
+
     // CONTROL reads zero, INT_STATUS ignores written ones while nothing is set
     reg_write(ADDR_CONTROL, 32'h1);
     reg_expect(ADDR_CONTROL, 32'h0, "CONTROL after SEED_LOAD");
@@ -693,7 +792,7 @@ module tb_top
 
     // Unmapped addresses, aliases of mapped ones included
     $display("register test: unmapped addresses");
-    unmapped = '{16'h002C, 16'h0038, 16'h003C, 16'h0050, 16'h00FC, 16'h0210, 16'h07FC,
+    unmapped = '{16'h002C, 16'h0038, 16'h003C, 16'h0070, 16'h00FC, 16'h0210, 16'h07FC,
                  16'h0A00, 16'h0A04, 16'h0FFC, 16'h8000, 16'h8034, 16'hFFFC,
                  ADDR_STATISTICS + 16'(16 * NUM_PORTS), ADDR_STATISTICS + 16'(16 * NUM_PORTS + 12),
                  ADDR_EXTENDED + 16'(64 * NUM_PORTS), ADDR_EXTENDED + 16'(64 * NUM_PORTS + 4),
@@ -731,8 +830,419 @@ module tb_top
   endtask
 
   // --------------------------------------------------------------------------
+  // Port status registers
+  // --------------------------------------------------------------------------
+  function automatic logic [15:0] port_word(input logic [15:0] low_address, input int port);
+    return low_address + ((port >= 32) ? 16'd4 : 16'd0);
+  endfunction
+
+  task automatic read_port_bit(input logic [15:0] low_address, input int port, output bit value);
+    logic [31:0] data;
+    reg_read(port_word(low_address, port), data);
+    value = data[port % 32];
+  endtask
+
+  task automatic write_enable(input bit is_output, input int port, input bit value);
+    if (is_output) begin
+      output_enable_shadow[port] = value;
+      reg_write(port_word(ADDR_OUTPUT_ENABLE_LO, port),
+                (port >= 32) ? output_enable_shadow[63:32] : output_enable_shadow[31:0]);
+    end else begin
+      input_enable_shadow[port] = value;
+      reg_write(port_word(ADDR_INPUT_ENABLE_LO, port),
+                (port >= 32) ? input_enable_shadow[63:32] : input_enable_shadow[31:0]);
+    end
+  endtask
+
+  task automatic wait_all_active(input longint limit);
+    logic [31:0] inputs;
+    logic [31:0] outputs;
+    longint      start;
+    start = cycle;
+    do begin
+      reg_read(ADDR_INPUT_ACTIVE_LO, inputs);
+      reg_read(ADDR_OUTPUT_ACTIVE_LO, outputs);
+      if (cycle - start > limit) begin
+        check(1'b0, $sformatf("ports not active %0d cycles after their enables: inputs %h outputs %h",
+                              limit, inputs, outputs));
+        return;
+      end
+    end while (inputs !== PORT_MASK || outputs !== PORT_MASK);
+    reg_expect(ADDR_INPUT_DONE_LO, 32'h0, "INPUT_DONE_LO with every input active");
+    reg_expect(ADDR_OUTPUT_DONE_LO, 32'h0, "OUTPUT_DONE_LO with every output active");
+  endtask
+
+  // Polls DONE of one port until it reads 1; ACTIVE must read 0 throughout.
+  // Returns the cycle of the first read of 1, or -1 after the limit.
+  task automatic wait_done_bit(input bit is_output, input int port, input longint since,
+                               input longint limit, input string name, output longint seen);
+    bit value;
+    bit active;
+    seen = -1;
+    while (cycle - since <= limit) begin
+      read_port_bit(is_output ? ADDR_OUTPUT_DONE_LO : ADDR_INPUT_DONE_LO, port, value);
+      if (value) begin
+        seen = cycle;
+        check(cycle - since >= DONE_MIN_CYCLES,
+              $sformatf("%s DONE read 1 only %0d cycles after the disable", name, cycle - since));
+        read_port_bit(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, port, active);
+        check(!active, $sformatf("%s ACTIVE and DONE both read 1", name));
+        return;
+      end
+      read_port_bit(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, port, active);
+      check(!active, $sformatf("%s ACTIVE reads 1 after its enable was cleared", name));
+    end
+    check(1'b0, $sformatf("%s DONE still 0 %0d cycles after the disable", name, limit));
+  endtask
+
+  // Disable and enable of idle ports: ACTIVE, DONE, INT_STATUS bits 4 and 5
+  // with their enables, read-only status, and a cancelled enable
+  task automatic check_port_status_registers();
+    longint written;
+    longint seen;
+    logic   irq_before;
+    logic   irq_after;
+    bit     value;
+    int     port;
+    string  name;
+
+    $display("register test: port disable status");
+    input_enable_shadow  = build_mask();
+    output_enable_shadow = build_mask();
+    for (int is_output = 0; is_output < 2; is_output++) begin
+      port = is_output ? 6 : 3;
+      name = $sformatf("%s %0d", is_output ? "output" : "input", port);
+      write_enable(is_output, port, 1'b0);
+      written = cycle;
+      reg_expect(is_output ? ADDR_OUTPUT_ENABLE_LO : ADDR_INPUT_ENABLE_LO,
+                 PORT_MASK & ~(32'd1 << port), {name, ": enable after the clear"});
+      reg_expect(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO,
+                 PORT_MASK & ~(32'd1 << port), {name, ": ACTIVE after the clear"});
+      wait_done_bit(is_output, port, written, 5000, name, seen);
+      reg_expect(is_output ? ADDR_OUTPUT_DONE_LO : ADDR_INPUT_DONE_LO, 32'd1 << port,
+                 {name, ": DONE once complete"});
+      reg_expect(is_output ? ADDR_INPUT_DONE_LO : ADDR_OUTPUT_DONE_LO, 32'h0,
+                 {name, ": DONE of the other direction"});
+
+      // Status registers ignore writes
+      reg_write(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, 32'hFFFF_FFFF);
+      reg_write(is_output ? ADDR_OUTPUT_DONE_LO : ADDR_INPUT_DONE_LO, 32'h0);
+      reg_expect(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO,
+                 PORT_MASK & ~(32'd1 << port), {name, ": ACTIVE after a write of ones"});
+      reg_expect(is_output ? ADDR_OUTPUT_DONE_LO : ADDR_INPUT_DONE_LO, 32'd1 << port,
+                 {name, ": DONE after a write of zeros"});
+
+      // The rise of DONE sets its INT_STATUS bit, which drives irq through its own enable only
+      reg_expect(ADDR_INT_STATUS, 32'(1 << (is_output ? INT_OUTPUT_DONE : INT_INPUT_DONE)),
+                 {name, ": INT_STATUS after DONE"});
+      reg_write(ADDR_INT_ENABLE, 32'(1 << (is_output ? INT_INPUT_DONE : INT_OUTPUT_DONE)));
+      sample_irq(irq_before, irq_after);
+      check(irq_after === 1'b0, {name, ": irq high through the other DONE enable"});
+      reg_write(ADDR_INT_ENABLE, 32'(1 << (is_output ? INT_OUTPUT_DONE : INT_INPUT_DONE)));
+      sample_irq(irq_before, irq_after);
+      check(irq_before === 1'b0 && irq_after === 1'b1,
+            $sformatf("%s: irq %b then %b after enabling its DONE bit", name, irq_before,
+                      irq_after));
+      reg_write(ADDR_INT_STATUS, 32'(1 << (is_output ? INT_OUTPUT_DONE : INT_INPUT_DONE)));
+      sample_irq(irq_before, irq_after);
+      check(irq_before === 1'b1 && irq_after === 1'b0,
+            $sformatf("%s: irq %b then %b after clearing its DONE bit", name, irq_before,
+                      irq_after));
+      reg_write(ADDR_INT_ENABLE, 32'h0);
+
+      // An enable after DONE takes effect at once and clears DONE
+      write_enable(is_output, port, 1'b1);
+      reg_expect(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, PORT_MASK,
+                 {name, ": ACTIVE after the enable"});
+      reg_expect(is_output ? ADDR_OUTPUT_DONE_LO : ADDR_INPUT_DONE_LO, 32'h0,
+                 {name, ": DONE after the enable"});
+      reg_expect(ADDR_INT_STATUS, 32'h0, {name, ": INT_STATUS after the enable"});
+    end
+
+    // An enable written during the sequence waits, and a second clear cancels it
+    port = 5;
+    name = "input 5";
+    write_enable(1'b0, port, 1'b0);
+    written = cycle;
+    write_enable(1'b0, port, 1'b1);
+    reg_expect(ADDR_INPUT_ENABLE_LO, PORT_MASK, {name, ": enable while it waits"});
+    read_port_bit(ADDR_INPUT_ACTIVE_LO, port, value);
+    check(!value || cycle - written >= DONE_MIN_CYCLES, {name, ": ACTIVE 1 before DONE could rise"});
+    write_enable(1'b0, port, 1'b0);
+    reg_expect(ADDR_INPUT_ENABLE_LO, PORT_MASK & ~(32'd1 << port), {name, ": enable after the cancel"});
+    wait_done_bit(1'b0, port, written, 5000, name, seen);
+    repeat (100) @(posedge clk);
+    reg_expect(ADDR_INPUT_ACTIVE_LO, PORT_MASK & ~(32'd1 << port),
+               {name, ": ACTIVE 100 cycles after DONE with the enable cancelled"});
+    reg_expect(ADDR_INPUT_DONE_LO, 32'd1 << port, {name, ": DONE with the enable cancelled"});
+    write_enable(1'b0, port, 1'b1);
+    reg_expect(ADDR_INPUT_ACTIVE_LO, PORT_MASK, {name, ": ACTIVE after the enable"});
+    reg_expect(ADDR_INT_STATUS, 32'(1 << INT_INPUT_DONE), {name, ": INT_STATUS after the cancel"});
+    reg_write(ADDR_INT_STATUS, 32'(1 << INT_INPUT_DONE));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Port disables under traffic
+  // --------------------------------------------------------------------------
+  task automatic read_null_cells(output longint total);
+    logic [31:0] data;
+    total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      reg_read(counter_address(p, TX_NULL_CELLS), data);
+      total += data;
+    end
+  endtask
+
+  // Packets accepted at an input after the read that saw the port active
+  // must be delivered whole: every later index of the input, or of every
+  // input at one output
+  task automatic require_from_now(input bit is_output, input int port);
+    logic [NUM_PORTS-1:0] still_cut;
+    int unsigned first;
+    @(negedge clk);
+    still_cut = '0;
+    foreach (disable_port[i]) if (disable_output[i]) still_cut[disable_port[i]] = 1'b1;
+    if (is_output) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (inputs_left_off[p]) continue;
+        first = driver_packets[p] + (driver_in_packet[p] ? 1 : 0);
+        u_scoreboard.promote(p, first, port, '0);
+      end
+    end else begin
+      first = driver_packets[port] + (driver_in_packet[port] ? 1 : 0);
+      u_scoreboard.promote(port, first, -1, still_cut);
+    end
+  endtask
+
+  task automatic run_disable(input int unsigned at, input int port, input bit is_output,
+                             input int unsigned after);
+    string  name;
+    longint written;
+    longint enabled;
+    longint seen;
+    longint nulls_before;
+    longint nulls_after;
+    bit     value;
+    bit     waited;
+    logic [31:0] data;
+
+    name = $sformatf("%s %0d", is_output ? "output" : "input", port);
+    while (cycle < traffic_start + longint'(at)) @(posedge clk);
+    read_null_cells(nulls_before);
+
+    // Disable
+    write_enable(is_output, port, 1'b0);
+    written = cycle;
+    if (is_output) begin
+      u_scoreboard.stop_cycle[port] = written + 1;
+    end else begin
+      input_off_since[port] = written + 2;
+      input_off[port]       = 1'b1;
+    end
+    $display("disable: %s at cycle %0d, %0d packets delivered", name, written,
+             u_scoreboard.packets_delivered);
+    read_port_bit(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, port, value);
+    check(!value, {name, ": ACTIVE reads 1 after the enable was cleared"});
+    read_port_bit(is_output ? ADDR_OUTPUT_ENABLE_LO : ADDR_INPUT_ENABLE_LO, port, value);
+    check(!value, {name, ": enable reads 1 after it was cleared"});
+
+    // Enable written while the sequence runs: it waits for DONE
+    if (after < ENABLE_NEVER) begin
+      while (cycle < written + longint'(after)) @(posedge clk);
+      write_enable(is_output, port, 1'b1);
+      enabled  = cycle;
+      input_off[port] = 1'b0;
+      read_port_bit(is_output ? ADDR_OUTPUT_ENABLE_LO : ADDR_INPUT_ENABLE_LO, port, value);
+      check(value, {name, ": enable reads 0 after it was set"});
+      waited = 1'b0;
+      do begin
+        read_port_bit(is_output ? ADDR_OUTPUT_DONE_LO : ADDR_INPUT_DONE_LO, port, value);
+        check(!value, {name, ": DONE reads 1 while its enable is set"});
+        read_port_bit(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, port, value);
+        if (!value) waited = 1'b1;
+        check(value || cycle - written <= DISABLE_LIMIT,
+              $sformatf("%s: enable waited %0d cycles", name, DISABLE_LIMIT));
+      end while (!value && cycle - written <= DISABLE_LIMIT);
+      $display("disable: %s enable written %0d cycles after the disable, active at cycle %0d%s",
+               name, enabled - written, cycle, waited ? " after a wait" : " at the first read");
+      if (waited) waits_seen++;
+      check(waited || cycle - written >= DONE_MIN_CYCLES,
+            {name, ": active again before DONE could rise"});
+      if (value) require_from_now(is_output, port);
+    end else begin
+      // Sequence to DONE: no packet of the port is left open anywhere
+      wait_done_bit(is_output, port, written, DISABLE_LIMIT, name, seen);
+      if (seen >= 0) begin
+        $display("disable: %s DONE read 1 at cycle %0d, %0d cycles after the disable", name,
+                 seen, seen - written);
+        if (is_output) begin
+          check(!u_scoreboard.source_open(-1, port), {name, ": a packet is open at DONE"});
+          u_scoreboard.output_closed[port] = 1'b1;
+        end else begin
+          check(!u_scoreboard.source_open(port, -1),
+                {name, ": a packet of the input is open at an output at DONE"});
+          u_scoreboard.source_closed[port] = 1'b1;
+          reg_read(counter_address(port, BUF_CELLS), data);
+          check(data == 0, $sformatf("%s: BUF_CELLS %0d at DONE", name, data));
+        end
+        reg_read(ADDR_INT_STATUS, data);
+        check(data[is_output ? INT_OUTPUT_DONE : INT_INPUT_DONE],
+              $sformatf("%s: INT_STATUS %h after DONE", name, data));
+      end
+      read_null_cells(nulls_after);
+      null_cells_added += nulls_after - nulls_before;
+      $display("disable: %s, TX_NULL_CELLS over every output rose by %0d during the sequence",
+               name, nulls_after - nulls_before);
+
+      // Enable after DONE takes effect at once
+      if (after == ENABLE_AFTER_DONE && seen >= 0) begin
+        repeat (200) @(posedge clk);
+        u_scoreboard.output_closed[port] = 1'b0;
+        u_scoreboard.source_closed[port] = 1'b0;
+        u_scoreboard.stop_cycle[port]    = 64'h7FFF_FFFF_FFFF_FFFF;
+        input_off[port]                  = 1'b0;
+        write_enable(is_output, port, 1'b1);
+        read_port_bit(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, port, value);
+        check(value, {name, ": ACTIVE reads 0 after an enable that followed DONE"});
+        read_port_bit(is_output ? ADDR_OUTPUT_DONE_LO : ADDR_INPUT_DONE_LO, port, value);
+        check(!value, {name, ": DONE reads 1 with the port active"});
+        $display("disable: %s enabled again at cycle %0d", name, cycle);
+        require_from_now(is_output, port);
+      end
+    end
+    sequences_done++;
+  endtask
+
+  task automatic run_disables();
+    foreach (disable_at[i]) run_disable(disable_at[i], disable_port[i], disable_output[i],
+                                        disable_after[i]);
+  endtask
+
+  // An inactive input holds tready high
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && input_off[p] && cycle > input_off_since[p] && s_axis_tready[p] !== 1'b1) begin
+        tb_errors++;
+        if (tb_errors < 20) $error("input %0d: tready low while the input is inactive", p);
+      end
+    end
+  end
+
+  // State of every port at the end of a run
+  task automatic check_port_state();
+    logic [31:0] data;
+    logic [63:0] done_expected;
+    done_expected = outputs_left_off;
+    if (keep_held) done_expected[hold_port] = 1'b0;
+    reg_expect(ADDR_INPUT_ENABLE_LO, input_enable_shadow[31:0], "INPUT_ENABLE_LO at the end");
+    reg_expect(ADDR_OUTPUT_ENABLE_LO, output_enable_shadow[31:0] & output_enabled[31:0],
+               "OUTPUT_ENABLE_LO at the end");
+    reg_expect(ADDR_INPUT_ACTIVE_LO, PORT_MASK & ~inputs_left_off[31:0], "INPUT_ACTIVE_LO at the end");
+    reg_expect(ADDR_OUTPUT_ACTIVE_LO, PORT_MASK & ~outputs_left_off[31:0],
+               "OUTPUT_ACTIVE_LO at the end");
+    reg_expect(ADDR_INPUT_DONE_LO, inputs_left_off[31:0], "INPUT_DONE_LO at the end");
+    reg_read(ADDR_OUTPUT_DONE_LO, data);
+    check((data & ~outputs_left_off[31:0]) == 0 && (data & done_expected[31:0]) == done_expected[31:0],
+          $sformatf("OUTPUT_DONE_LO %h at the end, expected %h", data, done_expected[31:0]));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Format error after a timeout close
+  // --------------------------------------------------------------------------
+  // The directed packet adds to the model's counters of its input and output
+  task automatic add_timeout_counters();
+    int base_in;
+    int base_out;
+    base_in  = NUM_COUNTERS * timeout_source;
+    base_out = NUM_COUNTERS * timeout_dest;
+    foreach (stim_port[i]) begin
+      if (stim_port[i] == timeout_source)
+        $fatal(1, "TEST FAILED input %0d of the timeout case also sends vectors", timeout_source);
+    end
+    for (int w = 0; w < NUM_COUNTERS; w++) begin
+      if (w == TX_PACKETS || w == TX_ERRORS || w >= TX_BYTES_LO) continue;
+      if (counter_high[base_in + w] != 0)
+        $fatal(1, "TEST FAILED counters of input %0d are not zero in the vectors", timeout_source);
+    end
+    // One good beat, then a timeout close and an error end cell
+    counter_low[base_in + RX_DROPS]        = 1;
+    counter_high[base_in + RX_DROPS]       = 1;
+    counter_low[base_in + RX_DROP_FORMAT]  = 1;
+    counter_high[base_in + RX_DROP_FORMAT] = 1;
+    counter_low[base_in + RX_BYTES_LO]     = 32;
+    counter_high[base_in + RX_BYTES_LO]    = 32;
+    counter_low[base_in + RX_CELLS]        = 2;
+    counter_high[base_in + RX_CELLS]       = 2;
+    counter_low[base_in + BUF_HWM]         = 1;
+    counter_high[base_in + BUF_HWM]        = 2;
+    counter_low[base_out + TX_ERRORS]      += 1;
+    counter_high[base_out + TX_ERRORS]     += 1;
+    counter_low[base_out + TX_BYTES_LO]    += 32;
+    counter_high[base_out + TX_BYTES_LO]   += 32;
+    status_must[INT_FORMAT] = 1'b1;
+  endtask
+
+  task automatic timeout_error_case();
+    axis_packet_t item;
+    longint       taken;
+    longint       start;
+    item.length     = 96;
+    item.user       = 9'(timeout_dest);
+    item.idle       = 0;
+    item.error_beat = 1;
+    item.index      = 0;
+    repeat (400) @(posedge clk);
+    u_scoreboard.add(timeout_dest, timeout_source, 32, 1'b1, item.index);
+    feed_items.delete();
+    feed_ports.delete();
+    feed_items.push_back(item);
+    feed_ports.push_back(timeout_source);
+    feed_generation++;
+
+    // Hold the input after the first beat until the timeout has closed its cell
+    start = cycle;
+    do @(posedge clk);
+    while (!(s_axis_tvalid[timeout_source] && s_axis_tready[timeout_source]) &&
+           cycle - start < 10_000);
+    in_hold[timeout_source] <= 1'b1;
+    repeat (4 * pack_timeout + 32) @(posedge clk);
+    in_hold[timeout_source] <= 1'b0;
+    do @(posedge clk);
+    while (!(s_axis_tvalid[timeout_source] && s_axis_tready[timeout_source]) &&
+           cycle - start < 20_000);
+    taken = cycle;
+    $display("timeout case: error beat taken at input %0d at cycle %0d", timeout_source, taken);
+
+    // The truncated packet ends with no later packet of its flow key
+    while ((u_scoreboard.expected[timeout_dest][timeout_source].size() != 0 ||
+            u_scoreboard.in_packet[timeout_dest][timeout_source]) && cycle - taken < 2000)
+      @(posedge clk);
+    timeout_latency = cycle - taken;
+    check(cycle - taken < 2000, $sformatf("timeout case: packet not ended at output %0d 2,000 cycles after its error beat",
+                                          timeout_dest));
+    $display("timeout case: packet ended at output %0d %0d cycles after the error beat",
+             timeout_dest, timeout_latency);
+  endtask
+
+  // --------------------------------------------------------------------------
   // End-of-run checks
   // --------------------------------------------------------------------------
+  task automatic report_disables();
+    longint cuts;
+    cuts = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cuts += u_scoreboard.port_cut_packets[p];
+      if (u_scoreboard.port_cut_packets[p] + u_scoreboard.source_cut_packets[p] != 0)
+        $display("disable: port %2d, %0d packets cut at the output, %0d packets of the input cut at some output",
+                 p, u_scoreboard.port_cut_packets[p], u_scoreboard.source_cut_packets[p]);
+    end
+    $display("disable: %0d packets cut by a termination beat, %0d null cells, %0d waiting enables",
+             cuts, null_cells_added, waits_seen);
+    if (expect_null) check(null_cells_added != 0, "no grant to a flushed queue was answered by a null cell");
+    if (expect_cuts) check(cuts != 0, "no packet was cut by the disable");
+    if (expect_wait) check(waits_seen != 0, "no enable was seen waiting for its sequence");
+  endtask
+
   task automatic check_counters();
     logic [31:0] value[NUM_COUNTERS];
     logic [31:0] again;
@@ -808,7 +1318,7 @@ module tb_top
     reg_read(ADDR_INT_STATUS, status);
     check((status[INT_BITS-1:0] & status_must) == status_must &&
           (status[INT_BITS-1:0] & ~(status_must | status_may)) == 0 && status[31:INT_BITS] == 0,
-          $sformatf("INT_STATUS %04b, expected %04b (and may %04b)", status[INT_BITS-1:0],
+          $sformatf("INT_STATUS %06b, expected %06b (and may %06b)", status[INT_BITS-1:0],
                     status_must, status_may));
     check(irq === 1'b0, "irq high with INT_ENABLE zero");
 
@@ -817,7 +1327,7 @@ module tb_top
     for (int b = 0; b < INT_BITS; b++) begin
       reg_write(ADDR_INT_ENABLE, 32'(1 << b));
       sample_irq(irq_before, irq_after);
-      check(irq_after === status[b], $sformatf("irq %b with only enable bit %0d and INT_STATUS %04b",
+      check(irq_after === status[b], $sformatf("irq %b with only enable bit %0d and INT_STATUS %06b",
                                                irq_after, b, status[INT_BITS-1:0]));
       reg_write(ADDR_INT_ENABLE, 32'h0);
       @(negedge clk);
@@ -825,11 +1335,11 @@ module tb_top
     end
 
     // irq follows a change of INT_ENABLE one cycle later
-    reg_write(ADDR_INT_ENABLE, 32'hF);
+    reg_write(ADDR_INT_ENABLE, 32'((1 << INT_BITS) - 1));
     sample_irq(irq_before, irq_after);
     check(irq_before === 1'b0, "irq changed in the cycle of the INT_ENABLE write");
     check(irq_after === (status[INT_BITS-1:0] != 0),
-          $sformatf("irq %b with INT_STATUS %04b enabled", irq_after, status[INT_BITS-1:0]));
+          $sformatf("irq %b with INT_STATUS %06b enabled", irq_after, status[INT_BITS-1:0]));
     if (status[INT_BITS-1:0] == 0) begin
       reg_write(ADDR_INT_ENABLE, 32'h0);
       return;
@@ -881,6 +1391,12 @@ module tb_top
     dest   = 2;
     $display("register test: packet to a disabled output");
     reg_write(ADDR_OUTPUT_ENABLE_LO, PORT_MASK & ~(32'd1 << dest));
+    begin
+      longint seen;
+      output_enable_shadow = build_mask();
+      output_enable_shadow[dest] = 1'b0;
+      wait_done_bit(1'b1, dest, cycle, 5000, "output 2", seen);
+    end
     u_scoreboard.clear();
     feed_items.delete();
     feed_ports.delete();
@@ -900,13 +1416,15 @@ module tb_top
     reg_expect(counter_address(source, 0), 32'd0, "RX_PACKETS after a packet to a disabled output");
     reg_expect(counter_address(source, RX_DROP_DISABLED), 32'd1,
                "RX_DROP_DISABLED after a packet to a disabled output");
-    reg_expect(ADDR_INT_STATUS, 32'(1 << INT_DISABLED),
+    reg_expect(ADDR_INT_STATUS, 32'(1 << INT_DISABLED | 1 << INT_OUTPUT_DONE),
                "INT_STATUS after a packet to a disabled output");
-    reg_write(ADDR_INT_STATUS, 32'(1 << INT_DISABLED));
-    reg_expect(ADDR_INT_STATUS, 32'h0, "INT_STATUS after clearing DISABLED");
+    reg_write(ADDR_INT_STATUS, 32'(1 << INT_DISABLED | 1 << INT_OUTPUT_DONE));
+    reg_expect(ADDR_INT_STATUS, 32'h0, "INT_STATUS after clearing DISABLED and OUTPUT_DONE");
 
-    // Enabled again, the next packet goes through
+    // Enabled again after DONE, the output is active at once and the next packet goes through
     reg_write(ADDR_OUTPUT_ENABLE_LO, PORT_MASK);
+    output_enable_shadow[dest] = 1'b1;
+    reg_expect(ADDR_OUTPUT_ACTIVE_LO, PORT_MASK, "OUTPUT_ACTIVE_LO after the enable");
     item.index = 41;
     feed_items.delete();
     feed_ports.delete();
@@ -1028,6 +1546,8 @@ module tb_top
       $display("event: write %h to %h at cycle %0d, %0d packets delivered", event_data[i],
                event_address[i], cycle, u_scoreboard.packets_delivered);
       reg_write(event_address[i], event_data[i]);
+      if (event_address[i] == ADDR_OUTPUT_ENABLE_LO)
+        output_enable_shadow[31:0] = event_data[i] & PORT_MASK;
       events_applied++;
     end
   endtask
@@ -1246,6 +1766,11 @@ module tb_top
     first_idle_zero = 1'b0;
     window_cycles   = 0;
     events_applied  = 0;
+    input_off       = '0;
+    null_cells_added = 0;
+    waits_seen      = 0;
+    sequences_done  = 0;
+    timeout_latency = -1;
 
     // Settings
     vec_dir          = "";
@@ -1276,6 +1801,18 @@ module tb_top
     envelope         = $test$plusargs("envelope");
     check_interrupts = $test$plusargs("check_int");
     keep_held        = $test$plusargs("keep_held");
+    expect_null      = $test$plusargs("expect_null");
+    expect_cuts      = $test$plusargs("expect_cuts");
+    expect_wait      = $test$plusargs("expect_wait");
+    timeout_source   = -1;
+    timeout_dest     = -1;
+    pack_timeout     = 0;
+    void'($value$plusargs("timeout_source=%d", timeout_source));
+    void'($value$plusargs("timeout_dest=%d", timeout_dest));
+    void'($value$plusargs("pack_timeout=%d", pack_timeout));
+    if ((timeout_source >= 0) != (timeout_dest >= 0) || timeout_source >= NUM_PORTS ||
+        timeout_dest >= NUM_PORTS || (timeout_source >= 0 && pack_timeout == 0))
+      $fatal(1, "TEST FAILED the timeout case needs +timeout_source, +timeout_dest and +pack_timeout");
     warmup_cycles    = 0;
     measure_cycles   = 0;
     void'($value$plusargs("warmup=%d", warmup_cycles));
@@ -1312,6 +1849,7 @@ module tb_top
 
     if (test_name == "regs") register_test();
     foreach (setup_address[i]) reg_write(setup_address[i], setup_data[i]);
+    if (pack_timeout != 0) reg_write(ADDR_PACK_TIMEOUT, pack_timeout);
     if (reset_at != 0 && setup_address.size() != 0)
       $fatal(1, "TEST FAILED the reset run takes vectors without register writes");
 
@@ -1339,6 +1877,8 @@ module tb_top
     end
     traffic_start = cycle;
     if (event_address.size() != 0) fork apply_events(); join_none
+    if (disable_at.size() != 0) fork run_disables(); join_none
+    if (timeout_source >= 0) fork timeout_error_case(); join_none
 
     // Measurement window: the time the inputs need without backpressure, or
     // for the rate a steady-state stretch that ends while traffic still runs
@@ -1377,11 +1917,16 @@ module tb_top
 
     wait_done(idle_timeout);
     while (events_applied != event_address.size()) @(posedge clk);
+    while (sequences_done != disable_at.size()) @(posedge clk);
+    if (timeout_source >= 0) while (timeout_latency < 0) @(posedge clk);
+    wait_done(idle_timeout);
     repeat (drain_cycles) @(posedge clk);
     $display("traffic: %0d of %0d packets delivered at cycle %0d", u_scoreboard.packets_delivered,
              u_scoreboard.packets_expected, cycle);
     u_scoreboard.report_missing();
     check_optional_fanouts();
+    if (disable_at.size() != 0) report_disables();
+    check_port_state();
 
     if (measure || envelope) report_rates();
     check_counters();
