@@ -169,10 +169,20 @@ A group entry written while traffic runs (``--write``) gives every packet of
 that group two possible fanouts, the old and the new entry, because the write
 reaches a packet only when its first cell becomes a head (section 9.1). Such a
 packet is listed at every output of either fanout, marked optional where only
-one of them holds the output. An output disabled while traffic runs must be a
+one of them holds the output. An output disabled by ``--write`` must be a
 held output (``--held-output``), whose copies are not expected, because the
 testbench never lets it send a beat. Both must hold an output before and after
 the write, so no packet of the run depends on timing for its drop.
+
+A port disable sequence of section 10.2 (``--disable``) cuts packets at points
+that depend on timing. The model therefore marks every copy from a disabled
+input, and every copy at a disabled output, as cut. A cut copy may be missing,
+whole, or a leading part ended by a termination beat, and the testbench makes
+the copies accepted after the port is active again required once more. Copies
+of a multicast packet at the other outputs of its group stay required. A
+unicast packet of a disabled input or to a disabled output may instead be
+dropped at the ingress and counted in RX_DROP_DISABLED, where a truncated one
+may move from RX_DROP_FORMAT to RX_DROP_DISABLED.
 
 The model gives every counter of the register map at the end of a run as a
 range, which is a single value wherever the specification fixes it. The
@@ -189,8 +199,19 @@ BUF_CELLS                0, because every cell has left by the end of the run
 BUF_HWM                  1 to 512 when the input took a cell (at most RX_CELLS), else 0
 EGR_FIFO_HWM             1 to 64 when the output sent a packet, else 0 to 64
 TX_NO_CREDIT_SLOTS       0 when fewer than 64 cells can reach the output, otherwise any value
-TX_NULL_CELLS            0, because a grant is only issued on an edge with avail > 0
+TX_NULL_CELLS            0, because a grant is only issued on an edge with avail > 0, and
+                         any value at every output under an input disable and at an output
+                         under its own disable, because a grant in flight to a flushed
+                         queue returns a null cell
 TX_* of a group write    From the copies in both fanouts to the copies in either
+TX_* of a cut copy       TX_PACKETS 0 to 1 (0 for a truncated packet), TX_ERRORS 0 to 1,
+                         TX_MCAST_PACKETS 0 to 1 for a multicast copy, and bytes 0 to the
+                         packet's bytes
+RX_* under a disable     RX_PACKETS, RX_MCAST_PACKETS and the packet's bytes 0 to 1 for a
+                         packet of a disabled input or a unicast packet to a disabled
+                         output, RX_DROPS and RX_DROP_DISABLED 0 to 1 more, RX_CELLS and
+                         BUF_HWM from 0 at such an input
+EGR_FIFO_HWM, TX_NO_...  0 to 64 and any value at an output disabled under traffic
 ======================== ===================================================================
 
 The testbench adds two checks that the model cannot state. Every output
@@ -212,6 +233,12 @@ Option                   Default           Meaning
                                            the start of traffic (group entries and output enables)
 ``--held-output``        none              Outputs that never accept a beat and that a ``--write``
                                            may disable
+``--disable``            none              KIND:PORT:CYCLE:AFTER, a disable of an input or output at
+                                           a cycle counted from the start of traffic. AFTER is the
+                                           cycles from the disable to the enable write, ``done`` for
+                                           an enable after DONE, or ``never``.
+``--traffic hotspot``    none              Each packet goes to output ``--hot`` with probability
+                                           one half, otherwise to a uniform output
 ======================== ================= ==========================================================
 
 1.4 Self-test
@@ -247,7 +274,10 @@ that RX_DROPS is the sum of the four causes, a hand-worked packing in which a
 continued multicast cell closes at its first packet end, the optional copies
 and counter ranges of a group write, that a packet with two drop causes is
 refused, and that permutation traffic sends every input to every output once
-in each round of N packets.
+in each round of N packets. For the port disables it checks that only the
+copies of the disabled input and at the disabled output are cut, that their
+counters widen as the table above gives while the other inputs keep exact
+drop counters, and that a malformed ``--disable`` is refused.
 
 2. Vector Formats
 =================
@@ -345,7 +375,8 @@ Bits        Field
 [15:0]      Bytes delivered
 [16]        Error flag on the last beat
 [17]        Optional copy of a packet whose group was written under traffic
-[23:18]     Zero
+[18]        Copy that a port disable may cut
+[23:19]     Zero
 [31:24]     Output port
 [40:32]     tid
 [47:41]     Zero
@@ -360,6 +391,9 @@ last. ``regs.hex`` holds the register writes that the test applies before the
 first packet, [15:0] address and [63:32] data (the output enables of
 ``--disable-output`` and the group entries of ``--group``). ``events.hex``
 holds the writes of ``--write`` in the same form, with the cycle in [31:16].
+``disables.hex`` holds the sequences of ``--disable``, [31:0] cycle, [39:32]
+port, [40] 1 for an output, and [63:48] the cycles from the disable to the
+enable write, 0xFFFF for an enable after DONE or 0xFFFE for none.
 ``top_summary.txt`` counts packets, multicast packets, delivered copies,
 offered bytes, drops and errors.
 

@@ -911,7 +911,7 @@ module tb_top
     output_enable_shadow = build_mask();
     for (int is_output = 0; is_output < 2; is_output++) begin
       port = is_output ? 6 : 3;
-      name = $sformatf("%s %0d", is_output ? "output" : "input", port);
+      name = is_output ? $sformatf("output %0d", port) : $sformatf("input %0d", port);
       write_enable(is_output, port, 1'b0);
       written = cycle;
       reg_expect(is_output ? ADDR_OUTPUT_ENABLE_LO : ADDR_INPUT_ENABLE_LO,
@@ -1026,7 +1026,7 @@ module tb_top
     bit     waited;
     logic [31:0] data;
 
-    name = $sformatf("%s %0d", is_output ? "output" : "input", port);
+    name = is_output ? $sformatf("output %0d", port) : $sformatf("input %0d", port);
     while (cycle < traffic_start + longint'(at)) @(posedge clk);
     read_null_cells(nulls_before);
 
@@ -1205,6 +1205,7 @@ module tb_top
     while (!(s_axis_tvalid[timeout_source] && s_axis_tready[timeout_source]) &&
            cycle - start < 10_000);
     in_hold[timeout_source] <= 1'b1;
+    $display("timeout case: first beat taken at input %0d at cycle %0d", timeout_source, cycle);
     repeat (4 * pack_timeout + 32) @(posedge clk);
     in_hold[timeout_source] <= 1'b0;
     do @(posedge clk);
@@ -1926,12 +1927,12 @@ module tb_top
     u_scoreboard.report_missing();
     check_optional_fanouts();
     if (disable_at.size() != 0) report_disables();
-    check_port_state();
 
     if (measure || envelope) report_rates();
     check_counters();
     check_interrupt_status();
     if (check_interrupts) check(status_must != 0, "run expects interrupts but the vectors hold no error");
+    check_port_state();
 
     if (test_name == "regs") begin
       check_statistics_clear();
