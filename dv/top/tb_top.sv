@@ -485,8 +485,10 @@ module tb_top
       disable_port.push_back(words[i][39:32]);
       disable_output.push_back(words[i][40]);
       disable_after.push_back(words[i][63:48]);
-      if (words[i][40]) status_must[INT_OUTPUT_DONE] = 1'b1;
-      else status_must[INT_INPUT_DONE] = 1'b1;
+      // An enable that waits makes the port active in the cycle in which DONE
+      // would rise, so only a sequence that is let finish must set the bit
+      if (words[i][63:48] >= ENABLE_NEVER) status_must[words[i][40] ? INT_OUTPUT_DONE : INT_INPUT_DONE] = 1'b1;
+      else status_may[words[i][40] ? INT_OUTPUT_DONE : INT_INPUT_DONE] = 1'b1;
       status_may[INT_DISABLED] = 1'b1;
       if (words[i][63:48] == ENABLE_NEVER) begin
         if (words[i][40]) outputs_left_off[words[i][39:32]] = 1'b1;
@@ -1034,7 +1036,7 @@ module tb_top
     write_enable(is_output, port, 1'b0);
     written = cycle;
     if (is_output) begin
-      u_scoreboard.stop_cycle[port] = written + 1;
+      u_scoreboard.stop_cycle[port] = written + 2;
     end else begin
       input_off_since[port] = written + 2;
       input_off[port]       = 1'b1;
