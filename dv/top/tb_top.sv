@@ -1065,8 +1065,12 @@ module tb_top
         check(value || cycle - written <= DISABLE_LIMIT,
               $sformatf("%s: enable waited %0d cycles", name, DISABLE_LIMIT));
       end while (!value && cycle - written <= DISABLE_LIMIT);
-      $display("disable: %s enable written %0d cycles after the disable, active at cycle %0d%s",
-               name, enabled - written, cycle, waited ? " after a wait" : " at the first read");
+      if (waited)
+        $display("disable: %s enable written %0d cycles after the disable, active at cycle %0d after a wait",
+                 name, enabled - written, cycle);
+      else
+        $display("disable: %s enable written %0d cycles after the disable, active at the first read at cycle %0d",
+                 name, enabled - written, cycle);
       if (waited) waits_seen++;
       check(waited || cycle - written >= DONE_MIN_CYCLES,
             {name, ": active again before DONE could rise"});
