@@ -72,6 +72,7 @@ module mps_top_scoreboard
   longint      first_beat_cycle;
   longint      port_cut_packets[NUM_PORTS];
   longint      port_cut_whole[NUM_PORTS];
+  longint      port_cut_absent[NUM_PORTS];
   longint      source_cut_packets[NUM_PORTS];
   longint      last_end_cycle;
   int unsigned last_end_index;
@@ -106,6 +107,7 @@ module mps_top_scoreboard
       window_port_bytes[o]  = 0;
       port_cut_packets[o]   = 0;
       port_cut_whole[o]     = 0;
+      port_cut_absent[o]    = 0;
       source_cut_packets[o] = 0;
       stop_cycle[o]         = 64'h7FFF_FFFF_FFFF_FFFF;
       presented_since[o]    = -1;
@@ -238,7 +240,10 @@ module mps_top_scoreboard
       // Optional packets went to the other fanout when the arriving one is later
       for (int k = 0; k < expected[o][t].size(); k++) begin
         if (first_beat_matches(source, expected[o][t][k], data, keep)) begin
-          repeat (k) void'(expected[o][t].pop_front());
+          repeat (k) begin
+            if (expected[o][t][0].cut) port_cut_absent[o]++;
+            void'(expected[o][t].pop_front());
+          end
           break;
         end
         if (!expected[o][t][k].optional && !expected[o][t][k].cut) break;
@@ -413,6 +418,14 @@ module mps_top_scoreboard
       end
     end
   end
+
+  // Cut copies that never arrived, skipped or still queued at the end
+  function automatic longint cut_absent(input int o);
+    longint count;
+    count = port_cut_absent[o];
+    for (int t = 0; t < NUM_TIDS; t++) foreach (expected[o][t][k]) count += expected[o][t][k].cut;
+    return count;
+  endfunction
 
   // True when an output holds an open packet of the source, or of any source
   function automatic bit source_open(input int source, input int output_port);

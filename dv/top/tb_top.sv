@@ -1239,9 +1239,11 @@ module tb_top
     cuts = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cuts += u_scoreboard.port_cut_packets[p];
-      if (u_scoreboard.port_cut_packets[p] + u_scoreboard.source_cut_packets[p] != 0)
-        $display("disable: port %2d, %0d packets cut at the output, %0d packets of the input cut at some output",
-                 p, u_scoreboard.port_cut_packets[p], u_scoreboard.source_cut_packets[p]);
+      if (u_scoreboard.port_cut_packets[p] + u_scoreboard.source_cut_packets[p] +
+          u_scoreboard.port_cut_whole[p] + u_scoreboard.cut_absent(p) != 0)
+        $display("disable: port %2d, copies that could be cut at the output: %0d cut, %0d whole, %0d absent; %0d packets of the input cut at some output",
+                 p, u_scoreboard.port_cut_packets[p], u_scoreboard.port_cut_whole[p],
+                 u_scoreboard.cut_absent(p), u_scoreboard.source_cut_packets[p]);
     end
     $display("disable: %0d packets cut by a termination beat, %0d null cells, %0d waiting enables",
              cuts, null_cells_added, waits_seen);
