@@ -935,6 +935,15 @@ def test_top_disable_refuses_malformed():
         raise AssertionError(f'--disable {item} was taken')
 
 
+def test_top_hotspot_traffic_sends_half_to_the_hot_output():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'hotspot', '--hot', '5',
+                   '--load', '0.9', '--slots', '400', '--seed', '3', '--lengths', 'imix'])
+    dests = [(word >> 16) & 0x3F for word in _words(folder, 'stim.hex')]
+    share = dests.count(5) / len(dests)
+    assert abs(share - (0.5 + 0.5 / 16)) < 0.03, share
+    assert len(set(dests)) == 16
+
+
 if __name__ == '__main__':
     failures = 0
     for name, function in sorted(globals().items()):
