@@ -229,7 +229,9 @@ module mps_top_scoreboard
       if (output_closed[o] || source_closed[source]) begin
         fail($sformatf("out %0d tid %03h: packet starts after the disable completed", o, t));
       end else if ((presented_since[o] < 0 ? cycle : presented_since[o]) > stop_cycle[o]) begin
-        fail($sformatf("out %0d tid %03h: packet starts after the output was disabled", o, t));
+        fail($sformatf("out %0d tid %03h: packet presented from cycle %0d and taken at %0d starts after the output was disabled (ACTIVE low from %0d)",
+                       o, t, presented_since[o] < 0 ? cycle : presented_since[o], cycle,
+                       stop_cycle[o] - 1));
       end
       if (expected[o][t].size() == 0) begin
         fail($sformatf("out %0d tid %03h: unexpected packet (keep %h last %0b user %0b)", o, t,
@@ -418,6 +420,25 @@ module mps_top_scoreboard
       end
     end
   end
+
+  // Required packets left and open packets of every output
+  function automatic void print_outstanding();
+    int unsigned left;
+    int unsigned open;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      left = 0;
+      open = 0;
+      for (int t = 0; t < NUM_TIDS; t++) begin
+        open += in_packet[o][t];
+        foreach (expected[o][t][k]) left += !expected[o][t][k].optional && !expected[o][t][k].cut;
+        if (expected[o][t].size() != 0 && !expected[o][t][0].optional && !expected[o][t][0].cut)
+          $display("scoreboard: out %0d tid %03h waits for n %0d (%0d bytes), %0d left", o, t,
+                   expected[o][t][0].index, expected[o][t][0].bytes, expected[o][t].size());
+      end
+      if (left + open != 0)
+        $display("scoreboard: out %0d has %0d packets to come and %0d open", o, left, open);
+    end
+  endfunction
 
   // Cut copies that never arrived, skipped or still queued at the end
   function automatic longint cut_absent(input int o);

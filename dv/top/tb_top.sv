@@ -1493,6 +1493,7 @@ module tb_top
       end else begin
         quiet++;
         if (quiet > quiet_limit) begin
+          u_scoreboard.print_outstanding();
           check(1'b0, $sformatf("no progress for %0d cycles with %0d packets outstanding",
                                 quiet_limit, u_scoreboard.outstanding));
           return;
