@@ -842,7 +842,9 @@ packets of source i.
    inputs in parallel, with a flush event for edge (i, j), and discards a
    unicast cell for output j that the ingress hands it while the output is
    inactive. The ingress drops new unicast packets to output j (section 10.1).
-3. The egress of output j completes the cell that it is sending, ends every
+3. The egress of output j completes the cell that it is sending, which takes
+   at most nine beats after the output becomes inactive because the residue of
+   the cell before joins it, and no packet starts after those beats. It ends every
    packet open in its contexts with a termination beat, then removes every
    cell in its FIFO and cell buffers and every cell that arrives while the
    output is inactive, returning one credit for each, null cells included. A
