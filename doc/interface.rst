@@ -179,8 +179,8 @@ Offset     Name                 Access Reset        Fields
 0x0804+8g  GROUP_HI[g]          RW     0            [31:0] outputs 32 to 63 of multicast group g
 ========== ==================== ====== ============ ===================================================
 
-Enable and group bits of ports that the build does not have read as zero and
-ignore writes, and their reset value is zero. The first statistics block spans
+Enable, ACTIVE, DONE and group bits of ports that the build does not have read
+as zero and ignore writes, and their reset value is zero. The first statistics block spans
 N ports, so offsets from 0x0100 + 16N to 0x07FC are unmapped. The group table
 spans all 64 groups of both builds.
 
@@ -258,8 +258,9 @@ read back what was written. The ACTIVE registers give the state that the block
 uses, and every other section that speaks of an enabled or disabled port means
 the ACTIVE bit. A write that clears an enable bit clears the ACTIVE bit in the
 next cycle and starts the disable sequence of section 10.2. A write that sets
-an enable bit of an inactive port makes the port active in the first cycle in
-which its DONE bit is 1, so the enable waits for the sequence to complete.
+an enable bit of an inactive port makes the port active in the cycle after the
+first cycle in which its enable and DONE bits are both 1, and DONE returns to 0
+in that cycle, so the enable waits for the sequence to complete.
 While it waits the enable bit reads 1 and the ACTIVE and DONE bits read 0. A
 write that clears the bit again cancels the wait. An ACTIVE change takes
 effect on the scheduler at the next ledger update (section 6.2). On the ingress
@@ -267,7 +268,9 @@ a disable takes effect at once and an enable at the next packet boundary.
 
 **INPUT_DONE, OUTPUT_DONE.** A bit is 1 while its port is inactive and its
 disable sequence has completed, and 0 otherwise. It rises no earlier than 16
-cycles after the port became inactive. Reset leaves every port active and every
+cycles after the port became inactive, and within three cycles after the last
+condition of section 10.2 holds. Every buffer manager starts the flush of an
+inactive output within 16 cycles, so that the 16-cycle rule covers it. Reset leaves every port active and every
 DONE bit 0.
 
 4. Cells
