@@ -3,6 +3,7 @@ syn/wrap/mps_syn_pkg.sv
 syn/wrap/mps_syn_cfg.sv
 syn/wrap/mps_syn_wgt.sv
 syn/wrap/mps_syn_sched.sv
+syn/wrap/mps_syn_fill.sv
 syn/wrap/mps_syn_xbar.sv
 syn/wrap/mps_syn_ing.sv
 syn/wrap/mps_syn_vbm.sv

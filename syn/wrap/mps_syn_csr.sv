@@ -10,25 +10,48 @@ module mps_syn_csr
   parameter int NUM_SEARCHERS = 4,
   parameter int NUM_CELLS     = 512
 ) (
-  input  logic                                        clk,
-  input  logic                                        rst_n,
-  input  logic                                        psel,
-  input  logic                                        penable,
-  input  logic                                        pwrite,
-  input  logic [                    15:0]             paddr,
-  input  logic [                    31:0]             pwdata,
-  input  logic [                     3:0]             pstrb,
-  input  logic [                     2:0]             pprot,
-  output logic [                    31:0]             prdata,
-  output logic                                        pready,
-  output logic                                        pslverr,
-  output logic [cfg_width(NUM_PORTS)-1:0]             cfg_bits,
-  input  logic [           NUM_PORTS-1:0][STAT_W-1:0] stat_bits,
-  output logic                                        irq
+  input  logic                                              clk,
+  input  logic                                              rst_n,
+  input  logic                                              psel,
+  input  logic                                              penable,
+  input  logic                                              pwrite,
+  input  logic [                    15:0]                   paddr,
+  input  logic [                    31:0]                   pwdata,
+  input  logic [                     3:0]                   pstrb,
+  input  logic [                     2:0]                   pprot,
+  output logic [                    31:0]                   prdata,
+  output logic                                              pready,
+  output logic                                              pslverr,
+  output logic [cfg_width(NUM_PORTS)-1:0]                   cfg_bits,
+  input  logic [           NUM_PORTS-1:0]                   stat_rx_packet,
+  input  logic [           NUM_PORTS-1:0]                   stat_rx_multicast,
+  input  logic [           NUM_PORTS-1:0][STAT_BYTES_W-1:0] stat_rx_bytes,
+  input  logic [           NUM_PORTS-1:0]                   stat_drop_dest,
+  input  logic [           NUM_PORTS-1:0]                   stat_drop_format,
+  input  logic [           NUM_PORTS-1:0]                   stat_drop_disabled,
+  input  logic [           NUM_PORTS-1:0]                   stat_drop_group,
+  input  logic [           NUM_PORTS-1:0]                   stat_cell_enqueued,
+  input  logic [           NUM_PORTS-1:0][ BUF_COUNT_W-1:0] stat_cells_held,
+  input  logic [           NUM_PORTS-1:0]                   stat_no_credit,
+  input  logic [           NUM_PORTS-1:0]                   stat_tx_packet,
+  input  logic [           NUM_PORTS-1:0]                   stat_tx_error,
+  input  logic [           NUM_PORTS-1:0]                   stat_tx_multicast,
+  input  logic [           NUM_PORTS-1:0][STAT_BYTES_W-1:0] stat_tx_bytes,
+  input  logic [           NUM_PORTS-1:0]                   stat_null_cell,
+  input  logic [           NUM_PORTS-1:0][FIFO_COUNT_W-1:0] stat_fifo_level,
+  input  logic [           NUM_PORTS-1:0]                   ing_quiet,
+  input  logic [           NUM_PORTS-1:0]                   vbm_flushed,
+  input  logic [           NUM_PORTS-1:0]                   term_request,
+  input  logic [           NUM_PORTS-1:0]                   output_flushing,
+  input  logic [           NUM_PORTS-1:0]                   egr_quiet,
+  input  logic [           NUM_PORTS-1:0][   NUM_PORTS-1:0] term_pending,
+  input  logic [           NUM_PORTS-1:0]                   credit_full,
+  output logic                                              irq
 );
 
   mps_cfg_if #(.NUM_PORTS(NUM_PORTS)) cfg ();
   mps_stat_if stat[NUM_PORTS] ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port[NUM_PORTS] ();
 
   assign cfg_bits = {
     cfg.input_enable,
@@ -41,13 +64,34 @@ module mps_syn_csr
     cfg.pack_timeout,
     cfg.rnd_seed,
     cfg.search_seed,
-    cfg.seed_load
+    cfg.seed_load,
+    cfg.group_mask
   };
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    assign {stat[port].rx_packet, stat[port].drop_dest, stat[port].drop_format,
-            stat[port].drop_disabled, stat[port].drop_multicast, stat[port].tx_packet,
-            stat[port].tx_error} = stat_bits[port];
+  for (genvar port_index = 0; port_index < NUM_PORTS; port_index++) begin : g_port
+    assign stat[port_index].rx_packet       = stat_rx_packet[port_index];
+    assign stat[port_index].rx_multicast    = stat_rx_multicast[port_index];
+    assign stat[port_index].rx_bytes        = stat_rx_bytes[port_index];
+    assign stat[port_index].drop_dest       = stat_drop_dest[port_index];
+    assign stat[port_index].drop_format     = stat_drop_format[port_index];
+    assign stat[port_index].drop_disabled   = stat_drop_disabled[port_index];
+    assign stat[port_index].drop_group      = stat_drop_group[port_index];
+    assign stat[port_index].cell_enqueued   = stat_cell_enqueued[port_index];
+    assign stat[port_index].cells_held      = stat_cells_held[port_index];
+    assign stat[port_index].no_credit       = stat_no_credit[port_index];
+    assign stat[port_index].tx_packet       = stat_tx_packet[port_index];
+    assign stat[port_index].tx_error        = stat_tx_error[port_index];
+    assign stat[port_index].tx_multicast    = stat_tx_multicast[port_index];
+    assign stat[port_index].tx_bytes        = stat_tx_bytes[port_index];
+    assign stat[port_index].null_cell       = stat_null_cell[port_index];
+    assign stat[port_index].fifo_level      = stat_fifo_level[port_index];
+    assign port[port_index].ing_quiet       = ing_quiet[port_index];
+    assign port[port_index].vbm_flushed     = vbm_flushed[port_index];
+    assign port[port_index].term_request    = term_request[port_index];
+    assign port[port_index].output_flushing = output_flushing[port_index];
+    assign port[port_index].egr_quiet       = egr_quiet[port_index];
+    assign port[port_index].term_pending    = term_pending[port_index];
+    assign port[port_index].credit_full     = credit_full[port_index];
   end
 
   mps_csr #(
@@ -69,6 +113,7 @@ module mps_syn_csr
     .pslverr(pslverr),
     .cfg    (cfg),
     .stat   (stat),
+    .port   (port),
     .irq    (irq)
   );
 

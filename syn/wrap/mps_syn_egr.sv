@@ -17,7 +17,15 @@ module mps_syn_egr
   input  logic                            lane_sop,
   input  logic [              BEAT_W-1:0] lane_data,
   output logic                            credit_ret,
-  output logic [              STAT_W-1:0] stat_bits,
+  output logic                            stat_tx_packet,
+  output logic                            stat_tx_error,
+  output logic                            stat_tx_multicast,
+  output logic [        STAT_BYTES_W-1:0] stat_tx_bytes,
+  output logic                            stat_null_cell,
+  output logic [        FIFO_COUNT_W-1:0] stat_fifo_level,
+  output logic                            egr_quiet,
+  output logic [           NUM_PORTS-1:0] term_pending,
+  input  logic [           NUM_PORTS-1:0] term_request,
   output logic                            m_axis_tvalid,
   input  logic                            m_axis_tready,
   output logic [              BEAT_W-1:0] m_axis_tdata,
@@ -32,14 +40,22 @@ module mps_syn_egr
   mps_lane_if lane ();
   mps_credit_if credit ();
   mps_stat_if stat ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port ();
 
-  assign slot.phase = slot_phase;
-  assign slot.slot  = slot_slot;
-  assign lane.valid = lane_valid;
-  assign lane.sop   = lane_sop;
-  assign lane.data  = lane_data;
-  assign credit_ret = credit.ret;
-  assign stat_bits  = {5'b00000, stat.tx_packet, stat.tx_error};
+  assign slot.phase        = slot_phase;
+  assign slot.slot         = slot_slot;
+  assign lane.valid        = lane_valid;
+  assign lane.sop          = lane_sop;
+  assign lane.data         = lane_data;
+  assign credit_ret        = credit.ret;
+  assign stat_tx_packet    = stat.tx_packet;
+  assign stat_tx_error     = stat.tx_error;
+  assign stat_tx_multicast = stat.tx_multicast;
+  assign stat_tx_bytes     = stat.tx_bytes;
+  assign stat_null_cell    = stat.null_cell;
+  assign stat_fifo_level   = stat.fifo_level;
+  assign egr_quiet         = port.egr_quiet;
+  assign term_pending      = port.term_pending;
 
   mps_syn_cfg #(
     .NUM_PORTS(NUM_PORTS)
@@ -58,6 +74,8 @@ module mps_syn_egr
     .lane         (lane),
     .credit       (credit),
     .stat         (stat),
+    .port         (port),
+    .term_request (term_request),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .m_axis_tdata (m_axis_tdata),

@@ -24,22 +24,35 @@ module mps_syn_ing
   output logic                            cell_valid,
   input  logic                            cell_ready,
   output logic [              BEAT_W-1:0] cell_data,
-  output logic [              STAT_W-1:0] stat_bits
+  output logic                            stat_rx_packet,
+  output logic                            stat_rx_multicast,
+  output logic [        STAT_BYTES_W-1:0] stat_rx_bytes,
+  output logic                            stat_drop_dest,
+  output logic                            stat_drop_format,
+  output logic                            stat_drop_disabled,
+  output logic                            stat_drop_group,
+  output logic                            ing_quiet
 );
 
   mps_slot_if slot ();
   mps_cfg_if #(.NUM_PORTS(NUM_PORTS)) cfg ();
   mps_cell_if cell_out ();
   mps_stat_if stat ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port ();
 
-  assign slot.phase = slot_phase;
-  assign slot.slot = slot_slot;
-  assign cell_valid = cell_out.valid;
-  assign cell_data = cell_out.data;
-  assign cell_out.ready = cell_ready;
-  assign stat_bits = {
-    stat.rx_packet, stat.drop_dest, stat.drop_format, stat.drop_disabled, stat.drop_multicast, 2'b00
-  };
+  assign slot.phase         = slot_phase;
+  assign slot.slot          = slot_slot;
+  assign cell_valid         = cell_out.valid;
+  assign cell_data          = cell_out.data;
+  assign cell_out.ready     = cell_ready;
+  assign stat_rx_packet     = stat.rx_packet;
+  assign stat_rx_multicast  = stat.rx_multicast;
+  assign stat_rx_bytes      = stat.rx_bytes;
+  assign stat_drop_dest     = stat.drop_dest;
+  assign stat_drop_format   = stat.drop_format;
+  assign stat_drop_disabled = stat.drop_disabled;
+  assign stat_drop_group    = stat.drop_group;
+  assign ing_quiet          = port.ing_quiet;
 
   mps_syn_cfg #(
     .NUM_PORTS(NUM_PORTS)
@@ -63,7 +76,8 @@ module mps_syn_ing
     .s_axis_tlast (s_axis_tlast),
     .s_axis_tuser (s_axis_tuser),
     .cell_out     (cell_out),
-    .stat         (stat)
+    .stat         (stat),
+    .port         (port)
   );
 
 endmodule

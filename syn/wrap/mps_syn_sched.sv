@@ -10,23 +10,36 @@ module mps_syn_sched
   parameter  int NUM_SEARCHERS = 4,
   localparam int PORT_W        = $clog2(NUM_PORTS)
 ) (
-  input  logic                                               clk,
-  input  logic                                               rst_n,
-  input  logic        [             PHASE_W-1:0]             slot_phase,
-  input  logic        [                TS_W-1:0]             slot_slot,
-  input  logic        [cfg_width(NUM_PORTS)-1:0]             cfg_bits,
-  input  logic        [           NUM_PORTS-1:0]             enq_valid,
-  input  logic        [           NUM_PORTS-1:0][PORT_W-1:0] enq_output,
-  input  logic        [           NUM_PORTS-1:0][  TS_W-1:0] enq_head_ts,
-  input  logic        [           NUM_PORTS-1:0]             deq_valid,
-  input  logic        [           NUM_PORTS-1:0]             deq_null,
-  input  logic        [           NUM_PORTS-1:0][PORT_W-1:0] deq_output,
-  input  logic        [           NUM_PORTS-1:0][  TS_W-1:0] deq_head_ts,
-  output grant_kind_e [           NUM_PORTS-1:0]             grant_kind,
-  output logic        [           NUM_PORTS-1:0][PORT_W-1:0] grant_output,
-  input  logic        [           NUM_PORTS-1:0]             credit_ret,
-  output logic        [           NUM_PORTS-1:0]             select_valid,
-  output logic        [           NUM_PORTS-1:0][PORT_W-1:0] select_input
+  input  logic                                                  clk,
+  input  logic                                                  rst_n,
+  input  logic        [             PHASE_W-1:0]                slot_phase,
+  input  logic        [                TS_W-1:0]                slot_slot,
+  input  logic        [cfg_width(NUM_PORTS)-1:0]                cfg_bits,
+  input  logic        [           NUM_PORTS-1:0]                enq_valid,
+  input  logic        [           NUM_PORTS-1:0][   PORT_W-1:0] enq_output,
+  input  logic        [           NUM_PORTS-1:0][     TS_W-1:0] enq_head_ts,
+  input  logic        [           NUM_PORTS-1:0]                deq_valid,
+  input  logic        [           NUM_PORTS-1:0]                deq_null,
+  input  logic        [           NUM_PORTS-1:0][   PORT_W-1:0] deq_output,
+  input  logic        [           NUM_PORTS-1:0][     TS_W-1:0] deq_head_ts,
+  input  logic        [           NUM_PORTS-1:0]                flush_valid,
+  input  logic        [           NUM_PORTS-1:0][   PORT_W-1:0] flush_output,
+  output grant_kind_e [           NUM_PORTS-1:0]                grant_kind,
+  output logic        [           NUM_PORTS-1:0][   PORT_W-1:0] grant_output,
+  output logic        [           NUM_PORTS-1:0]                grant_free,
+  input  logic        [           NUM_PORTS-1:0]                mchead_cur_valid,
+  input  logic        [           NUM_PORTS-1:0][  CLASS_W-1:0] mchead_cur_class,
+  input  logic        [           NUM_PORTS-1:0][NUM_PORTS-1:0] mchead_cur_fanout,
+  input  logic        [           NUM_PORTS-1:0][     TS_W-1:0] mchead_cur_ts,
+  input  logic        [           NUM_PORTS-1:0]                mchead_next_valid,
+  input  logic        [           NUM_PORTS-1:0][  CLASS_W-1:0] mchead_next_class,
+  input  logic        [           NUM_PORTS-1:0][NUM_PORTS-1:0] mchead_next_fanout,
+  input  logic        [           NUM_PORTS-1:0][     TS_W-1:0] mchead_next_ts,
+  input  logic        [           NUM_PORTS-1:0]                credit_ret,
+  output logic        [           NUM_PORTS-1:0]                stat_no_credit,
+  output logic        [           NUM_PORTS-1:0]                credit_full,
+  output logic        [           NUM_PORTS-1:0]                select_valid,
+  output logic        [           NUM_PORTS-1:0][   PORT_W-1:0] select_input
 );
 
   localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
@@ -35,7 +48,10 @@ module mps_syn_sched
   mps_cfg_if #(.NUM_PORTS(NUM_PORTS)) cfg ();
   mps_qevt_if #(.NUM_PORTS(NUM_PORTS)) qevt[NUM_PORTS] ();
   mps_grant_if #(.NUM_PORTS(NUM_PORTS)) grant[NUM_PORTS] ();
+  mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead[NUM_PORTS] ();
   mps_credit_if credit[NUM_PORTS] ();
+  mps_stat_if stat[NUM_PORTS] ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port[NUM_PORTS] ();
   mps_xsel_if #(.NUM_PORTS(NUM_PORTS)) xsel ();
   mps_sched_obs_if #(
     .NUM_PORTS     (NUM_PORTS),
@@ -52,17 +68,30 @@ module mps_syn_sched
     .cfg (cfg)
   );
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    assign qevt[port].enq_valid   = enq_valid[port];
-    assign qevt[port].enq_output  = enq_output[port];
-    assign qevt[port].enq_head_ts = enq_head_ts[port];
-    assign qevt[port].deq_valid   = deq_valid[port];
-    assign qevt[port].deq_null    = deq_null[port];
-    assign qevt[port].deq_output  = deq_output[port];
-    assign qevt[port].deq_head_ts = deq_head_ts[port];
-    assign grant_kind[port]       = grant[port].kind;
-    assign grant_output[port]     = grant[port].output_port;
-    assign credit[port].ret       = credit_ret[port];
+  for (genvar port_index = 0; port_index < NUM_PORTS; port_index++) begin : g_port
+    assign qevt[port_index].enq_valid     = enq_valid[port_index];
+    assign qevt[port_index].enq_output    = enq_output[port_index];
+    assign qevt[port_index].enq_head_ts   = enq_head_ts[port_index];
+    assign qevt[port_index].deq_valid     = deq_valid[port_index];
+    assign qevt[port_index].deq_null      = deq_null[port_index];
+    assign qevt[port_index].deq_output    = deq_output[port_index];
+    assign qevt[port_index].deq_head_ts   = deq_head_ts[port_index];
+    assign qevt[port_index].flush_valid   = flush_valid[port_index];
+    assign qevt[port_index].flush_output  = flush_output[port_index];
+    assign grant_kind[port_index]         = grant[port_index].kind;
+    assign grant_output[port_index]       = grant[port_index].output_port;
+    assign grant_free[port_index]         = grant[port_index].free;
+    assign mchead[port_index].cur_valid   = mchead_cur_valid[port_index];
+    assign mchead[port_index].cur_class   = mchead_cur_class[port_index];
+    assign mchead[port_index].cur_fanout  = mchead_cur_fanout[port_index];
+    assign mchead[port_index].cur_ts      = mchead_cur_ts[port_index];
+    assign mchead[port_index].next_valid  = mchead_next_valid[port_index];
+    assign mchead[port_index].next_class  = mchead_next_class[port_index];
+    assign mchead[port_index].next_fanout = mchead_next_fanout[port_index];
+    assign mchead[port_index].next_ts     = mchead_next_ts[port_index];
+    assign credit[port_index].ret         = credit_ret[port_index];
+    assign stat_no_credit[port_index]     = stat[port_index].no_credit;
+    assign credit_full[port_index]        = port[port_index].credit_full;
   end
 
   assign select_valid = xsel.valid;
@@ -78,7 +107,10 @@ module mps_syn_sched
     .cfg   (cfg),
     .qevt  (qevt),
     .grant (grant),
+    .mchead(mchead),
     .credit(credit),
+    .stat  (stat),
+    .port  (port),
     .xsel  (xsel),
     .obs   (obs)
   );

@@ -26,8 +26,24 @@ module mps_syn_vbm
   output logic                                   deq_null,
   output logic        [              PORT_W-1:0] deq_output,
   output logic        [                TS_W-1:0] deq_head_ts,
+  output logic                                   flush_valid,
+  output logic        [              PORT_W-1:0] flush_output,
   input  grant_kind_e                            grant_kind,
   input  logic        [              PORT_W-1:0] grant_output,
+  input  logic                                   grant_free,
+  output logic                                   mchead_cur_valid,
+  output logic        [             CLASS_W-1:0] mchead_cur_class,
+  output logic        [           NUM_PORTS-1:0] mchead_cur_fanout,
+  output logic        [                TS_W-1:0] mchead_cur_ts,
+  output logic                                   mchead_next_valid,
+  output logic        [             CLASS_W-1:0] mchead_next_class,
+  output logic        [           NUM_PORTS-1:0] mchead_next_fanout,
+  output logic        [                TS_W-1:0] mchead_next_ts,
+  output logic                                   stat_cell_enqueued,
+  output logic        [         BUF_COUNT_W-1:0] stat_cells_held,
+  output logic                                   vbm_flushed,
+  output logic                                   term_request,
+  output logic                                   output_flushing,
   output logic                                   lane_valid,
   output logic                                   lane_sop,
   output logic        [              BEAT_W-1:0] lane_data
@@ -38,25 +54,44 @@ module mps_syn_vbm
   mps_cell_if cell_in ();
   mps_qevt_if #(.NUM_PORTS(NUM_PORTS)) qevt ();
   mps_grant_if #(.NUM_PORTS(NUM_PORTS)) grant ();
+  mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead ();
+  mps_stat_if stat ();
+  mps_port_if #(.NUM_PORTS(NUM_PORTS)) port ();
   mps_lane_if lane ();
 
-  assign slot.phase        = slot_phase;
-  assign slot.slot         = slot_slot;
-  assign cell_in.valid     = cell_valid;
-  assign cell_in.data      = cell_data;
-  assign cell_ready        = cell_in.ready;
-  assign enq_valid         = qevt.enq_valid;
-  assign enq_output        = qevt.enq_output;
-  assign enq_head_ts       = qevt.enq_head_ts;
-  assign deq_valid         = qevt.deq_valid;
-  assign deq_null          = qevt.deq_null;
-  assign deq_output        = qevt.deq_output;
-  assign deq_head_ts       = qevt.deq_head_ts;
-  assign grant.kind        = grant_kind;
-  assign grant.output_port = grant_output;
-  assign lane_valid        = lane.valid;
-  assign lane_sop          = lane.sop;
-  assign lane_data         = lane.data;
+  assign slot.phase         = slot_phase;
+  assign slot.slot          = slot_slot;
+  assign cell_in.valid      = cell_valid;
+  assign cell_in.data       = cell_data;
+  assign cell_ready         = cell_in.ready;
+  assign enq_valid          = qevt.enq_valid;
+  assign enq_output         = qevt.enq_output;
+  assign enq_head_ts        = qevt.enq_head_ts;
+  assign deq_valid          = qevt.deq_valid;
+  assign deq_null           = qevt.deq_null;
+  assign deq_output         = qevt.deq_output;
+  assign deq_head_ts        = qevt.deq_head_ts;
+  assign flush_valid        = qevt.flush_valid;
+  assign flush_output       = qevt.flush_output;
+  assign grant.kind         = grant_kind;
+  assign grant.output_port  = grant_output;
+  assign grant.free         = grant_free;
+  assign mchead_cur_valid   = mchead.cur_valid;
+  assign mchead_cur_class   = mchead.cur_class;
+  assign mchead_cur_fanout  = mchead.cur_fanout;
+  assign mchead_cur_ts      = mchead.cur_ts;
+  assign mchead_next_valid  = mchead.next_valid;
+  assign mchead_next_class  = mchead.next_class;
+  assign mchead_next_fanout = mchead.next_fanout;
+  assign mchead_next_ts     = mchead.next_ts;
+  assign stat_cell_enqueued = stat.cell_enqueued;
+  assign stat_cells_held    = stat.cells_held;
+  assign vbm_flushed        = port.vbm_flushed;
+  assign term_request       = port.term_request;
+  assign output_flushing    = port.output_flushing;
+  assign lane_valid         = lane.valid;
+  assign lane_sop           = lane.sop;
+  assign lane_data          = lane.data;
 
   mps_syn_cfg #(
     .NUM_PORTS(NUM_PORTS)
@@ -77,6 +112,9 @@ module mps_syn_vbm
     .cell_in(cell_in),
     .qevt   (qevt),
     .grant  (grant),
+    .mchead (mchead),
+    .stat   (stat),
+    .port   (port),
     .lane   (lane)
   );
 

@@ -22,6 +22,8 @@ module mps_syn_wgt
   input  logic [           NUM_PORTS-1:0]                              deq_null,
   input  logic [           NUM_PORTS-1:0][   PORT_W-1:0]               deq_output,
   input  logic [           NUM_PORTS-1:0][     TS_W-1:0]               deq_head_ts,
+  input  logic [           NUM_PORTS-1:0]                              flush_valid,
+  input  logic [           NUM_PORTS-1:0][   PORT_W-1:0]               flush_output,
   input  logic [           NUM_PORTS-1:0]                              grant_valid,
   input  logic [           NUM_PORTS-1:0][   PORT_W-1:0]               grant_output,
   input  logic [           NUM_PORTS-1:0]                              credit_nonzero,
@@ -46,13 +48,15 @@ module mps_syn_wgt
   );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    assign qevt[port].enq_valid   = enq_valid[port];
-    assign qevt[port].enq_output  = enq_output[port];
-    assign qevt[port].enq_head_ts = enq_head_ts[port];
-    assign qevt[port].deq_valid   = deq_valid[port];
-    assign qevt[port].deq_null    = deq_null[port];
-    assign qevt[port].deq_output  = deq_output[port];
-    assign qevt[port].deq_head_ts = deq_head_ts[port];
+    assign qevt[port].enq_valid    = enq_valid[port];
+    assign qevt[port].enq_output   = enq_output[port];
+    assign qevt[port].enq_head_ts  = enq_head_ts[port];
+    assign qevt[port].deq_valid    = deq_valid[port];
+    assign qevt[port].deq_null     = deq_null[port];
+    assign qevt[port].deq_output   = deq_output[port];
+    assign qevt[port].deq_head_ts  = deq_head_ts[port];
+    assign qevt[port].flush_valid  = flush_valid[port];
+    assign qevt[port].flush_output = flush_output[port];
   end
 
   assign issue.grant_valid    = grant_valid;
