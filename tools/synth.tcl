@@ -79,3 +79,9 @@ write_netlist $out/$top.v
 report_results
 report_cell_usage -flat
 report_estimate -path_count 2
+
+# The estimate names the latest path of a timing of the whole (FLOW-046) but
+# lists only paths of the modules built apart, so the whole is also reported
+# here, before repair and with longer wires than the estimate takes.
+report_checks -path_count 3
+report_checks -path_count 20 -format end

@@ -29,5 +29,5 @@ synth_run = gatesyn tools/synth.tcl threads $(SYNTH_THREADS) \
 # Figures of a synthesis log, and its pass condition: the estimate of the
 # layout meets the clock. The slack of report_results is taken before repair
 # and is not used.
-synth_figures = grep -E '^synth.tcl:|^Note: \[FLOW-04[046]\]' $(1)
+synth_figures = grep -E '^synth.tcl:|^Note: \[FLOW-04[0246]\]' $(1)
 synth_met     = grep -q 'FLOW-040.* is met' $(1)
