@@ -6,13 +6,15 @@ module mps_syn_egr
   import mps_pkg::*;
   import mps_syn_pkg::*;
 #(
-  parameter int NUM_PORTS = 16
+  parameter  int NUM_PORTS = 16,
+  localparam int PORT_W    = $clog2(NUM_PORTS)
 ) (
   input  logic                            clk,
   input  logic                            rst_n,
   input  logic [             PHASE_W-1:0] slot_phase,
   input  logic [                TS_W-1:0] slot_slot,
   input  logic [cfg_width(NUM_PORTS)-1:0] cfg_bits,
+  input  logic [              PORT_W-1:0] port_id,
   input  logic                            lane_valid,
   input  logic                            lane_sop,
   input  logic [              BEAT_W-1:0] lane_data,
@@ -71,6 +73,7 @@ module mps_syn_egr
     .rst_n        (rst_n),
     .slot         (slot),
     .cfg          (cfg),
+    .port_id      (port_id),
     .lane         (lane),
     .credit       (credit),
     .stat         (stat),
