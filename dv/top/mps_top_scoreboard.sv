@@ -21,6 +21,7 @@ module mps_top_scoreboard
   localparam int NUM_TIDS     = 512;
   localparam int PRINT_LIMIT  = 40;
   localparam int FATAL_LIMIT  = 200;
+  localparam int STOP_BEATS   = 9;
 
   typedef struct {
     int unsigned bytes;
@@ -40,10 +41,11 @@ module mps_top_scoreboard
   bit          data_reported[NUM_PORTS][NUM_TIDS];
   int unsigned beat_index[NUM_PORTS][NUM_TIDS];
 
-  // Port disables: an output that may start no packet after stop_cycle, an
-  // output or a source that may send nothing at all
+  // Port disables: an output that counts its beats from stop_cycle and may
+  // start a packet only within the first STOP_BEATS of them, an output or a
+  // source that may send nothing at all
   longint      stop_cycle[NUM_PORTS];
-  longint      presented_since[NUM_PORTS];
+  int unsigned stop_beats[NUM_PORTS];
   bit          output_closed[NUM_PORTS];
   bit          source_closed[NUM_PORTS];
 
@@ -110,7 +112,7 @@ module mps_top_scoreboard
       port_cut_absent[o]    = 0;
       source_cut_packets[o] = 0;
       stop_cycle[o]         = 64'h7FFF_FFFF_FFFF_FFFF;
-      presented_since[o]    = -1;
+      stop_beats[o]         = 0;
       output_closed[o]      = 1'b0;
       source_closed[o]      = 1'b0;
     end
@@ -173,6 +175,18 @@ module mps_top_scoreboard
              source, first_index);
   endtask
 
+  // Beats taken from first_cycle on are counted against the cell in progress
+  function automatic void stop_output(input int unsigned port, input longint first_cycle);
+    stop_cycle[port] = first_cycle;
+    stop_beats[port] = 0;
+  endfunction
+
+  function automatic void reopen_output(input int unsigned port);
+    stop_cycle[port]    = 64'h7FFF_FFFF_FFFF_FFFF;
+    stop_beats[port]    = 0;
+    output_closed[port] = 1'b0;
+  endfunction
+
   function automatic int unsigned optional_key(input int unsigned stream_id,
                                                input int unsigned index);
     return (stream_id << 16) | index;
@@ -211,6 +225,7 @@ module mps_top_scoreboard
     logic [7:0]  byte_expected;
     expected_t   item;
     int unsigned t;
+    bit          late_start;
 
     t      = stream_id;
     source = stream_id[5:0];
@@ -225,13 +240,12 @@ module mps_top_scoreboard
     end
 
     // Packet start
+    late_start = 1'b0;
     if (!in_packet[o][t]) begin
       if (output_closed[o] || source_closed[source]) begin
         fail($sformatf("out %0d tid %03h: packet starts after the disable completed", o, t));
-      end else if ((presented_since[o] < 0 ? cycle : presented_since[o]) > stop_cycle[o]) begin
-        fail($sformatf("out %0d tid %03h: packet presented from cycle %0d and taken at %0d starts after the output was disabled (ACTIVE low from %0d)",
-                       o, t, presented_since[o] < 0 ? cycle : presented_since[o], cycle,
-                       stop_cycle[o] - 1));
+      end else if (cycle >= stop_cycle[o] && stop_beats[o] > STOP_BEATS) begin
+        late_start = 1'b1;
       end
       if (expected[o][t].size() == 0) begin
         fail($sformatf("out %0d tid %03h: unexpected packet (keep %h last %0b user %0b)", o, t,
@@ -321,6 +335,14 @@ module mps_top_scoreboard
       return;
     end
 
+    // Past the beats of the cell in progress, a packet whose bytes were all
+    // still in the residue may only appear as its own termination beat
+    if (late_start) begin
+      fail($sformatf("out %0d tid %03h n %0d: packet starts at cycle %0d on beat %0d taken since the output became inactive, after the %0d beats of the cell in progress (ACTIVE low from %0d, keep %h last %0b user %0b)",
+                     o, t, item.index, cycle, stop_beats[o], STOP_BEATS, stop_cycle[o] - 1, keep,
+                     last, user));
+    end
+
     // Form of the beat
     if (b < beats - 1) keep_expected = 32'hFFFF_FFFF;
     else if (item.bytes == 0 || b >= beats) keep_expected = 32'h0;
@@ -404,6 +426,7 @@ module mps_top_scoreboard
     if (rst_n) begin
       for (int o = 0; o < NUM_PORTS; o++) begin
         if (tvalid[o] && tready[o]) begin
+          if (cycle >= stop_cycle[o]) stop_beats[o]++;
           if (first_beat_cycle < 0) first_beat_cycle = cycle;
           if (cycle >= window_start && cycle < window_end) begin
             window_bytes += keep_bytes(tkeep[o]);
@@ -411,11 +434,6 @@ module mps_top_scoreboard
             if (tid[o][8]) window_mcast_bytes += keep_bytes(tkeep[o]);
           end
           check_beat(o, tdata[o], tkeep[o], tlast[o], tid[o], tuser[o]);
-        end
-        if (tvalid[o] && !tready[o]) begin
-          if (presented_since[o] < 0) presented_since[o] = cycle;
-        end else begin
-          presented_since[o] = -1;
         end
       end
     end

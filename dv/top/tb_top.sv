@@ -1036,7 +1036,7 @@ module tb_top
     write_enable(is_output, port, 1'b0);
     written = cycle;
     if (is_output) begin
-      u_scoreboard.stop_cycle[port] = written + 2;
+      u_scoreboard.stop_output(port, written + 2);
     end else begin
       input_off_since[port] = written + 2;
       input_off[port]       = 1'b1;
@@ -1074,6 +1074,7 @@ module tb_top
       if (waited) waits_seen++;
       check(waited || cycle - written >= DONE_MIN_CYCLES,
             {name, ": active again before DONE could rise"});
+      if (value && is_output) u_scoreboard.reopen_output(port);
       if (value) require_from_now(is_output, port);
     end else begin
       // Sequence to DONE: no packet of the port is left open anywhere
@@ -1103,9 +1104,8 @@ module tb_top
       // Enable after DONE takes effect at once
       if (after == ENABLE_AFTER_DONE && seen >= 0) begin
         repeat (200) @(posedge clk);
-        u_scoreboard.output_closed[port] = 1'b0;
+        u_scoreboard.reopen_output(port);
         u_scoreboard.source_closed[port] = 1'b0;
-        u_scoreboard.stop_cycle[port]    = 64'h7FFF_FFFF_FFFF_FFFF;
         input_off[port]                  = 1'b0;
         write_enable(is_output, port, 1'b1);
         read_port_bit(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, port, value);
