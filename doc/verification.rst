@@ -270,6 +270,8 @@ Option                   Default           Meaning
                                            an enable after DONE, or ``never``.
 ``--traffic hotspot``    none              Each packet goes to output ``--hot`` with probability
                                            one half, otherwise to a uniform output
+``--flow``               none              INPUT:OUTPUT, every unicast packet of the input goes to
+                                           the output, whatever the traffic pattern
 ======================== ================= ==========================================================
 
 1.4 Self-test

@@ -1259,8 +1259,23 @@ def disable_sequences(args, ports):
     return sorted(sequences)
 
 
+def single_flows(args, ports):
+    """Inputs whose unicast packets all go to one output, by input."""
+    flows = {}
+    for item in args.flow or []:
+        parts = item.split(':')
+        if len(parts) != 2:
+            raise SystemExit(f'--flow {item} is malformed')
+        source, dest = int(parts[0], 0), int(parts[1], 0)
+        if not 0 <= source < ports or not 0 <= dest < ports or source in flows:
+            raise SystemExit(f'--flow {item} names a port out of range or a second flow')
+        flows[source] = dest
+    return flows
+
+
 def make_packets(args, rng, ports):
     length = length_sampler(args.lengths, rng)
+    flows = single_flows(args, ports)
     disabled = set(port_list(args.disable_output, ports))
     held = set(port_list(args.held_output, ports))
     senders = port_list(args.inputs, ports) if args.inputs else list(range(ports))
@@ -1294,6 +1309,8 @@ def make_packets(args, rng, ports):
                 dest = args.hot % ports if rng.random() < 0.5 else int(rng.integers(0, ports))
             else:
                 raise SystemExit(f'traffic {args.traffic} has no top-level form')
+            if p in flows:
+                dest = flows[p]
             cls = int(rng.integers(0, NUM_CLASSES)) if args.classes == 'all' else int(args.classes)
             mcast = 0
             error_beat = 0xFF
@@ -1708,6 +1725,7 @@ def build_parser():
     parser.add_argument('--write', action='append', metavar='CYCLE:ADDR:DATA')
     parser.add_argument('--held-output', default='')
     parser.add_argument('--disable', action='append', metavar='KIND:PORT:CYCLE:AFTER')
+    parser.add_argument('--flow', action='append', metavar='INPUT:OUTPUT')
     return parser
 
 

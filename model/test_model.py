@@ -1065,6 +1065,23 @@ def test_top_hotspot_traffic_sends_half_to_the_hot_output():
     assert len(set(dests)) == 16
 
 
+def test_top_flow_sends_one_input_to_one_output():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'hotspot', '--hot', '5',
+                   '--load', '0.9', '--slots', '300', '--seed', '3', '--lengths', 'imix',
+                   '--flow', '3:9'])
+    per_input = {}
+    for word in _words(folder, 'stim.hex'):
+        per_input.setdefault((word >> 32) & 0xFF, []).append((word >> 16) & 0x3F)
+    assert set(per_input[3]) == {9}
+    assert len(set(per_input[4])) > 1
+    for item in ('3', '3:16', '3:9,4:9'):
+        try:
+            _run(['--mode', 'top', '--ports', '16', '--slots', '20', '--flow', item])
+        except SystemExit:
+            continue
+        raise AssertionError(f'--flow {item} was taken')
+
+
 if __name__ == '__main__':
     failures = 0
     for name, function in sorted(globals().items()):
