@@ -847,7 +847,9 @@ packets of source i.
    inactive. The ingress drops new unicast packets to output j (section 10.1).
 3. The egress of output j completes the cell that it is sending, which takes
    at most nine beats after the output becomes inactive because the residue of
-   the cell before joins it, and no packet starts after those beats. It ends every
+   the cell before joins it, and no packet starts after those beats except one
+   whose bytes are all held in the residue, which its termination beat alone
+   ends. It ends every
    packet open in its contexts with a termination beat, then removes every
    cell in its FIFO and cell buffers and every cell that arrives while the
    output is inactive, returning one credit for each, null cells included. A
