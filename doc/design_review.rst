@@ -53,16 +53,20 @@ The following table lists the findings of the first review.
      - high
      - Credits are set only by reset, and every cell leaving the FIFO, null
        cells included, returns one (specification 8.5).
-     - FIFO-overflow assertion of ``mps_egr_chk`` and credit range assertion of
-       ``mps_fill_chk``, on in every test; the fill proof (``make formal``)
-       shows credits stay within 0 to 64. The disable sequence is not built.
+     - ``top/dis_out_incast``, ``top/dis_out_mcast`` and ``top/dis_grant_out``
+       (output disable and enable with grants in flight and tready low), the
+       ``egr`` disable runs (``egr/disable_s41``, ``egr/disable_stall_s42``),
+       the FIFO-overflow assertion of ``mps_egr_chk`` and the credit range
+       assertion of ``mps_fill_chk``; the fill proof (``make formal``) shows
+       credits stay within 0 to 64.
    * - R4
      - The tail of a packet is taken as a new packet after a re-enable or a
        reset.
      - high
      - The ingress follows tlast while disabled, enables act at a packet
        boundary, and the reset is shared with the port logic.
-     - ``top/reset_mid``. Input disable is not built.
+     - ``top/dis_reenable``, ``top/dis_midpacket``, ``top/reset_mid`` and the
+       ``ing`` disable runs (``ing/disable_s16``, ``ing/disable_mix_s18``)
    * - R5
      - A group table write mid-packet splits a multicast packet.
      - medium
@@ -81,8 +85,9 @@ The following table lists the findings of the first review.
      - high
      - The link word carries the successor pointer and timestamp, head stamps
        sit in flops, and the access plan has at most eight per RAM.
-     - ``vbm/sustained_s2`` and the other ``vbm`` runs, with the RAM-port
-       assertion of ``mps_vbm_chk``
+     - ``vbm/sustained_s2`` and the other ``vbm`` runs, flushes included
+       (``vbm/in_out_disable_s21``), with the RAM-port assertion of
+       ``mps_vbm_chk``
    * - R8
      - The searcher iteration does not fit two cycles.
      - high
@@ -128,16 +133,18 @@ plan.
      - high
      - Input disable gets a completion status that covers the flushes, the
        grants in flight and the terminations, and an enable waits for it.
-     - Not built (input disable). Rule in specification 13.
+     - ``top/dis_reenable`` (an enable ten cycles after the disable waits, and
+       every packet accepted after it is delivered), ``vbm/in_disable_s19`` and
+       ``sched/indis16_s30``
    * - C2
      - A malformed beat late in a packet merges the packet with the next one of
        its key, or leaves it without tlast.
      - high
      - Packet ends carry an error mark, the packet ends at its last good beat,
        and the egress sends tlast with the error flag (specification 10.1).
-     - ``ing/errors_s8``, the ``egr`` runs with error marks, ``top/errors``.
-       An error after a timeout has closed the cell mid-packet is still open
-       (README, known issues).
+     - ``ing/errors_s8``, the ``egr`` runs with error marks, ``top/errors``,
+       and for an error after a timeout close, the error end cell runs
+       ``ing/error_end_s13``, ``egr/error_end_s31`` and ``top/timeout_error``
    * - C3
      - A multicast release grant meets a unicast dequeue at the same input, or
        waits forever.
