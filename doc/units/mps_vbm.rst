@@ -338,6 +338,15 @@ class pick of phase 7 finds it empty. Its tail is linked to the free head in
 phase 0 of the next slot. An input with every queue occupied is therefore
 flushed in at most 4N + 4 slots.
 
+The ledger samples the ACTIVE bits in phase 6, so the last grant to an
+inactive output j is presented in phase 6 of the slot whose ledger update
+first sees it. The first splice for output j falls in that same slot only
+when the output becomes inactive in phase 7 or phase 0. Otherwise every
+grant to output j is answered before its queues are spliced, and its cells
+reach the inactive egress and are removed there. A grant that meets the
+first splice finds a null cell only when no other class queue of its edge
+holds a cell (section 5.2).
+
 An edge owes a flush event from the slot of its first splice until its four
 class queues are empty, which a grant in flight can also bring about. In
 phase 4 the lowest edge that owes an event and has no cell left after the
