@@ -908,7 +908,7 @@ Credit return and grant of one output in one update        Both apply.
 Enable write and packet first beat in one cycle            The packet sees the old enable.
 Group write and multicast first beat in one cycle          The ingress drop check sees the old group mask.
 Group write and a cell becoming the current head           The head latches the old fanout.
-Flush and unicast grant of one edge in one slot             The class pick sees the flushed edge, so the grant is answered by a null dequeue event.
+Flush and unicast grant of one edge in one slot             The class pick sees the queues of the edge after the splice of that slot, and the grant is answered by a null dequeue event only when all four are then empty.
 Counter LO read and increment in one cycle                 The read and the holding register see the old value.
 ========================================================== ===============================================================
 
