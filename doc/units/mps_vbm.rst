@@ -264,7 +264,9 @@ Phase Head RAM                  Tail RAM                  Link RAM
 ===== ========================= ========================= ==================================
 
 The link word written in phase 3 holds the new cell's pointer, stamp, group
-and cont bit. The dequeue in phases 0 to 3 serves a unicast grant, a
+and cont bit. Because the queue of each head and tail access depends on the
+phase alone, the address select of both RAMs is decoded from the phase one
+cycle ahead and held in flops. The dequeue in phases 0 to 3 serves a unicast grant, a
 multicast grant with free set or a release, never two of them. The splice
 link write in phase 0 belongs to the queue read in phase 5 of the previous
 slot. The head RAM has at most four accesses per slot, the tail RAM four and
@@ -333,17 +335,37 @@ every slot, together with the cell handshake. A unicast queue 4j + c is
 flushed in a slot when input i or output j was inactive at that sample, and
 a multicast queue when input i was. In phase 4 the lowest nonempty flushed
 queue is taken, on the flags after the enqueue and dequeue of the slot. Its
-head and tail are read and its flag and length cleared in phase 5, so the
-class pick of phase 7 finds it empty. Its tail is linked to the free head in
-phase 0 of the next slot. An input with every queue occupied is therefore
-flushed in at most 4N + 4 slots.
+head, tail and length are read and its flag and length cleared in phase 5,
+so the class pick of phase 7 finds it empty. Its tail is linked to the free
+head in phase 0 of the next slot. An input with every queue occupied is
+therefore flushed in at most 4N + 4 slots.
 
 An edge owes a flush event from the slot of its first splice until its four
 class queues are empty, which a grant in flight can also bring about. In
-phase 4 the lowest edge that owes an event and has no cell left after the
+phase 5 the lowest edge that owes an event and has no cell left after the
 splice of the slot is chosen, and its event is presented in phase 6 of the
 same slot. An edge that held no cell when its port became inactive gets no
 flush event, because its occupancy in the ledger is already zero.
+
+The steps of one splice are placed in the phases below. The queue search of
+phase 4 and the edge pick of phase 5 are kept in separate cycles because
+each is a priority search over a wide vector (260 queues and 64 edges in the
+large build).
+
+===== ==========================================================================
+Phase Splice step
+===== ==========================================================================
+0     ACTIVE bits sampled into the flush mask
+4     Lowest nonempty queue of the mask found and registered
+5     Head, tail and length of the queue read, its flag and length cleared,
+      flush event edge chosen and the owed and clean state of every edge updated
+6     Flush event presented, output flush done set
+0     Tail linked to the free head, free count and held-cell level updated
+      (next slot)
+===== ==========================================================================
+
+The edge pick of phase 5 reads the queue flags before the clear at the end
+of that phase, and treats the spliced queue as empty.
 
 5.2 Flush meeting an enqueue or a dequeue
 -----------------------------------------

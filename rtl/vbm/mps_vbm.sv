@@ -36,7 +36,7 @@ module mps_vbm
   localparam logic [PHASE_W-1:0] PHASE_CHOICE = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_RETIRE = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_PICK = 3'd7;
-  localparam logic [PHASE_W-1:0] PHASE_SPLICE_PICK = 3'd4;
+  localparam logic [PHASE_W-1:0] PHASE_FLUSH_PICK = 3'd5;
 
   // Slots from the first ledger update that sees the input inactive to the
   // termination request. Grants end in the slot after that update, their
@@ -254,9 +254,8 @@ module mps_vbm
   // The port state is sampled with the cell handshake, so a slot either
   // enqueues to an edge or flushes it, never both.
   logic [NUM_QUEUES-1:0]                  flush_mask;
-  logic                                   splice_found;
-  logic [   QUEUE_W-1:0]                  splice_pick;
-  logic                                   splice_busy;
+  logic                                   splice_valid;
+  logic [   QUEUE_W-1:0]                  splice_queue;
   logic                                   splice_land;
   logic [   COUNT_W-1:0]                  splice_length;
   logic                                   input_flush;
@@ -273,8 +272,6 @@ module mps_vbm
   logic [ NUM_PORTS-1:0]                  output_gone_q;
   logic                                   event_found;
   logic [    PORT_W-1:0]                  event_output;
-  logic                                   flush_event_valid;
-  logic [    PORT_W-1:0]                  flush_event_output;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -300,14 +297,16 @@ module mps_vbm
   end
 
   // An edge owes its flush event from its first splice until its four class
-  // queues are empty, which a grant in flight can also bring about.
+  // queues are empty, which a grant in flight can also bring about. The event
+  // is picked in phase 5 from the splice registered in phase 4, while the flag
+  // of the spliced queue is still set, so the queue is masked here.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      splice_hit[j] = splice_found && (splice_pick < QUEUE_W'(NUM_UC_QUEUES))
-                      && (splice_pick[QUEUE_W-1:CLASS_W] == (QUEUE_W - CLASS_W)'(j));
+      splice_hit[j] = splice_valid && (splice_queue < QUEUE_W'(NUM_UC_QUEUES))
+                      && (splice_queue[QUEUE_W-1:CLASS_W] == (QUEUE_W - CLASS_W)'(j));
       edge_left[j] = class_nonempty[j];
       if (splice_hit[j]) begin
-        edge_left[j][splice_pick[CLASS_W-1:0]] = 1'b0;
+        edge_left[j][splice_queue[CLASS_W-1:0]] = 1'b0;
       end
       event_ready[j] = (owed[j] || splice_hit[j]) && (edge_left[j] == '0);
     end
@@ -329,15 +328,11 @@ module mps_vbm
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owed               <= '0;
-      edge_clean         <= '0;
-      flush_event_valid  <= 1'b0;
-      flush_event_output <= '0;
-    end else if (phase == PHASE_SPLICE_PICK) begin
-      owed               <= owed_next;
-      edge_clean         <= clean_next;
-      flush_event_valid  <= event_found;
-      flush_event_output <= event_output;
+      owed       <= '0;
+      edge_clean <= '0;
+    end else if (phase == PHASE_FLUSH_PICK) begin
+      owed       <= owed_next;
+      edge_clean <= clean_next;
     end
   end
 
@@ -368,7 +363,7 @@ module mps_vbm
   logic               term_sent;
   logic               flushed;
 
-  assign input_clean = (nonempty == '0) && (owed == '0) && !splice_busy;
+  assign input_clean = (nonempty == '0) && (owed == '0) && !splice_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !input_gone) begin
@@ -421,8 +416,6 @@ module mps_vbm
   logic [ CELL_W-1:0] obs_free_head;
   logic [COUNT_W-1:0] obs_high_water;
   logic               obs_pop_list;
-  logic               obs_splice_valid;
-  logic [QUEUE_W-1:0] obs_splice_queue;
   logic [        3:0] obs_head_access;
   logic [        3:0] obs_tail_access;
   logic [        5:0] obs_link_access;
@@ -457,9 +450,8 @@ module mps_vbm
     .nonempty        (nonempty),
     .head_ts         (head_ts),
     .flush_mask      (flush_mask),
-    .splice_found    (splice_found),
-    .splice_pick     (splice_pick),
-    .splice_busy     (splice_busy),
+    .splice_valid    (splice_valid),
+    .splice_queue    (splice_queue),
     .splice_land     (splice_land),
     .splice_length   (splice_length),
     .peek_valid      (peek_valid),
@@ -477,8 +469,6 @@ module mps_vbm
     .obs_free_head   (obs_free_head),
     .obs_high_water  (obs_high_water),
     .obs_pop_list    (obs_pop_list),
-    .obs_splice_valid(obs_splice_valid),
-    .obs_splice_queue(obs_splice_queue),
     .obs_head_access (obs_head_access),
     .obs_tail_access (obs_tail_access),
     .obs_link_access (obs_link_access)
@@ -759,9 +749,9 @@ module mps_vbm
     end else begin
       qevt.enq_valid   <= (phase == PHASE_EVENT_LOAD) && enq_slot;
       qevt.deq_valid   <= (phase == PHASE_EVENT_LOAD) && pick_valid;
-      qevt.flush_valid <= (phase == PHASE_EVENT_LOAD) && flush_event_valid;
+      qevt.flush_valid <= (phase == PHASE_EVENT_LOAD) && event_found;
       if (phase == PHASE_EVENT_LOAD) begin
-        qevt.flush_output <= flush_event_output;
+        qevt.flush_output <= event_output;
         qevt.enq_output  <= enq_edge;
         qevt.enq_head_ts <= enq_oldest_ts;
         qevt.deq_null    <= pick_null;

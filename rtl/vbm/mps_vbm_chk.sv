@@ -104,6 +104,7 @@ module mps_vbm_chk
   logic [NUM_QUEUES-1:0]              length_nonzero;
   logic                               splice_update;
   logic                               splice_moving;
+  logic [   COUNT_W-1:0]              spliced_length;
 
   assign enq_update    = (phase == 3'd2) && enq_active;
   assign deq_update    = (phase == 3'd2) && deq_valid;
@@ -126,11 +127,15 @@ module mps_vbm_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queued <= '0;
-      length <= '0;
+      queued         <= '0;
+      length         <= '0;
+      spliced_length <= '0;
     end else begin
       queued <= queued + COUNT_W'(take) - COUNT_W'(deq_update)
                 - (splice_update ? length[splice_queue] : '0);
+      if (splice_update) begin
+        spliced_length <= length[splice_queue];
+      end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         length[q] <= length[q] + COUNT_W'(enq_update && (enq_queue == QUEUE_W'(q)))
                                - COUNT_W'(deq_update && (deq_queue == QUEUE_W'(q)));
@@ -456,7 +461,7 @@ module mps_vbm_chk
                                   |-> (length[NUM_CLASSES*flush_output+:NUM_CLASSES] == '0));
   a_splice_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                  splice_update |-> (length[splice_queue] == splice_length)
+                                  splice_update |=> (splice_length == spliced_length)
                                                     && (splice_length != '0));
 
   a_link_word :
@@ -532,8 +537,8 @@ bind mps_vbm mps_vbm_chk #(
   .free_head(obs_free_head),
   .high_water(obs_high_water),
   .pop_list(obs_pop_list),
-  .splice_valid(obs_splice_valid),
-  .splice_queue(obs_splice_queue),
+  .splice_valid(splice_valid),
+  .splice_queue(splice_queue),
   .splice_length(splice_length),
   .head_access(obs_head_access),
   .tail_access(obs_tail_access),

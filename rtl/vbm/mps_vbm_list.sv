@@ -31,9 +31,8 @@ module mps_vbm_list
   output logic [NUM_QUEUES-1:0][TS_W-1:0] head_ts,
 
   input  logic [NUM_QUEUES-1:0] flush_mask,
-  output logic                  splice_found,
-  output logic [   QUEUE_W-1:0] splice_pick,
-  output logic                  splice_busy,
+  output logic                  splice_valid,
+  output logic [   QUEUE_W-1:0] splice_queue,
   output logic                  splice_land,
   output logic [   COUNT_W-1:0] splice_length,
 
@@ -53,8 +52,6 @@ module mps_vbm_list
   output logic [ CELL_W-1:0] obs_free_head,
   output logic [COUNT_W-1:0] obs_high_water,
   output logic               obs_pop_list,
-  output logic               obs_splice_valid,
-  output logic [QUEUE_W-1:0] obs_splice_queue,
   output logic [        3:0] obs_head_access,
   output logic [        3:0] obs_tail_access,
   output logic [        5:0] obs_link_access
@@ -102,8 +99,8 @@ module mps_vbm_list
   logic                                retire_valid;
   logic  [    CELL_W-1:0]              retire_cell;
 
-  logic                                splice_valid;
-  logic  [   QUEUE_W-1:0]              splice_queue;
+  logic                                splice_found;
+  logic  [   QUEUE_W-1:0]              splice_pick;
   logic  [    CELL_W-1:0]              splice_head;
   logic  [    CELL_W-1:0]              splice_tail;
 
@@ -159,6 +156,25 @@ module mps_vbm_list
     link_read_deq
   };
 
+  // Head and tail address selects depend on the phase alone and are decoded
+  // one cycle ahead into flops. The phase decode would otherwise sit in front
+  // of the read mux of the flop arrays, which is the longest path of the list.
+  logic select_deq_tail;
+  logic select_enq_head;
+  logic select_splice;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_deq_tail <= 1'b0;
+      select_enq_head <= 1'b0;
+      select_splice   <= 1'b0;
+    end else begin
+      select_deq_tail <= (phase == PHASE_POP);
+      select_enq_head <= (phase == PHASE_APPEND);
+      select_splice   <= (phase == PHASE_HEAD_FILL);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Head RAM
   // --------------------------------------------------------------------------
@@ -172,14 +188,14 @@ module mps_vbm_list
 
   always_comb begin
     head_addr = deq_queue;
-    if (head_write_enq) begin
+    if (select_enq_head) begin
       head_addr = enq_queue;
-    end else if (head_read_splice) begin
+    end else if (select_splice) begin
       head_addr = splice_queue;
     end
   end
 
-  assign head_wdata = head_write_enq ? enq_cell : deq_next;
+  assign head_wdata = select_enq_head ? enq_cell : deq_next;
 
   mps_ram_sp #(
     .WIDTH(CELL_W),
@@ -205,9 +221,9 @@ module mps_vbm_list
 
   always_comb begin
     tail_addr = enq_queue;
-    if (tail_read_deq) begin
+    if (select_deq_tail) begin
       tail_addr = deq_queue;
-    end else if (tail_read_splice) begin
+    end else if (select_splice) begin
       tail_addr = splice_queue;
     end
   end
@@ -368,9 +384,9 @@ module mps_vbm_list
   // Splice
   // --------------------------------------------------------------------------
   // The lowest nonempty queue of the mask is taken in phase 4, once both list
-  // operations of the slot are written. Its head and tail are read in phase
-  // 5, when its flag clears, and its tail is linked to the free head in phase
-  // 0 of the next slot, the first cycle in which the link RAM is idle.
+  // operations of the slot are written. Its head, tail and length are read in
+  // phase 5, when its flag clears, and its tail is linked to the free head in
+  // phase 0 of the next slot, the first cycle in which the link RAM is idle.
   always_comb begin
     splice_found = 1'b0;
     splice_pick  = '0;
@@ -391,9 +407,11 @@ module mps_vbm_list
       splice_tail   <= '0;
     end else begin
       if (phase == PHASE_HEAD_FILL) begin
-        splice_valid  <= splice_found;
-        splice_queue  <= splice_pick;
-        splice_length <= queue_length[splice_pick];
+        splice_valid <= splice_found;
+        splice_queue <= splice_pick;
+      end
+      if ((phase == PHASE_RETIRE) && splice_valid) begin
+        splice_length <= queue_length[splice_queue];
       end
       if ((phase == PHASE_REFILL) && splice_valid) begin
         splice_head <= head_rdata;
@@ -405,7 +423,6 @@ module mps_vbm_list
     end
   end
 
-  assign splice_busy = splice_valid;
   assign splice_land = link_write_splice;
 
   // --------------------------------------------------------------------------
@@ -469,7 +486,5 @@ module mps_vbm_list
   assign obs_free_head    = free_head;
   assign obs_high_water   = high_water;
   assign obs_pop_list     = pop_list;
-  assign obs_splice_valid = splice_valid;
-  assign obs_splice_queue = splice_queue;
 
 endmodule

@@ -76,9 +76,6 @@ module vbm_list_formal
   logic [QUEUE_W-1:0]              splice_queue;
   logic [COUNT_W-1:0]              splice_length;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            splice_found;
-  logic [QUEUE_W-1:0]              splice_pick;
-  logic                            splice_busy;
   logic                            splice_land;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            peek_valid;
@@ -130,9 +127,8 @@ module vbm_list_formal
     .nonempty         (nonempty),
     .head_ts          (head_ts),
     .flush_mask       (flush_mask),
-    .splice_found     (splice_found),
-    .splice_pick      (splice_pick),
-    .splice_busy      (splice_busy),
+    .splice_valid     (splice_valid),
+    .splice_queue     (splice_queue),
     .splice_land      (splice_land),
     .splice_length    (splice_length),
     .peek_valid       (peek_valid),
@@ -150,8 +146,6 @@ module vbm_list_formal
     .obs_free_head    (free_head),
     .obs_high_water   (high_water),
     .obs_pop_list     (pop_list),
-    .obs_splice_valid (splice_valid),
-    .obs_splice_queue (splice_queue),
     .obs_head_access  (head_access),
     .obs_tail_access  (tail_access),
     .obs_link_access  (link_access)
@@ -173,6 +167,7 @@ module vbm_list_formal
   logic                               splice_update;
   logic                               splice_moving;
   logic [NUM_CELLS-1:0]               spliced_cell = '0;
+  logic [COUNT_W-1:0]                 spliced_length = '0;
 
   initial begin
     for (int c = 0; c < NUM_CELLS; c++) begin
@@ -204,7 +199,8 @@ module vbm_list_formal
     if (enq_update && (state[enq_cell] != CELL_HELD)) ownership_ok = 1'b0;
     if (deq_update && (state[deq_cell] != CELL_QUEUED)) ownership_ok = 1'b0;
     if ((phase == 3'd5) && retire_valid && (state[retire_cell] != CELL_HELD)) ownership_ok = 1'b0;
-    if (splice_update && ((splice_length != length[splice_queue]) || (splice_length == '0))) begin
+    if ((phase == 3'd6) && splice_valid
+        && ((splice_length != spliced_length) || (splice_length == '0))) begin
       ownership_ok = 1'b0;
     end
   end
@@ -218,6 +214,7 @@ module vbm_list_formal
                                - COUNT_W'(deq_update && (deq_queue == QUEUE_W'(q)));
         if (splice_update && (splice_queue == QUEUE_W'(q))) length[q] <= '0;
       end
+      if (splice_update) spliced_length <= length[splice_queue];
       if (refill_unused) state[high_water[CELL_W-1:0]] <= CELL_HELD;
       if ((phase == 3'd7) && pop_list) state[free_head] <= CELL_HELD;
       if (deq_update) state[deq_cell] <= CELL_HELD;
