@@ -27,7 +27,7 @@ SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-li
 
 TESTS ?= top sched fill vbm egr ing srch rnd wgt csr xbar ram
 
-.PHONY: lint elab model-test test test-alt formal quality quality-study mutants synth format clean
+.PHONY: lint elab model-test test test-alt coverage formal quality quality-study mutants synth format clean
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -46,7 +46,7 @@ lint:
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-lint elab test test-alt formal quality mutants: | build
+lint elab test test-alt coverage formal quality mutants: | build
 build:
 	@mkdir -p build
 
@@ -81,6 +81,12 @@ test-alt:
 	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
 	  --sim-run "$(ALT_SIM_RUN)" $(SIM_LISTS) --top-params "$(PARAMS_$(BUILD))" \
 	  --build-dir build/test_alt_$(BUILD)
+
+# Line, branch and cover point coverage of the small build's runs
+coverage:
+	python3 dv/coverage/coverage.py --tests $(TESTS) --jobs $(JOBS) \
+	  --sim-build "$(VERILATOR) $(SIM_FLAGS) --coverage-line --coverage-user" $(SIM_LISTS) \
+	  --top-params "$(PARAMS_small)" --build-dir build/coverage
 
 clean:
 	rm -rf build
