@@ -709,3 +709,78 @@ identical to both runs over all 20,000 slots, so these figures follow from the
 scheduler as specified rather than from a fault of the design. Without the
 searchers, diagonal traffic filled every input buffer and served 0.120 of the
 offered cells at a weight ratio of 0.104.
+
+5. Coverage
+===========
+
+``make coverage`` builds the testbenches of ``make test BUILD=small`` with the
+simulator's line, branch and user coverage, runs them, and merges the data of
+every run. Line and branch figures are taken over the sources of
+``rtl/mps_rtl.f`` only, so the bound checkers, the macro models and the
+testbenches do not count. A point counts once for its source line, summed over
+every instance and every parameter set of its module. A line is hit when any
+statement on it ran. The branches are the two arms of every if and of every
+conditional operator, and case items count as lines. Continuous assignments
+without a conditional operator carry no point.
+
+The target passes when at least 90% of the lines and 90% of the branches are
+hit. A third check requires every cover property and covergroup bin of the
+runs to be hit. The checkers and testbenches hold none today, and the
+coverage aims of the test plans are checked by the runs themselves, so this
+check is reported as not counted. A failing check that is listed in
+``dv/known_failures.txt`` (as ``coverage/line``, ``coverage/branch`` or
+``coverage/cover``) is still printed as FAIL with its figure, but does not fail
+the target.
+
+5.1 Exclusions and skipped runs
+-------------------------------
+
+Every exclusion is a range of lines in ``dv/coverage/exclusions.txt`` with its
+reason. Only constant functions are excluded. They are called for parameters
+and generate conditions alone, so they are evaluated at elaboration and never
+run. The following table lists them.
+
+============================== ========= =====================================================
+File                           Lines     Functions
+============================== ========= =====================================================
+``rtl/common/mps_ram_sp.sv``   31-78     Macro choice (``kind_depth`` to ``best_kind``)
+``rtl/common/mps_ram_1r1w.sv`` 30-71     Macro choice (``kind_depth`` to ``best_kind``)
+``rtl/sched/mps_rnd.sv``       34-121    LFSR lengths and taps, state width check
+``rtl/csr/mps_csr_stats.sv``   115-127   ``extended_word``, called with a genvar
+============================== ========= =====================================================
+
+The three 64-port scheduler runs (``uniform64_s3``, ``seed64_s15`` and
+``mcast64_s27``) are left out and listed in ``dv/coverage/skipped.txt``,
+because their instrumented build is about 150 C++ files of up to 5 MB, of
+which a tenth had compiled after seven minutes on four cores. Lines
+that only the 64-port scheduler reaches therefore count as missed. Runs that
+stop on a failed check write no data, so a failing run adds nothing.
+
+5.2 Results
+-----------
+
+The following table gives the figures of one run of ``make coverage JOBS=4``
+after the exclusions, per directory of ``rtl/``. The interfaces and packages
+carry no point. The whole target took 5 minutes 16 seconds on
+four jobs, builds included.
+
+========== ======= ======= ======= ========== ========== ==========
+Unit       Lines   Hit     Line %  Branches   Hit        Branch %
+========== ======= ======= ======= ========== ========== ==========
+common     41      41      100.0   26         26         100.0
+csr        290     290     100.0   78         78         100.0
+egr        412     412     100.0   168        168        100.0
+ing        232     232     100.0   102        101        99.0
+sched      476     476     100.0   132        132        100.0
+top        8       8       100.0   4          4          100.0
+vbm        532     532     100.0   186        186        100.0
+xbar       34      34      100.0   10         10         100.0
+Total      2,025   2,025   100.0   706        705        99.9
+========== ======= ======= ======= ========== ========== ==========
+
+The one branch never taken is the saturation of the cell timeout counter in
+the ingress (``elapsed_q`` held at its maximum), which no run holds a cell open
+long enough to reach. Without the exclusions the line figure is 93.5% of 2,167
+lines, and the branch figure 99.0% of 712. Four runs of the list stopped on a
+failed check in this run and left no data: ``top/dis_grant_out``,
+``top/dis_grant_in``, ``top/dis_out_incast`` and ``egr/terms_s43``.
