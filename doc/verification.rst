@@ -242,7 +242,7 @@ RX_* under a disable     RX_PACKETS, RX_MCAST_PACKETS and the packet's bytes 0 t
                          packet of a disabled input or a unicast packet to a disabled
                          output, RX_DROPS and RX_DROP_DISABLED 0 to 1 more, RX_CELLS and
                          BUF_HWM from 0 at such an input
-EGR_FIFO_HWM, TX_NO_...  0 to 64 and any value at an output disabled under traffic
+EGR_FIFO_HWM, TX_NO\_... 0 to 64 and any value at an output disabled under traffic
 ======================== ===================================================================
 
 The testbench adds two checks that the model cannot state. Every output
