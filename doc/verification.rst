@@ -572,8 +572,9 @@ disable4_s34       4     Input and output disables one at a time, together, and 
 
 Every run checks the searcher candidates. A searcher wins in every run except
 single16_s4, where the round grants the cells before any snapshot weighs them
-and every computation ties on zero corrected sums. The slot counter is driven
-from 0 after every reset, so no run wraps it (65,536 slots would be needed).
+and every computation ties on zero corrected sums. The runs age4_s16 and age4_s17
+hold output 1 stalled for 65,650 slots in age mode, so the 16-bit slot counter
+wraps while the edge's age stays at 65,535.
 The following table gives the fill events of the multicast runs, counted by
 the model over the run, with reserved outputs summed over the computations.
 
