@@ -762,10 +762,9 @@ stop on a failed check write no data, so a failing run adds nothing.
 5.2 Results
 -----------
 
-The following table gives the figures of one run of ``make coverage JOBS=4``
-after the exclusions, per directory of ``rtl/``. The interfaces and packages
-carry no point. The whole target took 5 minutes 16 seconds on
-four jobs, builds included.
+The following table gives the figures of the run of ``make coverage`` in CI
+on eight jobs after the exclusions, per directory of ``rtl/``. The interfaces
+and packages carry no point. The runs took 236 seconds.
 
 ========== ======= ======= ======= ========== ========== ==========
 Unit       Lines   Hit     Line %  Branches   Hit        Branch %
@@ -776,14 +775,14 @@ egr        412     412     100.0   168        168        100.0
 ing        232     232     100.0   102        101        99.0
 sched      476     476     100.0   132        132        100.0
 top        8       8       100.0   4          4          100.0
-vbm        532     532     100.0   186        186        100.0
+vbm        538     538     100.0   190        190        100.0
 xbar       34      34      100.0   10         10         100.0
-Total      2,025   2,025   100.0   706        705        99.9
+Total      2,031   2,031   100.0   710        709        99.9
 ========== ======= ======= ======= ========== ========== ==========
 
 The one branch never taken is the saturation of the cell timeout counter in
 the ingress (``elapsed_q`` held at its maximum), which no run holds a cell open
 long enough to reach. Without the exclusions the line figure is 93.5% of 2,167
-lines, and the branch figure 99.0% of 712. Four runs of the list stopped on a
-failed check in this run and left no data: ``top/dis_grant_out``,
-``top/dis_grant_in``, ``top/dis_out_incast`` and ``egr/terms_s43``.
+lines, and the branch figure 99.0% of 712 (measured on the first run of the
+target). One run of the list stops on a failed check and leaves no data:
+``top/dis_grant_out``, a known failure.
