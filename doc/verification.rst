@@ -695,17 +695,17 @@ with ``TRAFFIC=uniform``.
 =============================================== ========== ========== ==============
 Figure                                          Diagonal   Uniform    Target
 =============================================== ========== ========== ==============
-Served over offered cells                       0.9927     0.9960     At least 0.99
-Occupancy growth, last 5,000 over 10,000-15,000 0.9883     1.0048     At most 1.10
-Mean chosen over maximum matching weight        0.8698     0.5512     At least 0.90
+Served over offered cells                       0.9938     0.9972     At least 0.99
+Occupancy growth, last 5,000 over 10,000-15,000 1.0031     1.0052     At most 1.10
+Mean chosen over maximum matching weight        0.8572     0.4974     At least 0.90
 Cells refused at full buffers                   0          0          None
-Computations won by the held matching           8,144      1          None
-Computations won by a searcher                  11,855     19,998     None
+Computations won by the held matching           7,553      1          None
+Computations won by a searcher                  12,446     19,998     None
 Computations won by the random candidate        0          0          None
 =============================================== ========== ========== ==============
 
 Both throughput targets are met on both traffic patterns. The matching quality
-target, which is set for diagonal traffic, is missed there at 0.870, because
+target, which is set for diagonal traffic, is missed there at 0.857, because
 three swap iterations of eight searchers stay below nine tenths of the maximum
 weight. The model run of the same stimulus (section 4.1) gives files
 identical to both runs over all 20,000 slots, so these figures follow from the

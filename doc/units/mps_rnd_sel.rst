@@ -128,8 +128,10 @@ beside it.
 2.4 Search variants
 -------------------
 
-The diagonal run of the quality harness gives 0.8698 of the maximum-weight
-matching, against the 0.90 of the requirements. Alternatives to the start
+Before the fill had its request-grant-accept round, the diagonal run of the
+quality harness gave 0.8698 of the maximum-weight matching, against the 0.90 of
+the requirements, and the study below was run on that design. With the round
+the harness gives 0.8572. Alternatives to the start
 matching and the pairing were run in the reference model before any change to
 the searchers. The model gives the same figures as the RTL harness for the
 built design, on both workloads. Every other variant draws its pairings from a
