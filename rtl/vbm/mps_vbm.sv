@@ -78,6 +78,26 @@ module mps_vbm
     return result;
   endfunction
 
+  // Next head behind a chosen current head: the first other nonempty class
+  // after it, or else the second cell of its own queue
+  function automatic head_choice_t with_next(input head_choice_t choice,
+                                             input logic [NUM_CLASSES-1:0] nonempty_classes,
+                                             input mc_entry_t [NUM_CLASSES-1:0][WINDOW-1:0] entries,
+                                             input logic [NUM_CLASSES-1:0][COUNT_W-1:0] lengths);
+    logic [CLASS_W:0] after;
+    after = pick_after(nonempty_classes, choice.cur_class, 1'b0);
+    if (after[CLASS_W]) begin
+      choice.next_valid = choice.cur_valid;
+      choice.next_class = after[CLASS_W-1:0];
+      choice.next_entry = entries[after[CLASS_W-1:0]][0];
+    end else begin
+      choice.next_valid = choice.cur_valid && (lengths[choice.cur_class] >= COUNT_W'(2));
+      choice.next_class = choice.cur_class;
+      choice.next_entry = entries[choice.cur_class][1];
+    end
+    return choice;
+  endfunction
+
   logic [PHASE_W-1:0] phase;
   logic [TS_W-1:0]    stamp;
 
@@ -592,17 +612,7 @@ module mps_vbm
       stay_choice.cur_class = chosen;
       stay_choice.cur_entry = stay_window[chosen][0];
     end
-    {found, chosen} = pick_after(stay_nonempty, stay_choice.cur_class, 1'b0);
-    if (found) begin
-      stay_choice.next_valid = stay_choice.cur_valid;
-      stay_choice.next_class = chosen;
-      stay_choice.next_entry = stay_window[chosen][0];
-    end else begin
-      stay_choice.next_valid = stay_choice.cur_valid
-                               && (stay_length[stay_choice.cur_class] >= COUNT_W'(2));
-      stay_choice.next_class = stay_choice.cur_class;
-      stay_choice.next_entry = stay_window[stay_choice.cur_class][1];
-    end
+    stay_choice = with_next(stay_choice, stay_nonempty, stay_window, stay_length);
 
     // Current head gone, the rule applied from its class
     leave_choice = '0;
@@ -611,17 +621,7 @@ module mps_vbm
     leave_choice.cur_new = found;
     leave_choice.cur_class = chosen;
     leave_choice.cur_entry = leave_window[chosen][0];
-    {found, chosen} = pick_after(leave_nonempty, leave_choice.cur_class, 1'b0);
-    if (found) begin
-      leave_choice.next_valid = leave_choice.cur_valid;
-      leave_choice.next_class = chosen;
-      leave_choice.next_entry = leave_window[chosen][0];
-    end else begin
-      leave_choice.next_valid = leave_choice.cur_valid
-                                && (leave_length[leave_choice.cur_class] >= COUNT_W'(2));
-      leave_choice.next_class = leave_choice.cur_class;
-      leave_choice.next_entry = leave_window[leave_choice.cur_class][1];
-    end
+    leave_choice = with_next(leave_choice, leave_nonempty, leave_window, leave_length);
   end
 
   always_ff @(posedge clk) begin
