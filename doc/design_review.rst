@@ -46,7 +46,8 @@ The following table lists the findings of the first review.
      - Case A: ``sched/agedmc16_s22``. Case B: ``sched/release16_s23`` and
        ``top/mcast_release``. Case C: the model test of an aged head without
        credit and the ``fill`` runs, against an independent reading of
-       specification 8.4. The fill proof (``make formal``) shows one source
+       specification 8.4, with ``fill/age_disable16_s7`` for a held age that
+       an input disable ends (specification 10.2). The fill proof (``make formal``) shows one source
        per output and one dequeue per input in every slot.
    * - R3
      - Credits restored on enable overfill the egress FIFO.

@@ -614,7 +614,8 @@ order:
    release grant and no other grant in this computation.
 3. **Aged heads.** The age of the current head is (T - ts) mod 2^16 until a
    computation finds it at 65,535, and 65,535 from then on until the head
-   leaves. An enabled input with a valid head, a
+   leaves or a ledger update finds its input inactive (section 10.2). An
+   enabled input with a valid head, a
    nonempty R(i) and an age of at least MC_AGE_THRESHOLD is aged. When R(i)
    holds an output with credit, the input reserves those outputs of R(i) that
    have credit. An aged head whose outputs all lack credit reserves nothing.
@@ -829,8 +830,10 @@ bit, and the port becomes active again only after it (section 3.2).
    packet of source i that is open in one of its contexts, after every cell
    whose first beat reached the egress in or before the cycle of the request,
    with a termination beat (section 10.3).
-4. The fill clears the residual and the loaded flag of the input at every
-   ledger update while it is inactive.
+4. The fill clears the residual, the loaded flag and the held age of the
+   input at every ledger update while it is inactive, so the first head after
+   the enable is aged only once its own age, (T - ts) mod 2^16, reaches
+   MC_AGE_THRESHOLD.
 
 INPUT_DONE[i] rises when the ingress holds no cell of the input, the buffer
 manager has completed steps 2 and 3, and every egress has ended the open

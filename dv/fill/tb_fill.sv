@@ -12,6 +12,13 @@ module tb_fill;
   localparam int CONFIG_SLOTS = 150;
   localparam int WATCHDOG    = 4_000_000;
 
+  // Held age after an input disable
+  localparam int AGED_INPUT    = 0;
+  localparam int AGED_OUTPUT   = 1;
+  localparam int RIVAL_INPUT   = 2;
+  localparam int AGE_THRESHOLD = 24;
+  localparam int DISABLE_SLOTS = 8;
+
   // --------------------------------------------------------------------------
   // Clock, reset and design
   // --------------------------------------------------------------------------
@@ -149,6 +156,13 @@ module tb_fill;
   int count_release, count_reserved, count_held_max, count_aged_max, count_dropped, count_no_credit;
   int count_inactive_clears, count_credit_full;
   int count_disabled_input;
+
+  // Held age after an input disable
+  bit age_disable_run;
+  bit age_watch;
+  int age_stamp;
+  int age_grant_slot;
+  int age_early_grants;
 
   // --------------------------------------------------------------------------
   // Reference computation
@@ -378,7 +392,7 @@ module tb_fill;
           void'(queue_ts[i].pop_front());
         end
       end
-      if (queue_ts[i].size() < QUEUE_CELLS && chance(35)) begin
+      if (queue_ts[i].size() < QUEUE_CELLS && chance(35) && !age_disable_run) begin
         port_set_t fanout;
         int        stamp;
         if (wrap_period && chance(30)) fanout = port_set_t'(1);
@@ -465,6 +479,13 @@ module tb_fill;
         end
       end
 
+      // The fresh head after the enable may take its output only once aged
+      if (age_watch && phase == int'(PHASE_EVENT) && grant_kind[AGED_INPUT] == GRANT_MULTICAST)
+      begin
+        if (slot_t < age_stamp + AGE_THRESHOLD) age_early_grants++;
+        if (age_grant_slot < 0) age_grant_slot = slot_t;
+      end
+
       // Crossbar selects of the grants two updates back
       for (int j = 0; j < NUM_PORTS; j++) begin
         bit want_valid;
@@ -505,25 +526,32 @@ module tb_fill;
         ledger_output_enable = cfg.output_enable;
         ledger_threshold     = int'(cfg.mc_age_threshold);
 
-        // An inactive input loses its residual and loaded flag at every update
+        // An inactive input loses its residual, loaded flag and held age at
+        // every update
         for (int i = 0; i < NUM_PORTS; i++) begin
           if (!ledger_input_enable[i]) begin
             if (ref_loaded[i] || ref_residual[i] != '0) count_inactive_clears++;
             ref_residual[i] = '0;
             ref_loaded[i]   = 1'b0;
+            ref_held_max[i] = 1'b0;
           end
         end
         update_heads(slot_t);
         expect_valid = 1'b0;
         for (int i = 0; i < NUM_PORTS; i++) begin
           ledger_avail[i] = random_set((wrap_period || slot_t % 7 == 0) ? 10 : 45);
-          avail_next[i]   = ledger_avail[i];
+          if (age_disable_run) begin
+            ledger_avail[i] = (i == RIVAL_INPUT) ? port_set_t'(1) << AGED_OUTPUT : '0;
+          end
+          avail_next[i] = ledger_avail[i];
         end
         avail_d <= avail_next;
       end
 
       // Configuration, away from the update
-      if (phase == 2 && slot_t % CONFIG_SLOTS == 0) new_config(slot_t / CONFIG_SLOTS);
+      if (phase == 2 && slot_t % CONFIG_SLOTS == 0 && !age_disable_run) begin
+        new_config(slot_t / CONFIG_SLOTS);
+      end
 
       // Egress returns
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -575,12 +603,81 @@ module tb_fill;
     chosen.perm          = '0;
   endtask
 
+  // Waits for phase 2 of the next slot, away from the update
+  task automatic next_slot_phase2();
+    @(negedge clk);
+    while (int'(slot.phase) != 2) @(negedge clk);
+  endtask
+
+  // An input whose head has held its age at 65,535 is disabled and enabled
+  // again. The head is still presented while the input is inactive, and the
+  // flush then replaces it with a fresh head for the same output. That head
+  // must wait for AGE_THRESHOLD slots of its own age before it reserves the
+  // output from the rival input's unicast edge.
+  task automatic age_after_disable();
+    int drain_slots;
+    cfg.mc_age_threshold = 16'(AGE_THRESHOLD);
+    for (int j = 0; j < NUM_PORTS; j++) return_percent[j] = 60;
+    return_percent[AGED_OUTPUT] = 0;
+
+    // Output drained by the rival's unicast grants
+    drain_slots = 0;
+    while (ref_credit[AGED_OUTPUT] != 0) begin
+      next_slot_phase2();
+      drain_slots++;
+      if (drain_slots > 4 * EGR_FIFO_CELLS) begin
+        $error("output %0d keeps its credit", AGED_OUTPUT);
+        errors++;
+        return;
+      end
+    end
+
+    // A head stamped two slots ahead is 65,535 slots old at once
+    next_slot_phase2();
+    queue_fanout[AGED_INPUT].push_back(port_set_t'(1) << AGED_OUTPUT);
+    queue_ts[AGED_INPUT].push_back((int'(slot.slot) + 2) & 16'hFFFF);
+    repeat (6) next_slot_phase2();
+    if (!ref_held_max[AGED_INPUT] || queue_ts[AGED_INPUT].size() != 1) begin
+      $error("input %0d holds no head at 65,535", AGED_INPUT);
+      errors++;
+    end
+
+    next_slot_phase2();
+    cfg.input_enable[AGED_INPUT] = 1'b0;
+    repeat (DISABLE_SLOTS) next_slot_phase2();
+
+    // Flush, enable and a fresh head in one slot
+    cfg.input_enable[AGED_INPUT] = 1'b1;
+    queue_fanout[AGED_INPUT].delete();
+    queue_ts[AGED_INPUT].delete();
+    age_stamp = int'(slot.slot);
+    queue_fanout[AGED_INPUT].push_back(port_set_t'(1) << AGED_OUTPUT);
+    queue_ts[AGED_INPUT].push_back(age_stamp);
+    return_percent[AGED_OUTPUT] = 100;
+    age_grant_slot   = -1;
+    age_early_grants = 0;
+    age_watch        = 1'b1;
+    repeat (AGE_THRESHOLD + 8) next_slot_phase2();
+    age_watch = 1'b0;
+
+    $display("fresh head stamped %0d: first multicast grant in slot %0d, expected %0d",
+             age_stamp, age_grant_slot, age_stamp + AGE_THRESHOLD);
+    if (age_early_grants != 0 || age_grant_slot != age_stamp + AGE_THRESHOLD) begin
+      $error("head after the enable granted %0d times before its age reached %0d",
+             age_early_grants, AGE_THRESHOLD);
+      errors++;
+    end
+  endtask
+
   initial begin
     errors = 0;
     cycles = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", run_slots)) run_slots = 3000;
     if (!$value$plusargs("reset_slot=%d", reset_slot)) reset_slot = -1;
+    age_disable_run = $test$plusargs("age_disable");
+    age_watch       = 1'b0;
+    age_grant_slot  = -1;
     process::self().srandom(seed);
 
     cfg.input_enable     = '1;
@@ -611,6 +708,11 @@ module tb_fill;
       cycles = 0;
     end
 
+    if (age_disable_run) begin
+      wait (int'(slot.slot) == 4);
+      age_after_disable();
+    end
+
     wait (int'(slot.slot) == run_slots);
     $display("grants: kept %0d, round %0d, multicast %0d (%0d copies, %0d free, %0d partial)",
              count_kept, count_round, count_multicast, count_copies, count_free, count_partial);
@@ -620,7 +722,12 @@ module tb_fill;
              count_dropped, count_inactive_clears, count_credit_full);
     $display("no-credit events %0d, heads at disabled inputs %0d", count_no_credit,
              count_disabled_input);
-    if (count_kept == 0 || count_round == 0 || count_free == 0 || count_partial == 0
+    if (age_disable_run) begin
+      if (age_grant_slot < 0) begin
+        $error("the fresh head was never granted");
+        errors++;
+      end
+    end else if (count_kept == 0 || count_round == 0 || count_free == 0 || count_partial == 0
         || count_release == 0 || count_reserved == 0 || count_held_max == 0
         || count_aged_max == 0
         || count_dropped == 0 || count_no_credit == 0 || count_disabled_input == 0

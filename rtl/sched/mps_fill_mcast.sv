@@ -193,7 +193,9 @@ module mps_fill_mcast
   end
 
   // The age holds at its maximum from the slot that reaches it until the
-  // head leaves, where the 16-bit difference alone would wrap to 0.
+  // head leaves, where the 16-bit difference alone would wrap to 0. The flush
+  // of an inactive input ends it too, so the first head after the enable
+  // counts from its own stamp.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       saturated_q <= '0;
@@ -201,6 +203,8 @@ module mps_fill_mcast
       saturated_q <= head_valid & age_max;
     end else if ((phase == PHASE_ACCEPT) && round_valid) begin
       saturated_q <= saturated_q & ~head_leaves;
+    end else if (ledger_update) begin
+      saturated_q <= saturated_q & ~input_inactive;
     end
   end
 
