@@ -32,6 +32,7 @@ module tb_ing
   bit          expect_error_ends;
   bit          expect_seals;
   bit          expect_disables;
+  bit          expect_first_offer;
   int          disable_percent;
   int          disable_permille;
   bit          verbose;
@@ -574,6 +575,28 @@ module tb_ing
     end
   end
 
+  // Reset and the first cycle after it: tready stays low, and a beat offered
+  // then waits for the next cycle (interface specification, section 10.4)
+  logic rst_before = 1'b0;
+  int   first_offers = 0;
+  int   resets_ended = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && s_axis_tready) begin
+      $error("s_axis_tready high in reset");
+      errors++;
+    end
+    if (rst_n && !rst_before) begin
+      resets_ended++;
+      if (s_axis_tready) begin
+        $error("s_axis_tready high in the first cycle after reset");
+        errors++;
+      end
+      first_offers += int'(s_axis_tvalid);
+    end
+    rst_before = rst_n;
+  end
+
   always @(posedge clk) begin
     if (rst_n && !input_on && cell_bus.valid) begin
       $error("cell valid at a clock edge while the input is inactive");
@@ -847,6 +870,7 @@ module tb_ing
     expect_error_ends = $test$plusargs("expect_error_ends");
     expect_seals      = $test$plusargs("expect_seals");
     expect_disables   = $test$plusargs("expect_disables");
+    expect_first_offer = $test$plusargs("expect_first_offer");
     if (!$value$plusargs("disables=%d", disable_percent)) disable_percent = 0;
     if (!$value$plusargs("disable_beats=%d", disable_permille)) disable_permille = 0;
     verbose = $test$plusargs("verbose");
@@ -944,6 +968,12 @@ module tb_ing
     if (expect_disables && (disables_mid_packet == 0 || disables_between == 0 || enables_mid_packet == 0 ||
                             flushed_bytes == 0 || offers_withdrawn == 0)) begin
       $error("disable cases not all reached");
+      errors++;
+    end
+    $display("tb_ing: beats offered in the first cycle after %0d of %0d resets", first_offers,
+             resets_ended);
+    if (expect_first_offer && first_offers != resets_ended) begin
+      $error("a reset ended without a beat offered in its first cycle");
       errors++;
     end
     if (cells_checked == 0) begin
