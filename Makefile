@@ -117,19 +117,38 @@ quality-study: | build
 	  --seed $(SEED) --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
-# Proofs, each .sby run in its own folder under build/formal
+# Proofs, each task of each .sby in its own folder under build/formal, up to
+# JOBS at once. The job files are taken in reverse order so that the long
+# buffer-manager tasks start first.
 # ----------------------------------------------------------------------------
+FORMAL_TIMEOUT ?= 1200
+
+define formal_task
+job=$$1; task=$$2; name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
+[ "$$task" = single ] && task=""; \
+start=$$(date +%s); \
+if (cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/build/formal/$$name \
+      $$(basename $$job) $$task) > build/formal_$$name.log 2>&1 \
+   && grep -q "DONE (PASS" build/formal_$$name.log; \
+then state=PASS; else state=FAIL; fi; \
+echo "$$name $$state $$(( $$(date +%s) - start ))" > build/formal_$$name.result
+endef
+
 formal:
+	@rm -f build/formal_*.result
+	@for job in $$(ls dv/formal/*/*.sby | sort -r); do \
+	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
+	  for task in $${tasks:-single}; do echo "$$job $$task"; done; \
+	done | xargs -P $(JOBS) -L 1 sh -c '$(formal_task)' formal
 	@pass=0; fail=0; \
 	for job in dv/formal/*/*.sby; do \
 	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
 	  for task in $${tasks:-single}; do \
 	    name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
-	    [ "$$task" = single ] && task=""; \
-	    if (cd $$(dirname $$job) && timeout 1200 sby -f -d $(CURDIR)/build/formal/$$name $$(basename $$job) $$task) \
-	         > build/formal_$$name.log 2>&1 && grep -q 'DONE (PASS' build/formal_$$name.log; \
-	    then echo "formal $$name PASS"; pass=$$((pass+1)); \
-	    else echo "formal $$name FAIL"; tail -20 build/formal_$$name.log; fail=$$((fail+1)); fi; \
+	    read -r _ state seconds < build/formal_$$name.result 2> /dev/null || { state=FAIL; seconds=-; }; \
+	    echo "formal $$name $$state $$seconds s"; \
+	    if [ "$$state" = PASS ]; then pass=$$((pass+1)); \
+	    else tail -20 build/formal_$$name.log 2> /dev/null; fail=$$((fail+1)); fi; \
 	  done; \
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0

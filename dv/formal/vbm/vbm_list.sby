@@ -15,7 +15,8 @@ flush16: depth 32
 cover4: depth 56
 
 [engines]
-smtbmc boolector
+bmc: abc bmc3
+cover: smtbmc boolector
 
 [script]
 cells4: read_slang --top vbm_list_formal -G NUM_QUEUES=4 -G NUM_CELLS=4 -G FLUSH=0 mps_pkg.sv mps_ram_sp.sv mps_vbm_list.sv vbm_list_formal.sv
