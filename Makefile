@@ -23,6 +23,8 @@ VERILATOR     = verilator
 LINT_FLAGS    = --lint-only -Wall --top-module mps_top rtl/lint_waivers.vlt
 SIM_FLAGS     = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -j 4 -O2
+COV_OPTIONS   = --coverage-flags "--coverage-line --coverage-user" \
+                --coverage-skip dv/coverage/skipped.txt
 SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-list rtl/mps_sva.f
 
 TESTS ?= top sched fill vbm egr ing srch rnd wgt csr xbar ram
@@ -72,10 +74,15 @@ model-test: | build
 	if [ $$rc -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 
+# The test builds carry line, branch and user coverage, except those whose runs
+# are all listed in dv/coverage/skipped.txt, and each run writes its data under
+# the build folder, so make coverage can count make test's runs
+# (COVERAGE_FROM=build/test_small) instead of building and running them again.
 test: model-test
 	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
-	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) --top-params "$(PARAMS_$(BUILD))" \
-	  --build-dir build/test_$(BUILD)
+	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) $(COV_OPTIONS) \
+	  --top-params "$(PARAMS_$(BUILD))" --build-dir build/test_$(BUILD) \
+	  --coverage-dir build/test_$(BUILD)/coverage
 
 test-alt:
 	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
@@ -83,10 +90,13 @@ test-alt:
 	  --build-dir build/test_alt_$(BUILD)
 
 # Line, branch and cover point coverage of the small build's runs
+COVERAGE_FROM ?=
+
 coverage:
 	python3 dv/coverage/coverage.py --tests $(TESTS) --jobs $(JOBS) \
-	  --sim-build "$(VERILATOR) $(SIM_FLAGS) --coverage-line --coverage-user" $(SIM_LISTS) \
-	  --top-params "$(PARAMS_small)" --build-dir build/coverage
+	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) $(COV_OPTIONS) \
+	  --top-params "$(PARAMS_small)" --build-dir build/coverage \
+	  $(if $(COVERAGE_FROM),--from-test $(COVERAGE_FROM))
 
 clean:
 	rm -rf build

@@ -716,26 +716,61 @@ offered cells at a weight ratio of 0.104.
 5. Coverage
 ===========
 
-``make coverage`` builds the testbenches of ``make test BUILD=small`` with the
-simulator's line, branch and user coverage, runs them, and merges the data of
-every run. Line and branch figures are taken over the sources of
-``rtl/mps_rtl.f`` only, so the bound checkers, the macro models and the
-testbenches do not count. A point counts once for its source line, summed over
-every instance and every parameter set of its module. A line is hit when any
-statement on it ran. The branches are the two arms of every if and of every
-conditional operator, and case items count as lines. Continuous assignments
-without a conditional operator carry no point.
+The test builds of ``make test`` carry the simulator's line, branch and user
+coverage, and every run writes its own data file. ``make coverage`` counts
+those files for the small build. In CI it takes them from the ``make test``
+run that came before (``COVERAGE_FROM=build/test_small``), so no testbench is
+built or run twice. Run on its own, it builds and runs the same list into
+``build/coverage`` first. Every run that passed must have left a data file,
+or the check ``coverage/data`` fails, because a missing file means an
+uninstrumented build. Runs that stop on a failed check write no data, so a
+failing run adds nothing.
 
-The target passes when at least 90% of the lines and 90% of the branches are
-hit. A third check requires every cover property and covergroup bin of the
-runs to be hit. The checkers and testbenches hold none today, and the
-coverage aims of the test plans are checked by the runs themselves, so this
-check is reported as not counted. A failing check that is listed in
-``dv/known_failures.txt`` (as ``coverage/line``, ``coverage/branch`` or
-``coverage/cover``) is still printed as FAIL with its figure, but does not fail
-the target.
+Line and branch figures are taken over the sources of ``rtl/mps_rtl.f`` only,
+so the bound checkers, the macro models and the testbenches do not count. A
+point counts once for its source line, summed over every instance and every
+parameter set of its module. A line is hit when any statement on it ran. The
+branches are the two arms of every if and of every conditional operator, and
+case items count as lines. Continuous assignments without a conditional
+operator carry no point. The target passes when at least 90% of the lines
+and 90% of the branches are hit.
 
-5.1 Exclusions and skipped runs
+A failing check that is listed in ``dv/known_failures.txt`` (as
+``coverage/line``, ``coverage/branch`` or ``coverage/cover``) is still printed
+as FAIL with its figure, but does not fail the target.
+
+5.1 Cover plan
+--------------
+
+Every cover property and covergroup bin that the runs' user coverage holds is
+counted against ``dv/coverage/cover_plan.txt``. Each line of the plan names
+one point and then gives either ``-``, when the point must be hit, or the
+reason it may stay unhit. The names are built from the simulator's coverage
+data as the following table shows.
+
+=================== ================================================ ==========================
+Point               Name                                             Example
+=================== ================================================ ==========================
+Cover property      ``<module>.<label>``                             ``mps_sel_chk.cov_held_wins``
+Covergroup bin      ``<file>.<covergroup>.<coverpoint>.<bin>``       ``tb_top.cg_load.cp_port.low``
+Cross bin           ``<file>.<covergroup>.<cross>.<bin>_x_<bin>``    ``tb_top.cg_load.x_pc.low_x_auto_0``
+=================== ================================================ ==========================
+
+A cover property counts when any instance of its module, under any parameter
+set, hits it. A cover property needs a label, because an unlabelled one has
+no name in the data and fails the check. The data names a covergroup bin by
+covergroup, coverpoint and bin only, so the name of the source file that
+declares the covergroup stands in front (without ``.sv``). Under the rule of
+one module per file this is the module name. Automatic bins are named
+``auto_0``, ``auto_1`` and so on.
+
+The check ``coverage/cover`` fails on a plan point that is not in the data,
+on a point of the data that is missing from the plan, on a required point
+that was not hit, and on an empty plan with no point in the data. It prints
+how many points were hit, how many are required and how many are listed with
+a reason, and prints every listed reason.
+
+5.2 Exclusions and skipped runs
 -------------------------------
 
 Every exclusion is a range of lines in ``dv/coverage/exclusions.txt`` with its
@@ -755,11 +790,11 @@ File                           Lines     Functions
 The three 64-port scheduler runs (``uniform64_s3``, ``seed64_s15`` and
 ``mcast64_s27``) are left out and listed in ``dv/coverage/skipped.txt``,
 because their instrumented build is about 150 C++ files of up to 5 MB, of
-which a tenth had compiled after seven minutes on four cores. Lines
-that only the 64-port scheduler reaches therefore count as missed. Runs that
-stop on a failed check write no data, so a failing run adds nothing.
+which a tenth had compiled after seven minutes on four cores. ``make test``
+builds them without coverage, and lines that only the 64-port scheduler
+reaches count as missed.
 
-5.2 Results
+5.3 Results
 -----------
 
 The following table gives the figures of the run of ``make coverage`` in CI

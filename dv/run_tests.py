@@ -7,7 +7,11 @@ one result line per run and a closing 'N passed, N failed' line.
 
 A run passes when the simulation exits with 0 and prints TEST PASSED. Runs
 named in dv/known_failures.txt are reported as known failures and do not
-count as failed; they stay listed in the README's known issues."""
+count as failed; they stay listed in the README's known issues. Builds
+take --coverage-flags unless all their runs are listed in --coverage-skip,
+and with --coverage-dir each run of an instrumented build writes its coverage
+data to a file of its own there, and results.txt in the build folder keeps the
+result lines for make coverage."""
 
 import argparse
 import concurrent.futures
@@ -86,11 +90,12 @@ def split_run(line):
     return words[0], tuple(compile_args), plusargs
 
 
-def build(args, test, compile_args, build_dir):
+def build(args, test, compile_args, build_dir, instrument):
     tag = "default" if not compile_args else "_".join(a[2:].replace("=", "") for a in compile_args)
     obj_dir = os.path.join(build_dir, "sim", test, tag)
     os.makedirs(obj_dir, exist_ok=True)
-    command = shlex.split(args.sim_build) + [
+    flags = shlex.split(args.coverage_flags) if instrument else []
+    command = shlex.split(args.sim_build) + flags + [
         "--top-module", "tb_" + test,
         "-Mdir", obj_dir,
         "-o", "sim",
@@ -141,10 +146,20 @@ def main():
     parser.add_argument("--run-timeout", type=int, default=1800)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--only", nargs="*", default=[], help="run only these test/run names")
+    parser.add_argument("--coverage-dir", help="coverage data folder of an instrumented build")
+    parser.add_argument("--coverage-flags", default="", help="simulator build options that "
+                        "instrument a build for coverage")
+    parser.add_argument("--coverage-skip", help="runs left out of coverage, built without it")
     args = parser.parse_args()
     args.build_params = {"top": shlex.split(args.top_params)}
     build_dir = os.path.join(ROOT, args.build_dir)
     known = known_failures()
+    coverage_dir = os.path.join(ROOT, args.coverage_dir) if args.coverage_dir else None
+    coverage_skip = set()
+    if args.coverage_skip:
+        coverage_skip = {line.split()[0] for line in read_lines(args.coverage_skip)}
+    if coverage_dir:
+        os.makedirs(coverage_dir, exist_ok=True)
 
     # Vectors and builds first, one task per test, then every run in parallel
     plan = {}
@@ -158,16 +173,22 @@ def main():
             for word in plusargs:
                 if "@vec/" in word:
                     needed.add(word.split("@vec/", 1)[1].split("/", 1)[0])
-        missing = make_vectors(test, build_dir, args.run_timeout, needed)
-        binaries = {}
-        if not missing and not args.sim_run:
-            for compile_args in sorted({run_line[1] for run_line in runs}):
-                binaries[compile_args] = build(args, test, compile_args, build_dir)
-        plan[test] = (runs, missing, binaries)
+        plan[test] = [runs, None, {}, needed]
+
+    def prepare_step(step):
+        test, compile_args = step
+        runs, _, binaries, needed = plan[test]
+        if compile_args is None:
+            plan[test][1] = make_vectors(test, build_dir, args.run_timeout, needed)
+            return
+        # A build whose runs are all left out of coverage is built plain
+        instrument = any(run_line[1] == compile_args
+                         and test + "/" + run_line[0] not in coverage_skip for run_line in runs)
+        binaries[compile_args] = build(args, test, compile_args, build_dir, instrument)
 
     def one_run(job):
         test, (name, compile_args, plusargs) = job
-        runs, missing, binaries = plan[test]
+        runs, missing, binaries, _ = plan[test]
         full = test + "/" + name
         if missing:
             return (full, False, "could not make " + missing)
@@ -178,11 +199,26 @@ def main():
             if binary is None:
                 return (full, False, "build failed, see logs/%s/build_%s.log" % (test, tag))
             command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed]
+            if args.coverage_dir and full not in coverage_skip:
+                data = os.path.join(coverage_dir, "%s__%s.dat" % (test, name))
+                if os.path.exists(data):
+                    os.remove(data)
+                command.append("+verilator+coverage+file+" + data)
         passed, seconds, log_path = simulate(args, test, name, command, plusargs, build_dir)
         return (full, passed, "%.1f s, %s" % (seconds, os.path.relpath(log_path, ROOT)))
 
+    # Every build is a step of its own, the largest builds first, so that the
+    # longest build does not wait behind the other builds of its testbench
+    for test in args.tests:
+        prepare(test)
+    steps = [(test, None) for test in args.tests]
+    if not args.sim_run:
+        steps += [(test, compile_args) for test in args.tests
+                  for compile_args in sorted({run_line[1] for run_line in plan[test][0]})]
+    steps.sort(key=lambda step: -max([int(word.split("=")[1]) for word in step[1] or ()
+                                      if word.startswith("-GNUM_PORTS=")] or [0]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        list(pool.map(prepare, args.tests))
+        list(pool.map(prepare_step, steps))
     results = []
     for test in args.tests:
         if not plan[test][0]:
@@ -192,6 +228,7 @@ def main():
         results.extend(pool.map(one_run, jobs))
 
     passed = failed = expected = 0
+    lines = []
     for name, ok, detail in results:
         if ok:
             passed += 1
@@ -202,10 +239,13 @@ def main():
         else:
             failed += 1
             state = "FAIL"
-        print("%-40s %s  %s" % (name, state, detail))
+        lines.append("%-40s %s  %s" % (name, state, detail))
     if expected:
-        print("%d known failures, listed in the README's known issues" % expected)
-    print("%d passed, %d failed" % (passed, failed))
+        lines.append("%d known failures, listed in the README's known issues" % expected)
+    lines.append("%d passed, %d failed" % (passed, failed))
+    print("\n".join(lines))
+    with open(os.path.join(build_dir, "results.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
     return 0 if failed == 0 else 1
 
 

@@ -6,7 +6,6 @@
 import argparse
 import collections
 import os
-import shlex
 import subprocess
 import sys
 import time
@@ -21,52 +20,76 @@ def read_lines(path):
 
 
 # ----------------------------------------------------------------------------
-# Build step
-# ----------------------------------------------------------------------------
-
-def wrap_build(data_dir, command):
-    # Runs of one binary share the work folder, so each is given a data file of its own
-    obj_dir = command[command.index("-Mdir") + 1]
-    binary = os.path.join(obj_dir, "sim")
-    for path in (binary, binary + ".bin"):
-        if os.path.exists(path):
-            os.remove(path)
-    if subprocess.call(command) != 0:
-        return 1
-    os.replace(binary, binary + ".bin")
-    test = command[command.index("--top-module") + 1][3:]
-    with open(binary, "w") as script:
-        script.write('#!/bin/sh\nexec "$0.bin" "+verilator+coverage+file+%s/%s_$$.dat" "$@"\n'
-                     % (data_dir, test))
-    os.chmod(binary, 0o755)
-    return 0
-
-
-# ----------------------------------------------------------------------------
 # Data
 # ----------------------------------------------------------------------------
 
-def read_points(path):
-    # Counts are summed over instances. A line is hit when any line or branch point on it was.
-    points = collections.Counter()
+def read_records(path):
+    records = []
     with open(path) as handle:
         for line in handle:
             if not line.startswith("C '"):
                 continue
-            key, _, count = line[3:].rpartition("' ")
+            key, _, count = line[3:].rstrip("\n").rpartition("' ")
             fields = dict(item.split("\002", 1) for item in key.strip("\001").split("\001"))
-            kind = fields.get("page", "").split("/")[0][2:]
-            name = os.path.relpath(os.path.realpath(fields["f"]), ROOT)
-            if kind in ("line", "branch"):
-                for part in fields.get("S", fields["l"]).split(","):
-                    first, _, last = part.partition("-")
-                    for number in range(int(first), int(last or first) + 1):
-                        points[("line", name, number, "", "")] = max(
-                            points[("line", name, number, "", "")], int(count))
-            if kind != "line":
-                points[(kind, name, int(fields["l"]), fields.get("n", ""),
-                        fields.get("o", ""))] += int(count)
+            records.append((fields, int(count)))
+    return records
+
+
+def code_points(records):
+    # Counts are summed over instances. A line is hit when any line or branch point on it was.
+    points = collections.Counter()
+    for fields, count in records:
+        kind = fields.get("page", "").split("/")[0][2:]
+        if kind not in ("line", "branch"):
+            continue
+        name = os.path.relpath(os.path.realpath(fields["f"]), ROOT)
+        for part in fields.get("S", fields["l"]).split(","):
+            first, _, last = part.partition("-")
+            for number in range(int(first), int(last or first) + 1):
+                key = ("line", name, number, "", "")
+                points[key] = max(points[key], count)
+        if kind == "branch":
+            points[("branch", name, int(fields["l"]), fields.get("n", ""),
+                    fields.get("o", ""))] += count
     return points
+
+
+def cover_points(records):
+    """Cover properties as <module>.<label>, summed over instances and parameter
+    sets, and covergroup bins as <file>.<covergroup>.<coverpoint>.<bin>."""
+    points = collections.Counter()
+    unnamed = []
+    for fields, count in records:
+        page = fields.get("page", "")
+        where = "%s:%s" % (os.path.relpath(fields.get("f", "?"), ROOT), fields.get("l", "?"))
+        if page.startswith("v_user/"):
+            module = page.split("/", 1)[1].split("__", 1)[0]
+            label = fields.get("o", "")
+            if label in ("", "cover"):
+                unnamed.append(where)
+                continue
+            points[module + "." + label] += count
+        elif page.startswith("v_covergroup/"):
+            stem = os.path.splitext(os.path.basename(fields.get("f", "")))[0]
+            if not stem or not fields.get("h"):
+                unnamed.append(where)
+                continue
+            points[stem + "." + fields["h"]] += count
+    return points, unnamed
+
+
+def read_plan(path):
+    plan = {}
+    problems = []
+    for line in read_lines(path):
+        words = line.split(None, 1)
+        if len(words) < 2:
+            problems.append("plan line without a reason or '-': " + line)
+        elif words[0] in plan:
+            problems.append("plan point listed twice: " + words[0])
+        else:
+            plan[words[0]] = words[1].strip()
+    return plan, problems
 
 
 def read_exclusions(path):
@@ -81,64 +104,14 @@ def read_exclusions(path):
 
 
 # ----------------------------------------------------------------------------
-# Main
+# Checks
 # ----------------------------------------------------------------------------
 
-def main():
-    if len(sys.argv) > 2 and sys.argv[1] == "--wrap-build":
-        return wrap_build(sys.argv[2], sys.argv[3:])
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--tests", nargs="+", required=True)
-    parser.add_argument("--file-list", dest="file_lists", action="append", default=[])
-    parser.add_argument("--report-only", action="store_true")
-    for option, default in (("--sim-build", ""), ("--top-params", ""), ("--jobs", "2"),
-                            ("--build-dir", "build/coverage"), ("--rtl-list", "rtl/mps_rtl.f"),
-                            ("--exclusions", "dv/coverage/exclusions.txt"),
-                            ("--skip", "dv/coverage/skipped.txt")):
-        parser.add_argument(option, default=default)
-    args = parser.parse_args()
-    build_dir = os.path.join(ROOT, args.build_dir)
-    data_dir = os.path.join(build_dir, "data")
-    os.makedirs(data_dir, exist_ok=True)
-    exclusions = read_exclusions(args.exclusions)
-    known = dict((line.split(" ", 1) + [""])[:2] for line in read_lines("dv/known_failures.txt"))
-
-    # Runs
-    start = time.time()
-    build = "%s %s --wrap-build %s %s" % (shlex.quote(sys.executable), shlex.quote(__file__),
-                                          data_dir, args.sim_build)
-    command = [sys.executable, "dv/run_tests.py", "--tests"] + args.tests + [
-        "--sim-build", build, "--top-params", args.top_params,
-        "--build-dir", args.build_dir, "--jobs", args.jobs]
-    command += [word for name in args.file_lists for word in ("--file-list", name)]
-    skipped = {line.split(None, 1)[0] for line in read_lines(args.skip)}
-    command += ["--only"] + [test + "/" + line.split()[0] for test in args.tests
-                             for line in read_lines(os.path.join("dv", test, "runs.txt"))
-                             if test + "/" + line.split()[0] not in skipped]
-    if not args.report_only:
-        for name in os.listdir(data_dir):
-            os.remove(os.path.join(data_dir, name))
-        with open(os.path.join(build_dir, "runs.log"), "w") as log:
-            subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
-    with open(os.path.join(build_dir, "runs.log")) as log:
-        summary = log.read().strip().splitlines()[-1:] or ["no runner output"]
-    data = sorted(os.path.join(data_dir, name) for name in os.listdir(data_dir))
-    print("runs: %s, %d data files, %.0f s" % (summary[0], len(data), time.time() - start))
-
-    # Merge
-    merged = os.path.join(build_dir, "merged.dat")
-    if data:
-        subprocess.check_call(["verilator_coverage", "--write", merged] + data)
-        subprocess.check_call(["verilator_coverage", "--write-info",
-                               os.path.join(build_dir, "merged.info"), merged])
-    points = read_points(merged) if data else {}
-
-    # Figures per unit over the RTL list only
-    sources = [name for name in read_lines(args.rtl_list) if name.endswith(".sv")]
+def check_code(points, sources, exclusions, build_dir):
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])
     missed = []
     for (kind, name, line, _, comment), count in sorted(points.items()):
-        if kind not in ("line", "branch") or name not in sources:
+        if name not in sources:
             continue
         if any(name == path and first <= line <= last for path, first, last, _ in exclusions):
             continue
@@ -151,6 +124,7 @@ def main():
             missed.append("%s:%d %s %s" % (name, line, kind, comment))
     with open(os.path.join(build_dir, "missed.txt"), "w") as handle:
         handle.write("\n".join(missed) + "\n")
+
     percent = lambda hit, total: 100.0 * hit / total if total else 0.0
     print("%-8s %8s %8s %8s %8s %8s %8s" % ("unit", "lines", "hit", "line %", "branches", "hit",
                                             "branch %"))
@@ -158,19 +132,118 @@ def main():
         lines, lines_hit, branches, hit = totals[unit]
         print("%-8s %8d %8d %8.1f %8d %8d %8.1f" % (unit, lines, lines_hit, percent(lines_hit, lines),
                                                   branches, hit, percent(hit, branches)))
-
-    # Checks
     total = totals["total"]
-    cover = [count for key, count in points.items() if key[0] not in ("line", "branch")]
-    checks = [("coverage/line", total[0] > 0 and percent(total[1], total[0]) >= GOAL,
-               "%.1f%% of %d lines" % (percent(total[1], total[0]), total[0])),
-              ("coverage/branch", total[2] > 0 and percent(total[3], total[2]) >= GOAL,
-               "%.1f%% of %d branches" % (percent(total[3], total[2]), total[2]))]
-    if cover:
-        hit = sum(count > 0 for count in cover)
-        checks.append(("coverage/cover", hit == len(cover), "%d of %d hit" % (hit, len(cover))))
-    else:
-        print("coverage/cover            NOT COUNTED  no cover property or covergroup in the runs")
+    return [("coverage/line", total[0] > 0 and percent(total[1], total[0]) >= GOAL,
+             "%.1f%% of %d lines" % (percent(total[1], total[0]), total[0])),
+            ("coverage/branch", total[2] > 0 and percent(total[3], total[2]) >= GOAL,
+             "%.1f%% of %d branches" % (percent(total[3], total[2]), total[2]))]
+
+
+def check_cover(points, unnamed, plan, problems):
+    problems = list(problems)
+    problems += ["cover point without a label at " + where for where in sorted(set(unnamed))]
+    problems += ["not in the plan: " + name for name in sorted(set(points) - set(plan))]
+    problems += ["not in the coverage data: " + name for name in sorted(set(plan) - set(points))]
+    required = [name for name, reason in plan.items() if reason == "-"]
+    waived = [name for name in plan if name not in required]
+    problems += ["required, not hit: " + name for name in sorted(required)
+                 if name in points and points[name] == 0]
+    for name in sorted(waived):
+        state = "hit %d times" % points[name] if points.get(name) else "not hit"
+        print("cover %-44s %s, may stay unhit: %s" % (name, state, plan[name]))
+    for problem in problems:
+        print("cover " + problem)
+    hit = sum(1 for name in plan if points.get(name, 0) > 0)
+    detail = "%d of %d points hit, %d required, %d listed with a reason" % (
+        hit, len(plan), len(required), len(waived))
+    if not plan and not points:
+        problems.append("empty")
+        detail = "no cover point in the plan or in the coverage data"
+    return [("coverage/cover", not problems, detail)]
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tests", nargs="+", required=True)
+    parser.add_argument("--file-list", dest="file_lists", action="append", default=[])
+    parser.add_argument("--from-test", help="build folder of make test whose runs are counted")
+    parser.add_argument("--coverage-flags", default="")
+    parser.add_argument("--coverage-skip", default="dv/coverage/skipped.txt")
+    for option, default in (("--sim-build", ""), ("--top-params", ""), ("--jobs", "2"),
+                            ("--build-dir", "build/coverage"), ("--rtl-list", "rtl/mps_rtl.f"),
+                            ("--exclusions", "dv/coverage/exclusions.txt"),
+                            ("--plan", "dv/coverage/cover_plan.txt")):
+        parser.add_argument(option, default=default)
+    args = parser.parse_args()
+    build_dir = os.path.join(ROOT, args.build_dir)
+    os.makedirs(build_dir, exist_ok=True)
+    exclusions = read_exclusions(args.exclusions)
+    known = dict((line.split(" ", 1) + [""])[:2] for line in read_lines("dv/known_failures.txt"))
+    skipped = {line.split(None, 1)[0] for line in read_lines(args.coverage_skip)}
+
+    # Runs, or those of make test
+    start = time.time()
+    run_dir = os.path.join(ROOT, args.from_test) if args.from_test else build_dir
+    data_dir = os.path.join(run_dir, "coverage")
+    if not args.from_test:
+        command = [sys.executable, "dv/run_tests.py", "--tests"] + args.tests + [
+            "--sim-build", args.sim_build, "--top-params", args.top_params,
+            "--build-dir", args.build_dir, "--jobs", args.jobs,
+            "--coverage-dir", os.path.relpath(data_dir, ROOT),
+            "--coverage-flags", args.coverage_flags, "--coverage-skip", args.coverage_skip]
+        command += [word for name in args.file_lists for word in ("--file-list", name)]
+        if os.path.isdir(data_dir):
+            for name in os.listdir(data_dir):
+                os.remove(os.path.join(data_dir, name))
+        with open(os.path.join(build_dir, "runs.log"), "w") as log:
+            subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
+    results_path = os.path.join(run_dir, "results.txt")
+    if not os.path.exists(results_path):
+        print("no results of the runs in %s" % os.path.relpath(run_dir, ROOT))
+        print("0 passed, 1 failed")
+        return 1
+    results = read_lines(results_path)
+
+    # Every passing run must have left data; failing runs stop before writing it
+    checks = []
+    data = []
+    missing = []
+    for line in results:
+        words = line.split()
+        if "/" not in words[0] or words[0].split("/")[0] not in args.tests:
+            continue
+        path = os.path.join(data_dir, words[0].replace("/", "__") + ".dat")
+        if words[0] in skipped:
+            continue
+        if words[1] == "PASS" and not os.path.exists(path):
+            missing.append(words[0])
+        elif os.path.exists(path):
+            data.append(path)
+    print("runs: %s, %d data files, %.0f s" % (results[-1], len(data), time.time() - start))
+    checks.append(("coverage/data", bool(data) and not missing,
+                   "%d runs without coverage data%s" % (len(missing), (": " + " ".join(missing))
+                                                         if missing else "")))
+
+    # Merge
+    merged = os.path.join(build_dir, "merged.dat")
+    records = []
+    if data:
+        subprocess.check_call(["verilator_coverage", "--write", merged] + data)
+        subprocess.check_call(["verilator_coverage", "--write-info",
+                               os.path.join(build_dir, "merged.info"), merged])
+        records = read_records(merged)
+
+    # Figures per unit over the RTL list only, then the cover plan
+    sources = [name for name in read_lines(args.rtl_list) if name.endswith(".sv")]
+    checks += check_code(code_points(records), sources, exclusions, build_dir)
+    plan, problems = read_plan(args.plan)
+    points, unnamed = cover_points(records)
+    checks += check_cover(points, unnamed, plan, problems)
+
     passed = failed = expected = 0
     for name, ok, detail in checks:
         state = "PASS" if ok else "FAIL"
