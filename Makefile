@@ -34,17 +34,23 @@ TESTS ?= top sched fill vbm egr ing srch rnd wgt csr xbar ram
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
+# Both linters on both builds run side by side, each into its own log
+lint_verilator = $(VERILATOR) $(LINT_FLAGS) -f rtl/mps_$(1).f -f rtl/mps_macros.f -f rtl/mps_sva.f \
+                   > build/lint_verilator_$(1).log 2>&1; echo $$? > build/lint_verilator_$(1).rc
+lint_slang     = slang --top mps_top -f rtl/mps_$(1).f -f rtl/mps_macros.f -f rtl/mps_sva.f \
+                   > build/lint_slang_$(1).log 2>&1 && grep -q ' 0 errors, 0 warnings' build/lint_slang_$(1).log; \
+                 echo $$? > build/lint_slang_$(1).rc
+
 lint:
+	@rm -f build/lint_*.rc
+	@$(foreach b,$(BUILDS),($(call lint_verilator,$(b))) & ($(call lint_slang,$(b))) &) wait
 	@pass=0; fail=0; \
 	for b in $(BUILDS); do \
-	  if $(VERILATOR) $(LINT_FLAGS) -f rtl/mps_$$b.f -f rtl/mps_macros.f -f rtl/mps_sva.f \
-	       > build/lint_verilator_$$b.log 2>&1; \
-	  then echo "lint verilator $$b PASS"; pass=$$((pass+1)); \
-	  else echo "lint verilator $$b FAIL"; cat build/lint_verilator_$$b.log | head -40; fail=$$((fail+1)); fi; \
-	  if slang --top mps_top -f rtl/mps_$$b.f -f rtl/mps_macros.f -f rtl/mps_sva.f \
-	       > build/lint_slang_$$b.log 2>&1 && grep -q ' 0 errors, 0 warnings' build/lint_slang_$$b.log; \
-	  then echo "lint slang $$b PASS"; pass=$$((pass+1)); \
-	  else echo "lint slang $$b FAIL"; tail -40 build/lint_slang_$$b.log; fail=$$((fail+1)); fi; \
+	  for tool in verilator slang; do \
+	    if [ "$$(cat build/lint_$${tool}_$$b.rc 2> /dev/null)" = 0 ]; \
+	    then echo "lint $$tool $$b PASS"; pass=$$((pass+1)); \
+	    else echo "lint $$tool $$b FAIL"; tail -40 build/lint_$${tool}_$$b.log; fail=$$((fail+1)); fi; \
+	  done; \
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
