@@ -799,7 +799,7 @@ reaches count as missed.
 
 The following table gives the figures of the run of ``make coverage`` in CI
 on eight jobs after the exclusions, per directory of ``rtl/``. The interfaces
-and packages carry no point. The runs took 236 seconds.
+and packages carry no point.
 
 ========== ======= ======= ======= ========== ========== ==========
 Unit       Lines   Hit     Line %  Branches   Hit        Branch %

@@ -104,6 +104,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--run-timeout", type=int, default=900)
     parser.add_argument("--all", action="store_true", help="run every row, not only active units")
+    parser.add_argument("--only", nargs="*", default=[], help="run only these rows")
     args = parser.parse_args()
 
     with open(TABLE) as handle:
@@ -113,6 +114,8 @@ def main():
     waived = read_words(WAIVED)
     known = read_words(KNOWN)
     selected = [row for row in rows if args.all or row[1] in active]
+    if args.only:
+        selected = [row for row in selected if row[0] in args.only]
 
     def one_row(row):
         if os.path.isdir(os.path.join("dv", "mutants", "equiv", row[0])):
@@ -137,7 +140,7 @@ def main():
         print("mutant %-4s %s" % (ident, outcome))
     if listed:
         print("%d survivors are listed in the README's known issues" % listed)
-    skipped = len(rows) - len(selected)
+    skipped = sum(1 for row in rows if not (args.all or row[1] in active))
     if skipped:
         print("%d rows not run: their units have not joined (dv/mutants/active.txt)" % skipped)
     print("%d passed, %d failed" % (passed, failed))
