@@ -137,7 +137,9 @@ quality-study: | build
 # JOBS at once. The job files are taken in reverse order so that the long
 # buffer-manager tasks start first.
 # ----------------------------------------------------------------------------
-FORMAL_TIMEOUT ?= 1200
+# The proofs share the cores with the simulation stages in CI, so each task is
+# given twice the wall-clock time it had when they ran alone
+FORMAL_TIMEOUT ?= 2400
 
 define formal_task
 job=$$1; task=$$2; name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
