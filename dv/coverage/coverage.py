@@ -208,10 +208,13 @@ def main():
         return 1
     results = read_lines(results_path)
 
-    # Every passing run must have left data; failing runs stop before writing it
+    # Every run of the list must have run, and every passing run must have left
+    # data; failing runs stop before writing it
     checks = []
     data = []
-    missing = []
+    listed = {test + "/" + line.split()[0] for test in args.tests
+              for line in read_lines(os.path.join("dv", test, "runs.txt"))}
+    missing = sorted(listed - skipped - {line.split()[0] for line in results})
     for line in results:
         words = line.split()
         if "/" not in words[0] or words[0].split("/")[0] not in args.tests:
@@ -224,9 +227,9 @@ def main():
         elif os.path.exists(path):
             data.append(path)
     print("runs: %s, %d data files, %.0f s" % (results[-1], len(data), time.time() - start))
+    detail = "%d runs not run or without coverage data" % len(missing)
     checks.append(("coverage/data", bool(data) and not missing,
-                   "%d runs without coverage data%s" % (len(missing), (": " + " ".join(missing))
-                                                         if missing else "")))
+                   detail + (": " + " ".join(missing) if missing else "")))
 
     # Merge
     merged = os.path.join(build_dir, "merged.dat")
