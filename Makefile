@@ -174,8 +174,11 @@ formal:
 # ----------------------------------------------------------------------------
 # Mutants (deliberate test bugs, each applied to a copy of rtl/)
 # ----------------------------------------------------------------------------
+# Every mutant builds its testbench anew for one short run, so its C++ is
+# compiled without optimization, which took a third of the time
 mutants:
-	python3 dv/mutants/run.py --jobs $(JOBS) --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS)
+	python3 dv/mutants/run.py --jobs $(JOBS) --sim-build "$(VERILATOR) $(SIM_FLAGS) -CFLAGS -O0" \
+	  $(SIM_LISTS)
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing at the slow corner (outside CI), of the whole build or
