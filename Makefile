@@ -20,7 +20,9 @@ PARAMS_large  = -GNUM_PORTS=64 -GNUM_SEARCHERS=8 -GNUM_CELLS=1024
 MACRO_MODELS  = $(shell grep -v '^\s*//' rtl/mps_macros.f)
 
 VERILATOR     = verilator
-LINT_FLAGS    = --lint-only -Wall --top-module mps_top rtl/lint_waivers.vlt
+# Lint writes no model, so the optimizer is off: at 64 ports it spent most of
+# the lint time on the unrolled loops and the bound checkers' assertions
+LINT_FLAGS    = --lint-only -Wall -O0 --top-module mps_top rtl/lint_waivers.vlt
 SIM_FLAGS     = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -j 4 -O2
 COV_OPTIONS   = --coverage-flags "--coverage-line --coverage-user" \
