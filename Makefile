@@ -82,15 +82,16 @@ model-test: | build
 	if [ $$rc -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 
-# The test builds carry line, branch and user coverage, except those whose runs
-# are all listed in dv/coverage/skipped.txt, and each run writes its data under
-# the build folder, so make coverage can count make test's runs
-# (COVERAGE_FROM=build/test_small) instead of building and running them again.
+# The small build's test builds carry line, branch and user coverage, except
+# those whose runs are all listed in dv/coverage/skipped.txt, and each run
+# writes its data under the build folder, so make coverage can count make
+# test's runs (COVERAGE_FROM=build/test_small) instead of building and running
+# them again.
 test: model-test
 	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
-	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) $(COV_OPTIONS) \
+	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) \
 	  --top-params "$(PARAMS_$(BUILD))" --build-dir build/test_$(BUILD) \
-	  --coverage-dir build/test_$(BUILD)/coverage
+	  $(if $(filter small,$(BUILD)),$(COV_OPTIONS) --coverage-dir build/test_small/coverage)
 
 test-alt:
 	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
