@@ -718,8 +718,7 @@ offered cells at a weight ratio of 0.104.
 
 The test builds of ``make test BUILD=small`` carry the simulator's line,
 branch and user coverage, and every run writes its own data file, which
-``make coverage`` counts. Instrumentation added about 12% to the run time of
-two unit runs (``wgt/random_s1`` and ``egr/mixed_s1``, measured by hand). In CI it takes them from the ``make test``
+``make coverage`` counts. In CI it takes them from the ``make test``
 run that came before (``COVERAGE_FROM=build/test_small``), so no testbench is
 built or run twice. Run on its own, it builds and runs the same list into
 ``build/coverage`` first. Every run that passed must have left a data file,
