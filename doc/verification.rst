@@ -721,8 +721,9 @@ branch and user coverage, and every run writes its own data file, which
 ``make coverage`` counts. In CI it takes them from the ``make test``
 run that came before (``COVERAGE_FROM=build/test_small``), so no testbench is
 built or run twice. Run on its own, it builds and runs the same list into
-``build/coverage`` first. Every run that passed must have left a data file,
-or the check ``coverage/data`` fails, because a missing file means an
+``build/coverage`` first. Every run of the list, less the skipped runs of
+section 5.2, must have run, and every one that passed must have left a data
+file, or the check ``coverage/data`` fails, because a missing file means an
 uninstrumented build. Runs that stop on a failed check write no data, so a
 failing run adds nothing.
 
