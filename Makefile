@@ -137,8 +137,7 @@ quality-study: | build
 
 # ----------------------------------------------------------------------------
 # Proofs, each task of each .sby in its own folder under build/formal, up to
-# JOBS at once. The job files are taken in reverse order so that the long
-# buffer-manager tasks start first.
+# JOBS at once
 # ----------------------------------------------------------------------------
 # The proofs share the cores with the simulation stages in CI, so each task is
 # given twice the wall-clock time it had when they ran alone
@@ -157,7 +156,7 @@ endef
 
 formal:
 	@rm -f build/formal_*.result
-	@for job in $$(ls dv/formal/*/*.sby | sort -r); do \
+	@for job in dv/formal/*/*.sby; do \
 	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
 	  for task in $${tasks:-single}; do echo "$$job $$task"; done; \
 	done | xargs -P $(JOBS) -L 1 sh -c '$(formal_task)' formal
