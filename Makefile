@@ -20,9 +20,13 @@ PARAMS_large  = -GNUM_PORTS=64 -GNUM_SEARCHERS=8 -GNUM_CELLS=1024
 MACRO_MODELS  = $(shell grep -v '^\s*//' rtl/mps_macros.f)
 
 VERILATOR     = verilator
-LINT_FLAGS    = --lint-only -Wall --top-module mps_top rtl/lint_waivers.vlt
+# Lint writes no model, so the optimizer is off: at 64 ports it spent most of
+# the lint time on the unrolled loops and the bound checkers' assertions
+LINT_FLAGS    = --lint-only -Wall -O0 --top-module mps_top rtl/lint_waivers.vlt
 SIM_FLAGS     = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -j 4 -O2
+COV_OPTIONS   = --coverage-flags "--coverage-line --coverage-user" \
+                --coverage-skip dv/coverage/skipped.txt
 SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-list rtl/mps_sva.f
 
 TESTS ?= top sched fill vbm egr ing srch rnd wgt csr xbar ram
@@ -32,17 +36,23 @@ TESTS ?= top sched fill vbm egr ing srch rnd wgt csr xbar ram
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
+# Both linters on both builds run side by side, each into its own log
+lint_verilator = $(VERILATOR) $(LINT_FLAGS) -f rtl/mps_$(1).f -f rtl/mps_macros.f -f rtl/mps_sva.f \
+                   > build/lint_verilator_$(1).log 2>&1; echo $$? > build/lint_verilator_$(1).rc
+lint_slang     = slang --top mps_top -f rtl/mps_$(1).f -f rtl/mps_macros.f -f rtl/mps_sva.f \
+                   > build/lint_slang_$(1).log 2>&1 && grep -q ' 0 errors, 0 warnings' build/lint_slang_$(1).log; \
+                 echo $$? > build/lint_slang_$(1).rc
+
 lint:
+	@rm -f build/lint_*.rc
+	@$(foreach b,$(BUILDS),($(call lint_verilator,$(b))) & ($(call lint_slang,$(b))) &) wait
 	@pass=0; fail=0; \
 	for b in $(BUILDS); do \
-	  if $(VERILATOR) $(LINT_FLAGS) -f rtl/mps_$$b.f -f rtl/mps_macros.f -f rtl/mps_sva.f \
-	       > build/lint_verilator_$$b.log 2>&1; \
-	  then echo "lint verilator $$b PASS"; pass=$$((pass+1)); \
-	  else echo "lint verilator $$b FAIL"; cat build/lint_verilator_$$b.log | head -40; fail=$$((fail+1)); fi; \
-	  if slang --top mps_top -f rtl/mps_$$b.f -f rtl/mps_macros.f -f rtl/mps_sva.f \
-	       > build/lint_slang_$$b.log 2>&1 && grep -q ' 0 errors, 0 warnings' build/lint_slang_$$b.log; \
-	  then echo "lint slang $$b PASS"; pass=$$((pass+1)); \
-	  else echo "lint slang $$b FAIL"; tail -40 build/lint_slang_$$b.log; fail=$$((fail+1)); fi; \
+	  for tool in verilator slang; do \
+	    if [ "$$(cat build/lint_$${tool}_$$b.rc 2> /dev/null)" = 0 ]; \
+	    then echo "lint $$tool $$b PASS"; pass=$$((pass+1)); \
+	    else echo "lint $$tool $$b FAIL"; tail -40 build/lint_$${tool}_$$b.log; fail=$$((fail+1)); fi; \
+	  done; \
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
@@ -72,10 +82,16 @@ model-test: | build
 	if [ $$rc -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 
+# The small build's test builds carry line, branch and user coverage, except
+# those whose runs are all listed in dv/coverage/skipped.txt, and each run
+# writes its data under the build folder, so make coverage can count make
+# test's runs (COVERAGE_FROM=build/test_small) instead of building and running
+# them again.
 test: model-test
 	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
-	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) --top-params "$(PARAMS_$(BUILD))" \
-	  --build-dir build/test_$(BUILD)
+	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) \
+	  --top-params "$(PARAMS_$(BUILD))" --build-dir build/test_$(BUILD) \
+	  $(if $(filter small,$(BUILD)),$(COV_OPTIONS) --coverage-dir build/test_small/coverage)
 
 test-alt:
 	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
@@ -83,10 +99,13 @@ test-alt:
 	  --build-dir build/test_alt_$(BUILD)
 
 # Line, branch and cover point coverage of the small build's runs
+COVERAGE_FROM ?=
+
 coverage:
 	python3 dv/coverage/coverage.py --tests $(TESTS) --jobs $(JOBS) \
-	  --sim-build "$(VERILATOR) $(SIM_FLAGS) --coverage-line --coverage-user" $(SIM_LISTS) \
-	  --top-params "$(PARAMS_small)" --build-dir build/coverage
+	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) $(COV_OPTIONS) \
+	  --top-params "$(PARAMS_small)" --build-dir build/coverage \
+	  $(if $(COVERAGE_FROM),--from-test $(COVERAGE_FROM))
 
 clean:
 	rm -rf build
@@ -117,19 +136,39 @@ quality-study: | build
 	  --seed $(SEED) --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
-# Proofs, each .sby run in its own folder under build/formal
+# Proofs, each task of each .sby in its own folder under build/formal, up to
+# JOBS at once
 # ----------------------------------------------------------------------------
+# The proofs share the cores with the simulation stages in CI, so each task is
+# given twice the wall-clock time it had when they ran alone
+FORMAL_TIMEOUT ?= 2400
+
+define formal_task
+job=$$1; task=$$2; name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
+[ "$$task" = single ] && task=""; \
+start=$$(date +%s); \
+if (cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/build/formal/$$name \
+      $$(basename $$job) $$task) > build/formal_$$name.log 2>&1 \
+   && grep -q "DONE (PASS" build/formal_$$name.log; \
+then state=PASS; else state=FAIL; fi; \
+echo "$$name $$state $$(( $$(date +%s) - start ))" > build/formal_$$name.result
+endef
+
 formal:
+	@rm -f build/formal_*.result
+	@for job in dv/formal/*/*.sby; do \
+	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
+	  for task in $${tasks:-single}; do echo "$$job $$task"; done; \
+	done | xargs -P $(JOBS) -L 1 sh -c '$(formal_task)' formal
 	@pass=0; fail=0; \
 	for job in dv/formal/*/*.sby; do \
 	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
 	  for task in $${tasks:-single}; do \
 	    name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
-	    [ "$$task" = single ] && task=""; \
-	    if (cd $$(dirname $$job) && timeout 1200 sby -f -d $(CURDIR)/build/formal/$$name $$(basename $$job) $$task) \
-	         > build/formal_$$name.log 2>&1 && grep -q 'DONE (PASS' build/formal_$$name.log; \
-	    then echo "formal $$name PASS"; pass=$$((pass+1)); \
-	    else echo "formal $$name FAIL"; tail -20 build/formal_$$name.log; fail=$$((fail+1)); fi; \
+	    read -r _ state seconds < build/formal_$$name.result 2> /dev/null || { state=FAIL; seconds=-; }; \
+	    echo "formal $$name $$state $$seconds s"; \
+	    if [ "$$state" = PASS ]; then pass=$$((pass+1)); \
+	    else tail -20 build/formal_$$name.log 2> /dev/null; fail=$$((fail+1)); fi; \
 	  done; \
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
@@ -137,8 +176,11 @@ formal:
 # ----------------------------------------------------------------------------
 # Mutants (deliberate test bugs, each applied to a copy of rtl/)
 # ----------------------------------------------------------------------------
+# Every mutant builds its testbench anew for one short run, so its C++ is
+# compiled without optimization, which took a third of the time
 mutants:
-	python3 dv/mutants/run.py --jobs $(JOBS) --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS)
+	python3 dv/mutants/run.py --jobs $(JOBS) --sim-build "$(VERILATOR) $(SIM_FLAGS) -CFLAGS -O0" \
+	  $(SIM_LISTS)
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing at the slow corner (outside CI), of the whole build or
