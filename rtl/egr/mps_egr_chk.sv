@@ -160,6 +160,12 @@ module mps_egr_chk
   assert property (@(posedge clk) disable iff (!rst_n) fill <= 7'(EGR_FIFO_CELLS))
   else $error("FIFO level above 64 cells");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  cov_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fill == 7'(EGR_FIFO_CELLS));
+
 endmodule
 
 bind mps_egr mps_egr_chk #(

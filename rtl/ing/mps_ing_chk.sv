@@ -32,7 +32,16 @@ module mps_ing_chk
   input logic [           2:0] closed_count,
   input logic [           2:0] used_count,
   input logic                  inactive,
-  input logic                  ing_quiet
+  input logic                  ing_quiet,
+  input logic                  beat,
+  input logic                  first,
+  input logic                  last,
+  input logic                  discard,
+  input logic                  format_error,
+  input logic                  multicast,
+  input logic                  dest_missing,
+  input logic                  dest_disabled,
+  input logic                  group_empty
 );
 
   // --------------------------------------------------------------------------
@@ -234,6 +243,47 @@ module mps_ing_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ready_kept && queue_count != '0 |-> queue_age[0] <= 6'(QUEUE_BOUND));
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic placed;
+  logic checked;
+
+  assign placed  = beat && !discard && !inactive;
+  assign checked = placed && first && !format_error;
+
+  // Bytes of two packets in one cell
+  cov_pack_across :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    transfer && !error_end
+    && ((header.end_count > 3'd1)
+        || ((header.end_count == 3'd1) && (9'(header.end_offset[0]) + 9'd1 < 9'(header.byte_count)))));
+
+  cov_timeout_close :
+  cover property (@(posedge clk) disable iff (!rst_n) close_now && expire);
+
+  cov_format_inner :
+  cover property (@(posedge clk) disable iff (!rst_n) placed && format_error && !last);
+
+  cov_format_last :
+  cover property (@(posedge clk) disable iff (!rst_n) placed && format_error && last);
+
+  cov_format_first :
+  cover property (@(posedge clk) disable iff (!rst_n) placed && format_error && first);
+
+  cov_format_truncate :
+  cover property (@(posedge clk) disable iff (!rst_n) placed && format_error && !first);
+
+  cov_dest_missing :
+  cover property (@(posedge clk) disable iff (!rst_n) checked && !multicast && dest_missing);
+
+  cov_dest_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    checked && !multicast && !dest_missing && dest_disabled);
+
+  cov_group_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) checked && multicast && group_empty);
+
 endmodule
 
 bind mps_ing mps_ing_chk #(
@@ -263,5 +313,14 @@ bind mps_ing mps_ing_chk #(
   .closed_count  (closed_count_q),
   .used_count    (used_count_q),
   .inactive      (inactive),
-  .ing_quiet     (port.ing_quiet)
+  .ing_quiet     (port.ing_quiet),
+  .beat          (beat),
+  .first         (first),
+  .last          (in_last),
+  .discard       (discard_q),
+  .format_error  (format_error),
+  .multicast     (user_mcast),
+  .dest_missing  (dest_missing),
+  .dest_disabled (dest_disabled),
+  .group_empty   (group_empty)
 );

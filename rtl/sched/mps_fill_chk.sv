@@ -290,6 +290,77 @@ module mps_fill_chk
     else $error("inactive input %0d kept its residual past a ledger update", i);
   end
 
+  // --------------------------------------------------------------------------
+  // Credit conservation
+  // --------------------------------------------------------------------------
+  // Cells granted and not yet returned, counted apart from the unit's own
+  // counters, so counter, pending returns and cells owed always add up to 64
+  logic [NUM_PORTS-1:0][CREDIT_W:0] owed_q;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (!rst_n) begin
+        owed_q[j] <= '0;
+      end else begin
+        owed_q[j] <= owed_q[j] + (CREDIT_W + 1)'(output_granted[j])
+                   - (CREDIT_W + 1)'(credit_return[j]);
+      end
+    end
+  end
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_owed
+    credit_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(credit_q[j]) + int'(return_count_q[j]) + int'(owed_q[j]) == CREDIT_MAX)
+    else $error("credits of output %0d not conserved: %0d + %0d + %0d owed", j, credit_q[j],
+                return_count_q[j], owed_q[j]);
+
+    full_nothing_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_full[j] |-> owed_q[j] == '0)
+    else $error("output %0d reported full with cells owed", j);
+  end
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0] kept_grant;
+  logic [NUM_PORTS-1:0] round_grant;
+  logic [NUM_PORTS-1:0] release_grant;
+  logic [NUM_PORTS-1:0] incast_no_credit;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      kept_grant[i]    = (grant_kind[i] == GRANT_UNICAST) && (grant_output[i] == chosen_s[i]);
+      round_grant[i]   = (grant_kind[i] == GRANT_UNICAST) && (grant_output[i] != chosen_s[i]);
+      release_grant[i] = (grant_kind[i] == GRANT_RELEASE);
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      incast_no_credit[j] = !credit_nonzero[j];
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        incast_no_credit[j] &= avail_nonzero[i][j];
+      end
+    end
+  end
+
+  cov_round_with_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) (round_grant != '0) && (kept_grant != '0));
+
+  cov_copy_with_unicast :
+  cover property (@(posedge clk) disable iff (!rst_n) (copied != '0) && (issue_valid != '0));
+
+  cov_reserved_with_unicast :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (phase == PHASE_EVENT) && $past(chosen_valid, 2) && (reserved != '0) && (issue_valid != '0));
+
+  cov_release_with_unicast :
+  cover property (@(posedge clk) disable iff (!rst_n) (release_grant != '0) && (issue_valid != '0));
+
+  cov_credit_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_nonzero != '1);
+
+  cov_incast_no_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) incast_no_credit != '0);
+
 endmodule
 
 bind mps_fill mps_fill_chk #(

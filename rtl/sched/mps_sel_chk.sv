@@ -238,7 +238,7 @@ module mps_sel_chk #(
   // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
-  c_tie :
+  cov_tie :
   cover property (@(posedge clk) disable iff (!rst_n) result_valid && top_count(
     candidate_sum
   ) > 1);

@@ -28,6 +28,7 @@ module mps_vbm_chk
   input logic        [NUM_PORTS-1:0] output_active,
   input logic                        input_flush,
   input grant_kind_e                 grant_kind,
+  input logic        [ PORT_W-1:0]   grant_output,
   input logic                        grant_free,
 
   input logic enq_event,
@@ -468,6 +469,11 @@ module mps_vbm_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                                   peek_check |-> (peek_next == tag_cell) && (peek_info == tag_info));
 
+  // No cell enters a queue while the tagged cell is still queued as itself
+  a_tag_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  tag_active && enq_update |-> (enq_cell != tag_cell));
+
   // Multicast heads
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (phase != PHASE_EVENT) |=> $stable(
@@ -496,6 +502,31 @@ module mps_vbm_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                                   (beats != '0) && (beats < 4'd8) |-> lane_valid && !lane_sop);
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic unicast_grant;
+
+  assign unicast_grant = (phase == PHASE_EVENT) && (grant_kind == GRANT_UNICAST);
+
+  cov_flush_enqueue :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_event && enq_event);
+
+  cov_flush_dequeue :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_event && deq_event);
+
+  cov_flush_grant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    flush_event && unicast_grant && (grant_output == flush_output));
+
+  // A grant issued before the disable reaches a queue that is being flushed
+  cov_grant_input_off :
+  cover property (@(posedge clk) disable iff (!rst_n) unicast_grant && !input_active);
+
+  cov_grant_output_off :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    unicast_grant && input_active && !output_active[grant_output]);
+
 endmodule
 
 bind mps_vbm mps_vbm_chk #(
@@ -515,6 +546,7 @@ bind mps_vbm mps_vbm_chk #(
   .output_active(cfg.output_enable),
   .input_flush(input_flush),
   .grant_kind(grant.kind),
+  .grant_output(grant.output_port),
   .grant_free(grant.free),
   .enq_event(qevt.enq_valid),
   .deq_event(qevt.deq_valid),
