@@ -243,6 +243,11 @@ module mps_ing_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ready_kept && queue_count != '0 |-> queue_age[0] <= 6'(QUEUE_BOUND));
 
+  // A quiet input holds neither an open cell nor a closed one
+  a_quiet_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_quiet |-> !open_active && queue_count == '0);
+
   // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
