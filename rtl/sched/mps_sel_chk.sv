@@ -219,6 +219,18 @@ module mps_sel_chk #(
     end
   endfunction
 
+  // The functions read checker state that changes at the edge of a result,
+  // so an assertion takes their results as sampled signals, never as calls.
+  logic candidates_ok;
+  logic corrections_ok;
+  logic sums_ok;
+
+  always_comb begin
+    candidates_ok  = candidates_match();
+    corrections_ok = corrections_match();
+    sums_ok        = sums_match();
+  end
+
   // --------------------------------------------------------------------------
   // Candidates and sums of every computation
   // --------------------------------------------------------------------------
@@ -227,13 +239,13 @@ module mps_sel_chk #(
     phase == PHASE_RESULT && running_q |-> result_valid);
 
   a_candidates :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> candidates_match());
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> candidates_ok);
 
   a_corrections :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> corrections_match());
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> corrections_ok);
 
   a_sums :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> sums_match());
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> sums_ok);
 
   // --------------------------------------------------------------------------
   // Cover points
