@@ -786,3 +786,135 @@ long enough to reach. Without the exclusions the line figure is 93.5% of 2,167
 lines, and the branch figure 99.0% of 712 (measured on the first run of the
 target). One run of the list stops on a failed check and leaves no data:
 ``top/dis_grant_out``, a known failure.
+
+6. Proofs and Assertions
+========================
+
+``make formal`` proves four harnesses at four ports: the fill with its
+request-grant-accept round and multicast heads (``dv/formal/fill``), the
+selector (``dv/formal/sel``), the ingress timeout bounds (``dv/formal/ing``)
+and the linked lists of the buffer manager with flushes (``dv/formal/vbm``).
+The proof tools take only immediate assertions, so every proved property is
+written again as a concurrent assertion in the bound checker of its unit
+(``rtl/mps_sva.f``). The checkers run in every simulation of ``make test`` and
+``make test-alt``, at the sizes of the builds and under the traffic of the
+testbenches.
+
+The following table gives every proved property with the checker assertions
+that state it in simulation. The checker of the fill counts the cells owed to
+every output itself, where the proof assumes that an egress returns only owed
+credits, so in simulation the assertion also checks the egress. The checker of
+the buffer manager follows the first cell enqueued while no cell is followed,
+where the proof lets the solver pick any cell. The ingress bounds hold while
+the buffer manager has been ready in every phase 0 since reset, which the
+proof assumes throughout.
+
+================= ================================================= ======================================
+Proof             Property                                          Checker assertions
+================= ================================================= ======================================
+fill              One grant per input and slot, in phase 6 only,    ``mps_fill_chk.grant_phase``,
+                  and the issued grant equals the grant port        ``issue_match``
+fill              A unicast grant takes an enabled, unmasked,       ``mps_fill_chk.unicast_legal``
+                  nonempty and credited edge, and the output
+                  names the input as its source
+fill              Round grants only between ports that the          ``mps_fill_chk.round_between_free``,
+                  matching, releases and reservations left free     ``unicast_legal``
+fill              Multicast and release grants only for a valid     ``mps_fill_chk.multicast_legal``,
+                  head of an active input, a release only with an   ``release_empty``
+                  empty residual
+fill              No output in two unicast grants                   ``mps_fill_chk.unicast_legal``
+                                                                    (one source per output)
+fill              At most one source per output after the accept    ``mps_fill_chk.one_source``
+fill              Every granted output is enabled, has credit and   ``mps_fill_chk.output_legal``
+                  belongs to a unicast or multicast grant
+fill              Counter, pending returns and owed cells of every  ``mps_fill_chk.credit_conserved``,
+                  output add up to 64, the counter within 0 to 64   ``credit_range``
+fill              A full inactive output has no grant and no cell   ``mps_fill_chk.full_no_grant``,
+                  owed                                              ``full_nothing_owed``
+fill              Crossbar selects in phase 0 only                  ``mps_fill_chk.select_phase``
+sel argmax        The chosen sum is never below the held            ``mps_sel_chk.a_not_below_held``,
+                  matching's, the choice is the argmax with the     ``a_argmax``,
+                  lowest index among equal sums, and the chosen     ``a_chosen_is_candidate``
+                  matching is that candidate
+sel sums          The chosen matching is a permutation              ``mps_sel_chk.a_chosen_permutation``
+sel sums          One result in phase 4 of every slot after the     ``mps_sel_chk.a_result_phase``,
+                  first, and none at other times                    ``a_result_every_slot``
+sel sums          The candidates are the previous choice, the       ``mps_sel_chk.a_candidates``
+                  searchers' results and the random permutation
+sel sums          Corrected weights are the previous slot's grants  ``mps_sel_chk.a_corrections``
+                  weighed under the new snapshot
+sel sums          Every candidate sum is the sum of its weights     ``mps_sel_chk.a_sums``
+                  under the snapshot of its slot, granted edges
+                  corrected
+ing               An open cell closes within its timeout plus 11    ``mps_ing_chk.a_open_bound``
+                  cycles
+ing               A closed cell leaves within 31 cycles             ``mps_ing_chk.a_queue_bound``
+ing               The timeout flag agrees with an independent count ``mps_ing_chk.a_timer_exact``
+ing               Past its timeout a cell stays open only while no  ``mps_ing_chk.a_open_exact``
+                  FIFO entry is free
+ing               At most four cells in the FIFO                    ``mps_ing_chk.a_no_overflow``
+ing               One row write per cycle                           ``mps_ing_chk.a_one_row_write``
+ing               No cell from an inactive input                    ``mps_ing_chk.a_no_cell_inactive``
+ing               A quiet input is inactive and holds no open or    ``mps_ing_chk.a_quiet_inactive``,
+                  closed cell                                       ``a_quiet_empty``
+vbm               Every cell is queued, free, unused or in flight   ``mps_vbm_chk.a_count``
+                  exactly once
+vbm               Every cell moves only from the state that its     ``mps_vbm_chk.a_ownership``,
+                  step expects, and a splice moves the whole queue  ``a_splice_nonempty``
+vbm               A followed cell leaves its queue after exactly    ``mps_vbm_chk.a_order``,
+                  the cells ahead of it, and no other entry is      ``a_tag_single``
+                  that cell meanwhile
+vbm               Nonempty flags equal the queue lengths            ``mps_vbm_chk.a_nonempty``
+vbm               One access per head, tail and link RAM port and   ``mps_vbm_chk.a_head_port``,
+                  cycle                                             ``a_tail_port``, ``a_link_port``
+vbm               The link word ahead of a followed cell names it   ``mps_vbm_chk.a_link_word``
+                  with its group and cont bits
+================= ================================================= ======================================
+
+The assertions ``credit_conserved``, ``full_nothing_owed``,
+``a_result_every_slot``, ``a_candidates``, ``a_corrections``, ``a_sums``,
+``a_quiet_empty`` and ``a_tag_single`` were added for this table. Each was seen
+to fail in the second simulator on a copy of the RTL with one planted fault.
+
+7. Cover Points
+===============
+
+The bound checkers hold the cover points of the test plan that lie inside the
+units, as labelled cover properties and one covergroup. A point is named
+``<module>.<label>``, or ``<module>.<covergroup>.<coverpoint>.<bin>`` for a
+bin, and any instance that hits it counts. ``dv/coverage/cover_plan.txt`` lists
+every point with the reason it may stay unhit, or a dash where every run of
+``make coverage`` together must hit it.
+
+The following table gives the points and the condition that each counts.
+
+========================================== ==============================================================
+Point                                      Condition
+========================================== ==============================================================
+``mps_sel_chk.cov_tie``                    Two or more candidates share the largest sum of a computation
+``mps_sel_chk.cg_winner.cp_winner``        Winner of every computation, with the bins ``held``,
+                                           ``searcher[s]`` for each searcher s of the build and
+                                           ``random``
+``mps_fill_chk.cov_round_with_kept``       A round grant in the slot of a unicast grant on a chosen edge
+``mps_fill_chk.cov_copy_with_unicast``     A multicast copy in the slot of a unicast grant
+``mps_fill_chk.cov_reserved_with_unicast`` An output reserved by an aged head in the slot of a unicast
+                                           grant
+``mps_fill_chk.cov_release_with_unicast``  A release grant in the slot of a unicast grant
+``mps_fill_chk.cov_credit_zero``           An output without credit
+``mps_fill_chk.cov_incast_no_credit``      Every input holds cells for one output that has no credit
+``mps_vbm_chk.cov_flush_enqueue``          A flush event in the slot of an enqueue event
+``mps_vbm_chk.cov_flush_dequeue``          A flush event in the slot of a dequeue event
+``mps_vbm_chk.cov_flush_grant``            A flush of the edge of a unicast grant of the same slot
+``mps_vbm_chk.cov_grant_input_off``        A unicast grant reaches an input that is disabled and flushing
+``mps_vbm_chk.cov_grant_output_off``       A unicast grant of an active input reaches a disabled output
+``mps_ing_chk.cov_pack_across``            A cell leaves with bytes of two packets
+``mps_ing_chk.cov_timeout_close``          The timeout closes a partial cell
+``mps_ing_chk.cov_format_inner``           A non-last beat with partial tkeep
+``mps_ing_chk.cov_format_last``            A last beat with non-contiguous tkeep
+``mps_ing_chk.cov_format_first``           A format error on the first beat, so the packet is dropped
+``mps_ing_chk.cov_format_truncate``        A format error on a later beat, so the packet is truncated
+``mps_ing_chk.cov_dest_missing``           A unicast packet to an output that the build lacks
+``mps_ing_chk.cov_dest_disabled``          A unicast packet to a disabled output
+``mps_ing_chk.cov_group_empty``            A multicast packet to a group without outputs
+``mps_egr_chk.cov_fifo_full``              An egress FIFO holding 64 cells
+========================================== ==============================================================
