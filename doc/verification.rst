@@ -918,3 +918,48 @@ Point                                      Condition
 ``mps_ing_chk.cov_group_empty``            A multicast packet to a group without outputs
 ``mps_egr_chk.cov_fifo_full``              An egress FIFO holding 64 cells
 ========================================== ==============================================================
+
+Every point marked with a dash was hit in a run of the unit and scheduler
+testbenches of the small build with user coverage: the selector points in the
+scheduler runs (``tie16_s5`` and ``uniform16_s1`` hit every bin of the build),
+the fill points in the fill runs (``cov_incast_no_credit`` in ``ports4_s1``
+and ``ports4_s2`` only), the buffer manager points in its disable runs
+(``out_disable_s17`` to ``large_disable_s22``), the ingress points in most
+ingress runs and ``cov_fifo_full`` in eleven egress runs. The bins
+``searcher[4]`` to ``searcher[7]`` exist only in the 64-port build, whose
+scheduler runs are left out of coverage, so they stay unhit there.
+
+8. Second Simulator
+===================
+
+``make test-alt`` builds and runs every testbench of ``make test BUILD=small``
+in the second simulator, one build per run, with the bound checkers of
+``rtl/mps_sva.f``. A run passes on the same closing line as in the first
+simulator.
+
+The following table gives the result of every testbench after the checkers of
+sections 6 and 7 were added. The three 64-port scheduler runs were not run to
+the end, because one of them took over seven minutes without finishing and
+the pass had to end.
+
+========== ====== ======== ======== ======= =========================================
+Testbench  Runs   Built    Passed   Failed  Not run
+========== ====== ======== ======== ======= =========================================
+top        23     yes      22       1       none
+sched      32     yes      29       0       uniform64_s3, seed64_s15, mcast64_s27
+fill       6      yes      6        0       none
+vbm        22     yes      22       0       none
+egr        22     yes      22       0       none
+ing        19     yes      19       0       none
+srch       3      yes      3        0       none
+rnd        3      yes      3        0       none
+wgt        4      yes      4        0       none
+csr        6      yes      6        0       none
+xbar       4      yes      4        0       none
+ram        3      yes      3        0       none
+========== ====== ======== ======== ======= =========================================
+
+The one failing run is ``top/dis_grant_out``, which fails in the first
+simulator as well and for the same reason: no grant to a flushed queue is
+answered by a null cell, because the buffer manager splices one class queue
+per slot and a grant in flight finds a cell of another class of its edge.
