@@ -32,72 +32,109 @@ module mps_wgt_chk #(
   // --------------------------------------------------------------------------
   // Counts after each ledger update
   // --------------------------------------------------------------------------
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
-    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
-      int gif_after;
-      int occ_before;
-      int occ_events;
-      int occ_after;
-      int surplus_after;
 
-      assign gif_after = int'(gif_q[i][j]) + int'(grant_hit[i][j]) - int'(deq_hit[i][j]);
-      assign occ_before = int'($signed(surplus_q[i][j])) + int'(gif_q[i][j]);
-      assign occ_events = occ_before + int'(enq_hit[i][j]) - int'(deq_hit[i][j] && !deq_null[i]);
-      assign occ_after = flush_hit[i][j] ? 0 : occ_events;
-      assign surplus_after = occ_after - gif_after;
+  // Every edge's check is one bit of a violation matrix, so each property is
+  // one assertion over NUM_PORTS^2 bits. Per-edge assertions made the 64-port
+  // simulation build several times larger.
+  typedef logic [NUM_PORTS-1:0][NUM_PORTS-1:0] edge_bits_t;
 
-      occ_before_flush :
-      assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> (occ_before >= 0))
-      else $error("occ of edge (%0d, %0d) is negative", i, j);
+  edge_bits_t negative_before;
+  edge_bits_t flush_left;
+  edge_bits_t gif_outside;
+  edge_bits_t occ_underflow;
+  edge_bits_t surplus_outside;
+  edge_bits_t avail_differs;
+  edge_bits_t saturated_empty;
+  edge_bits_t saturation_kept;
+  edge_bits_t saturation_kept_q;
 
-      flush_empties :
-      assert property (
-        @(posedge clk) disable iff (!rst_n)
-        ledger_update && flush_hit[i][j] |-> int'($signed(surplus_next[i][j])) == -gif_after
-      )
-      else $error("flush of edge (%0d, %0d) left cells", i, j);
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        int gif_after;
+        int occ_before;
+        int occ_events;
+        int occ_after;
+        int surplus_after;
 
-      gif_range :
-      assert property (
-        @(posedge clk) disable iff (!rst_n)
-        ledger_update |-> (gif_after >= 0) && (gif_after <= GIF_MAX)
-      )
-      else $error("gif of edge (%0d, %0d) leaves its range: %0d", i, j, gif_after);
+        gif_after = int'(gif_q[i][j]) + int'(grant_hit[i][j]) - int'(deq_hit[i][j]);
+        occ_before = int'($signed(surplus_q[i][j])) + int'(gif_q[i][j]);
+        occ_events = occ_before + int'(enq_hit[i][j]) - int'(deq_hit[i][j] && !deq_null[i]);
+        occ_after = flush_hit[i][j] ? 0 : occ_events;
+        surplus_after = occ_after - gif_after;
 
-      occ_nonnegative :
-      assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> (occ_events >= 0))
-      else $error("occ of edge (%0d, %0d) underflows", i, j);
-
-      avail_range :
-      assert property (
-        @(posedge clk) disable iff (!rst_n)
-        ledger_update |-> (surplus_after >= -GIF_MAX) && (surplus_after <= AVAIL_MAX)
-      )
-      else $error("occ - gif of edge (%0d, %0d) leaves its range: %0d", i, j, surplus_after);
-
-      avail_clamped :
-      assert property (
-        @(posedge clk) disable iff (!rst_n)
-        avail_q[i][j] == ((int'($signed(surplus_q[i][j])) > 0) ? surplus_q[i][j][AVAIL_W-1:0] : '0)
-      )
-      else $error("avail of edge (%0d, %0d) differs from occ - gif", i, j);
-
-      saturated_with_cells :
-      assert property (
-        @(posedge clk) disable iff (!rst_n)
-        age_saturated_q[i][j] |-> (avail_q[i][j] != '0)
-      )
-      else $error("age of edge (%0d, %0d) is saturated without avail", i, j);
-
-      saturation_holds :
-      assert property (
-        @(posedge clk) disable iff (!rst_n)
-        ledger_update && age_saturated_q[i][j] && !enq_hit[i][j] && !deq_hit[i][j]
-        && surplus_after > 0 |=> age_saturated_q[i][j]
-      )
-      else $error("saturated age of edge (%0d, %0d) cleared without a queue event", i, j);
+        negative_before[i][j] = occ_before < 0;
+        flush_left[i][j] = flush_hit[i][j] && int'($signed(surplus_next[i][j])) != -gif_after;
+        gif_outside[i][j] = gif_after < 0 || gif_after > GIF_MAX;
+        occ_underflow[i][j] = occ_events < 0;
+        surplus_outside[i][j] = surplus_after < -GIF_MAX || surplus_after > AVAIL_MAX;
+        avail_differs[i][j] = avail_q[i][j] !=
+          ((int'($signed(surplus_q[i][j])) > 0) ? surplus_q[i][j][AVAIL_W-1:0] : '0);
+        saturated_empty[i][j] = age_saturated_q[i][j] && avail_q[i][j] == '0;
+        saturation_kept[i][j] = age_saturated_q[i][j] && !enq_hit[i][j] && !deq_hit[i][j]
+            && surplus_after > 0;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    saturation_kept_q <= (ledger_update && rst_n) ? saturation_kept : '0;
+  end
+
+  // First edge of a violation matrix, as input * NUM_PORTS + output
+  function automatic int first_edge(edge_bits_t bits);
+    first_edge = -1;
+    for (int edge_index = NUM_PORTS * NUM_PORTS - 1; edge_index >= 0; edge_index--) begin
+      if (bits[edge_index/NUM_PORTS][edge_index%NUM_PORTS]) first_edge = edge_index;
+    end
+  endfunction
+
+  occ_before_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> negative_before == '0)
+  else $error("occ of edge %0d (input * N + output) is negative", first_edge(negative_before));
+
+  flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> flush_left == '0)
+  else $error("flush of edge %0d (input * N + output) left cells", first_edge(flush_left));
+
+  gif_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> gif_outside == '0)
+  else $error("gif of edge %0d (input * N + output) leaves its range", first_edge(gif_outside));
+
+  occ_nonnegative :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> occ_underflow == '0)
+  else $error("occ of edge %0d (input * N + output) underflows", first_edge(occ_underflow));
+
+  avail_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> surplus_outside == '0)
+  else
+    $error(
+      "occ - gif of edge %0d (input * N + output) leaves its range", first_edge(surplus_outside)
+    );
+
+  avail_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n) avail_differs == '0)
+  else
+    $error(
+      "avail of edge %0d (input * N + output) differs from occ - gif", first_edge(avail_differs)
+    );
+
+  saturated_with_cells :
+  assert property (@(posedge clk) disable iff (!rst_n) saturated_empty == '0)
+  else
+    $error(
+      "age of edge %0d (input * N + output) is saturated without avail", first_edge(saturated_empty)
+    );
+
+  saturation_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) (saturation_kept_q & ~age_saturated_q) == '0)
+  else
+    $error(
+      "saturated age of edge %0d (input * N + output) cleared without a queue event",
+      first_edge(
+        saturation_kept_q & ~age_saturated_q
+      )
+    );
 
   // --------------------------------------------------------------------------
   // Snapshot and availability timing
