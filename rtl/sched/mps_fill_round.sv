@@ -96,12 +96,25 @@ module mps_fill_round
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] offer;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] offer_q;
 
-  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_grant_arb
-    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_column
-      assign column[j][i] = request[i][j];
-      assign offer[i][j]  = output_grant[j][i];
+  // Transposes in loops, not one continuous assign per bit, to keep the
+  // 64-port simulation build small
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        column[j][i] = request[i][j];
+      end
     end
+  end
 
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        offer[i][j] = output_grant[j][i];
+      end
+    end
+  end
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_grant_arb
     mps_fill_arb #(
       .WIDTH(NUM_PORTS)
     ) u_arb (
