@@ -456,6 +456,7 @@ class Fill:
         self.grant_pointer = np.zeros(ports, np.int64)
         self.accept_pointer = np.zeros(ports, np.int64)
         self.mcast_pointer = np.zeros(ports, np.int64)
+        self.age_held = np.zeros(ports, bool)
 
     def run(self, chosen, avail, credit, config, heads, slot_count):
         """Grants of one computation.
@@ -472,8 +473,15 @@ class Fill:
         credited = np.asarray(credit) > 0
         nonzero = np.asarray(avail) > 0
         valid = np.array([head is not None for head in heads], bool)
-        age = np.array([0 if head is None else min(slot_count - head['slot'], AGE_MAX)
-                        for head in heads], np.int64)
+
+        # Head age, held at AGE_MAX once a computation finds it there. The
+        # flush of an inactive input clears the held age with its head, so the
+        # first head after the enable ages from its own timestamp.
+        self.age_held &= in_en & valid
+        elapsed = np.array([0 if head is None else slot_count - head['slot'] for head in heads],
+                           np.int64)
+        self.age_held |= valid & (elapsed >= AGE_MAX)
+        age = np.where(self.age_held, AGE_MAX, elapsed % TS_MOD)
 
         # Residuals, cleared and never loaded while the input is inactive
         self.residual[~in_en] = False
@@ -539,6 +547,7 @@ class Fill:
         self.residual &= ~copies
         free = multicast & ~self.residual.any(axis=1)
         self.loaded &= ~(free | released)
+        self.age_held &= ~(free | released)
 
         kind = np.where(unicast >= 0, GRANT_UNICAST,
                         np.where(multicast, GRANT_MULTICAST,
@@ -1204,6 +1213,12 @@ def length_sampler(spec, rng):
     if parts[0] == 'imix':
         sizes = np.array([64] * 7 + [594] * 4 + [1518])
         return lambda: int(sizes[rng.integers(0, len(sizes))])
+    if parts[0] == 'mixed':
+        # Half IMIX, half uniform over the range, so short and long packets meet
+        low, high = int(parts[1]), int(parts[2])
+        sizes = np.array([64] * 7 + [594] * 4 + [1518])
+        return lambda: (int(sizes[rng.integers(0, len(sizes))]) if rng.random() < 0.5
+                        else int(rng.integers(low, high + 1)))
     raise SystemExit(f'unknown length distribution {spec}')
 
 
@@ -1315,7 +1330,7 @@ def make_packets(args, rng, ports):
             mcast = 0
             error_beat = 0xFF
             kind = rng.random()
-            if kind < args.mcast_rate:
+            if kind < args.mcast_rate and cycles >= args.mcast_start:
                 mcast = 1
                 dest = mcast_groups[int(rng.integers(0, len(mcast_groups)))]
                 if args.format_error_rate and rng.random() < args.format_error_rate \
@@ -1721,6 +1736,7 @@ def build_parser():
     parser.add_argument('--disable-output', default='')
     parser.add_argument('--inputs', default='')
     parser.add_argument('--mcast-groups', default='')
+    parser.add_argument('--mcast-start', type=int, default=0, metavar='CYCLES')
     parser.add_argument('--group', action='append', metavar='G:MASK')
     parser.add_argument('--write', action='append', metavar='CYCLE:ADDR:DATA')
     parser.add_argument('--held-output', default='')

@@ -478,6 +478,33 @@ def test_fill_head_age_saturates():
     assert result['aged'] == 0 and result['kind'] == [1, 1, 1, 1]
 
 
+def test_fill_held_head_age_cleared_by_input_flush():
+    avail = np.eye(4, dtype=int)
+    old_head = [_head(0b0010, slot=0), None, None, None]
+    new_head = [_head(0b0010, slot=65600), None, None, None]
+    for disabled in (False, True):
+        fill = model.Fill(4)
+        # Output 1 without credit keeps the head at the age limit, held there
+        result = _fill_run(fill, [0, 1, 2, 3], avail, old_head, credit=(64, 0, 64, 64),
+                           slot_count=65535, mc_age_threshold=0x20)
+        assert result['aged'] == 1 and fill.age_held[0]
+        result = _fill_run(fill, [0, 1, 2, 3], avail, old_head, credit=(64, 0, 64, 64),
+                           slot_count=65540, mc_age_threshold=0x20)
+        assert result['aged'] == 1 and fill.age_held[0]
+        if not disabled:
+            continue
+        # The flush of the disabled input takes the head and its held age
+        result = _fill_run(fill, [0, 1, 2, 3], avail, [None] * 4, slot_count=65541,
+                           in_en=0b1110, mc_age_threshold=0x20)
+        assert result['kind'][0] == model.GRANT_NONE and not fill.age_held[0]
+        # The first head after the enable is aged only at its own threshold
+        for slot_count, aged in ((65601, 0), (65631, 0), (65632, 1)):
+            result = _fill_run(fill, [0, 1, 2, 3], avail, new_head, credit=(64, 0, 64, 64),
+                               slot_count=slot_count, mc_age_threshold=0x20)
+            assert result['aged'] == aged, (slot_count, result['aged'])
+            assert not fill.age_held[0]
+
+
 def test_fill_round_grant_and_pointers():
     fill = model.Fill(4)
     fill.grant_pointer[1] = 2
