@@ -1330,7 +1330,9 @@ def make_packets(args, rng, ports):
             mcast = 0
             error_beat = 0xFF
             kind = rng.random()
-            if kind < args.mcast_rate and cycles >= args.mcast_start:
+            if kind < args.mcast_rate and cycles < args.mcast_start:
+                kind = 1.0
+            if kind < args.mcast_rate:
                 mcast = 1
                 dest = mcast_groups[int(rng.integers(0, len(mcast_groups)))]
                 if args.format_error_rate and rng.random() < args.format_error_rate \

@@ -1109,6 +1109,32 @@ def test_top_flow_sends_one_input_to_one_output():
         raise AssertionError(f'--flow {item} was taken')
 
 
+
+def test_top_multicast_start_and_mixed_lengths():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'diagonal', '--load', '0.8',
+                   '--slots', '300', '--seed', '5', '--lengths', 'mixed:64:9216',
+                   '--mcast-rate', '0.2', '--mcast-start', '400', '--mcast-groups', '0',
+                   '--group', '0:0xffff'])
+    when = {}
+    lengths = []
+    multicast = 0
+    for word in _words(folder, 'stim.hex'):
+        port, idle, length = (word >> 32) & 0xFF, (word >> 40) & 0xFF, word & 0xFFFF
+        start = when.get(port, 0) + idle
+        user = (word >> 16) & 0x1FF
+        if user >> 8:
+            multicast += 1
+            assert start >= 400, (port, start)
+        else:
+            assert user & 0x3F in (port, (port + 1) % 16), 'unicast off the diagonal'
+        when[port] = start + -(-length // 32)
+        lengths.append(length)
+    assert multicast > 0
+    assert min(lengths) >= 64 and max(lengths) <= 9216
+    assert lengths.count(64) > len(lengths) / 8 and any(length > 1518 for length in lengths)
+    counters = _counters(folder, 16)
+    assert all(c['RX_DROPS'] == (0, 0) for c in counters)
+
 if __name__ == '__main__':
     failures = 0
     for name, function in sorted(globals().items()):
