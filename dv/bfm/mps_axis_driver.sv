@@ -23,6 +23,8 @@ module mps_axis_driver
   // Settings and statistics
   // --------------------------------------------------------------------------
   int unsigned  gap_percent;
+  int unsigned  pause_permille;
+  int unsigned  pause_max;
   int unsigned  random_state;
   bit           junk_enable;
 
@@ -33,6 +35,7 @@ module mps_axis_driver
   longint       accepted_beats;
   longint       accepted_bytes;
   longint       stall_cycles;
+  longint       pauses;
   int unsigned  packets_done;
   bit           in_packet;
 
@@ -52,6 +55,8 @@ module mps_axis_driver
 
   initial begin
     gap_percent  = 0;
+    pause_permille = 0;
+    pause_max    = 1;
     random_state = random_seed(1, PORT);
     junk_enable  = 1'b1;
     cycle        = 0;
@@ -74,6 +79,12 @@ module mps_axis_driver
     junk_enable  = junk;
   endtask
 
+  // Long pauses inside a packet, so the open cell can reach its timeout
+  task automatic configure_pauses(input int unsigned permille, input int unsigned longest);
+    pause_permille = permille;
+    pause_max      = (longest == 0) ? 1 : longest;
+  endtask
+
   task automatic clear_statistics();
     first_beat_cycle = -1;
     last_beat_cycle  = -1;
@@ -81,6 +92,7 @@ module mps_axis_driver
     accepted_beats   = 0;
     accepted_bytes   = 0;
     stall_cycles     = 0;
+    pauses           = 0;
     packets_done     = 0;
     in_packet        = 1'b0;
   endtask
@@ -161,6 +173,10 @@ module mps_axis_driver
             beat++;
             if (gap_percent != 0 && (next_random() % 100) < gap_percent)
               wait_cycles = 1 + next_random() % 3;
+            if (pause_permille != 0 && (next_random() % 1000) < pause_permille) begin
+              wait_cycles += 1 + next_random() % pause_max;
+              pauses++;
+            end
           end
         end else begin
           stall_cycles++;

@@ -40,6 +40,8 @@ module mps_top_scoreboard
   bit          discard[NUM_PORTS][NUM_TIDS];
   bit          data_reported[NUM_PORTS][NUM_TIDS];
   int unsigned beat_index[NUM_PORTS][NUM_TIDS];
+  bit          started_valid[NUM_PORTS][NUM_TIDS];
+  int unsigned started_index[NUM_PORTS][NUM_TIDS];
 
   // Port disables: an output that counts its beats from stop_cycle and may
   // start a packet only within the first STOP_BEATS of them, an output or a
@@ -100,6 +102,7 @@ module mps_top_scoreboard
         discard[o][t]       = 1'b0;
         data_reported[o][t] = 1'b0;
         beat_index[o][t]    = 0;
+        started_valid[o][t] = 1'b0;
       end
       port_packets[o]       = 0;
       port_good_packets[o]  = 0;
@@ -174,6 +177,48 @@ module mps_top_scoreboard
     $display("scoreboard: %0d packets of input %0d from index %0d required again", promoted,
              source, first_index);
   endtask
+
+  // Every required packet of a source, or at an output, that has not ended
+  // yet may be cut from now on, the open ones included
+  task automatic demote(input int source, input int output_port);
+    int unsigned demoted;
+    demoted = 0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (output_port >= 0 && o != output_port) continue;
+      for (int t = 0; t < NUM_TIDS; t++) begin
+        if (source >= 0 && t % 64 != source) continue;
+        foreach (expected[o][t][k]) begin
+          if (!expected[o][t][k].cut) begin
+            expected[o][t][k].cut = 1'b1;
+            if (!expected[o][t][k].optional) begin
+              outstanding--;
+              packets_expected--;
+            end
+            demoted++;
+          end
+        end
+        if (in_packet[o][t] && !current[o][t].cut) begin
+          current[o][t].cut = 1'b1;
+          demoted++;
+        end
+      end
+    end
+    $display("scoreboard: %0d packets of %s may be cut from now on", demoted,
+             (source >= 0) ? $sformatf("input %0d", source) : $sformatf("output %0d", output_port));
+  endtask
+
+  // A multicast packet that has begun at another output but not yet at this
+  // one, so its head still holds this output in its residual or FIFO
+  function automatic bit multicast_split(input int unsigned port);
+    for (int t = 256; t < NUM_TIDS; t++) begin
+      if (expected[port][t].size() == 0) continue;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (o == port || !started_valid[o][t]) continue;
+        if (expected[port][t][0].index <= started_index[o][t]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // Beats taken from first_cycle on are counted against the cell in progress
   function automatic void stop_output(input int unsigned port, input longint first_cycle);
@@ -277,6 +322,8 @@ module mps_top_scoreboard
       end
       beat_index[o][t]    = 0;
       data_reported[o][t] = 1'b0;
+      started_valid[o][t] = 1'b1;
+      started_index[o][t] = current[o][t].index;
     end
 
     item  = current[o][t];

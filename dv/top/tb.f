@@ -4,4 +4,5 @@ dv/bfm/mps_axis_monitor.sv
 dv/bfm/mps_axis_ready_gen.sv
 dv/bfm/mps_apb_master.sv
 dv/top/mps_top_scoreboard.sv
+dv/top/mps_top_cover.sv
 dv/top/tb_top.sv

@@ -189,6 +189,17 @@ module tb_top
   bit          keep_held;
   longint      warmup_cycles;
   longint      measure_cycles;
+  int unsigned pause_permille;
+  int unsigned pause_max;
+  int unsigned long_stall_gap;
+  int unsigned long_stall_max;
+  bit          pauses_stop;
+  string       reset_case;
+  int          reset_input;
+  int          reset_output;
+  int          reset_source;
+  int          reset_dest;
+  bit          strict_cuts;
 
   // --------------------------------------------------------------------------
   // Vectors
@@ -231,6 +242,7 @@ module tb_top
   logic [63:0]  inputs_left_off;
   logic [63:0]  outputs_left_off;
   logic [NUM_PORTS-1:0] input_off;
+  logic [NUM_PORTS-1:0] outputs_off;
   longint       input_off_since[NUM_PORTS];
   longint       null_cells_added;
   int unsigned  waits_seen;
@@ -277,6 +289,7 @@ module tb_top
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     int unsigned fed_generation;
     int unsigned configured_generation;
+    logic        pause;
 
     mps_axis_driver #(
       .PORT(p)
@@ -314,7 +327,7 @@ module tb_top
       .PORT(p)
     ) u_ready (
       .clk   (clk),
-      .hold  (out_hold[p] || !rst_n),
+      .hold  (out_hold[p] || pause || !rst_n),
       .tready(m_axis_tready[p])
     );
 
@@ -343,12 +356,31 @@ module tb_top
       configured_generation = 0;
     end
 
+    // Long downstream stalls at random times, each long enough to fill the
+    // egress FIFO while cells arrive
+    initial begin
+      int unsigned state;
+      pause = 1'b0;
+      wait (config_generation != 0);
+      state = random_seed(seed, 3000 + p);
+      while (long_stall_gap != 0 && !pauses_stop) begin
+        state = random_step(state);
+        repeat (1 + state % (2 * long_stall_gap)) @(posedge clk);
+        if (pauses_stop) break;
+        state = random_step(state);
+        pause <= 1'b1;
+        repeat (long_stall_max / 2 + state % (long_stall_max / 2 + 1)) @(posedge clk);
+        pause <= 1'b0;
+      end
+    end
+
     always @(posedge clk) begin
       axis_packet_t item;
       bit           first;
       if (configured_generation != config_generation) begin
         configured_generation = config_generation;
         u_driver.configure(gap_percent, seed, 1'b1);
+        u_driver.configure_pauses(pause_permille, pause_max);
         u_ready.configure(ready_percent, stall_permille, stall_max, seed);
       end
       if (fed_generation != feed_generation) begin
@@ -405,6 +437,30 @@ module tb_top
     .tlast (m_axis_tlast),
     .tid   (m_axis_tid),
     .tuser (m_axis_tuser)
+  );
+
+  mps_top_cover #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tkeep (s_axis_tkeep),
+    .s_axis_tlast (s_axis_tlast),
+    .s_axis_tuser (s_axis_tuser),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tid   (m_axis_tid),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr),
+    .pwdata       (pwdata),
+    .pstrb        (pstrb),
+    .prdata       (prdata),
+    .pready       (pready)
   );
 
   // --------------------------------------------------------------------------
@@ -629,6 +685,9 @@ module tb_top
     end
     first_idle_zero = zero_first_idle;
     feed_generation++;
+
+    // Packets are whole until a disable of their input or output starts
+    if (strict_cuts) for (int p = 0; p < NUM_PORTS; p++) u_scoreboard.promote(p, 0, -1, '0);
     @(posedge clk);
     @(posedge clk);
   endtask
@@ -1003,10 +1062,11 @@ module tb_top
     int unsigned first;
     @(negedge clk);
     still_cut = '0;
-    foreach (disable_port[i]) if (disable_output[i]) still_cut[disable_port[i]] = 1'b1;
+    if (strict_cuts) still_cut = outputs_off;
+    else foreach (disable_port[i]) if (disable_output[i]) still_cut[disable_port[i]] = 1'b1;
     if (is_output) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (inputs_left_off[p]) continue;
+        if (inputs_left_off[p] || (strict_cuts && input_off[p])) continue;
         first = driver_packets[p] + (driver_in_packet[p] ? 1 : 0);
         u_scoreboard.promote(p, first, port, '0);
       end
@@ -1037,10 +1097,12 @@ module tb_top
     written = cycle;
     if (is_output) begin
       u_scoreboard.stop_output(port, written + 2);
+      outputs_off[port] = 1'b1;
     end else begin
       input_off_since[port] = written + 2;
       input_off[port]       = 1'b1;
     end
+    if (strict_cuts) u_scoreboard.demote(is_output ? -1 : port, is_output ? port : -1);
     $display("disable: %s at cycle %0d, %0d packets delivered", name, written,
              u_scoreboard.packets_delivered);
     read_port_bit(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, port, value);
@@ -1074,7 +1136,10 @@ module tb_top
       if (waited) waits_seen++;
       check(waited || cycle - written >= DONE_MIN_CYCLES,
             {name, ": active again before DONE could rise"});
-      if (value && is_output) u_scoreboard.reopen_output(port);
+      if (value && is_output) begin
+        u_scoreboard.reopen_output(port);
+        outputs_off[port] = 1'b0;
+      end
       if (value) require_from_now(is_output, port);
     end else begin
       // Sequence to DONE: no packet of the port is left open anywhere
@@ -1104,9 +1169,13 @@ module tb_top
       // Enable after DONE takes effect at once
       if (after == ENABLE_AFTER_DONE && seen >= 0) begin
         repeat (200) @(posedge clk);
-        u_scoreboard.reopen_output(port);
-        u_scoreboard.source_closed[port] = 1'b0;
-        input_off[port]                  = 1'b0;
+        if (is_output) begin
+          u_scoreboard.reopen_output(port);
+          outputs_off[port] = 1'b0;
+        end else begin
+          u_scoreboard.source_closed[port] = 1'b0;
+          input_off[port]                  = 1'b0;
+        end
         write_enable(is_output, port, 1'b1);
         read_port_bit(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, port, value);
         check(value, {name, ": ACTIVE reads 0 after an enable that followed DONE"});
@@ -1540,6 +1609,130 @@ module tb_top
                     error));
   endtask
 
+  // Planned start of the first multicast packet of any input, with the first
+  // idle time dropped as after a reset
+  function automatic longint first_multicast_start();
+    longint when[NUM_PORTS];
+    bit     first[NUM_PORTS];
+    longint earliest;
+    earliest = 64'h7FFF_FFFF_FFFF_FFFF;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      when[p]  = 0;
+      first[p] = 1'b1;
+    end
+    foreach (stim[i]) begin
+      if (!first[stim_port[i]]) when[stim_port[i]] += stim[i].idle;
+      first[stim_port[i]] = 1'b0;
+      if (stim[i].user[8] && when[stim_port[i]] < earliest) earliest = when[stim_port[i]];
+      when[stim_port[i]] += beat_count(stim[i].length);
+    end
+    return earliest;
+  endfunction
+
+  // Reset under traffic at a packet in flight, and in the reset cases also
+  // during a disable sequence, with a multicast head split over slots, or
+  // with a partial cell waiting for its timeout
+  task automatic reset_in_traffic();
+    bit          mid_packet;
+    bit          done_bit;
+    longint      released;
+    longint      mcast_start;
+    axis_packet_t item;
+
+    if (reset_case == "mcast") begin
+      mcast_start = first_multicast_start();
+      if (mcast_start < 400)
+        $fatal(1, "TEST FAILED the first multicast packet is planned at cycle %0d, before 400",
+               mcast_start);
+      out_hold[hold_port] = 1'b1;
+    end
+    start_traffic(INDEX_SHIFT, 1'b0);
+    repeat (reset_at) @(posedge clk);
+    mid_packet = 1'b0;
+    while (!mid_packet) begin
+      @(posedge clk);
+      if (cycle > 10 * reset_at + 100_000) $fatal(1, "TEST FAILED no packet in flight to reset");
+      for (int p = 0; p < NUM_PORTS; p++) mid_packet |= driver_in_packet[p];
+    end
+
+    case (reset_case)
+      "flush": begin
+        // One input and one output disabled, reset before either is DONE
+        write_enable(1'b0, reset_input, 1'b0);
+        input_off_since[reset_input] = cycle + 2;
+        input_off[reset_input]       = 1'b1;
+        u_scoreboard.demote(reset_input, -1);
+        write_enable(1'b1, reset_output, 1'b0);
+        u_scoreboard.stop_output(reset_output, cycle + 2);
+        u_scoreboard.demote(-1, reset_output);
+        read_port_bit(ADDR_INPUT_DONE_LO, reset_input, done_bit);
+        check(!done_bit, $sformatf("input %0d DONE before the reset, so no flush was cut",
+                                   reset_input));
+        read_port_bit(ADDR_OUTPUT_DONE_LO, reset_output, done_bit);
+        check(!done_bit, $sformatf("output %0d DONE before the reset, so no flush was cut",
+                                   reset_output));
+        $display("reset: input %0d and output %0d disabled, both sequences running", reset_input,
+                 reset_output);
+      end
+      "mcast": begin
+        while (!u_scoreboard.multicast_split(hold_port)) begin
+          @(posedge clk);
+          if (cycle > 10 * reset_at + 100_000)
+            $fatal(1, "TEST FAILED no multicast packet split at output %0d to reset", hold_port);
+        end
+        $display("reset: a multicast packet has begun at other outputs and waits for output %0d",
+                 hold_port);
+      end
+      "timeout": begin
+        // One short packet leaves a partial cell at its input, far from its timeout
+        item.length     = 100;
+        item.user       = 9'(reset_dest);
+        item.idle       = 0;
+        item.error_beat = NO_ERROR;
+        item.index      = INDEX_SHIFT + 200;
+        feed_items.delete();
+        feed_ports.delete();
+        feed_items.push_back(item);
+        feed_ports.push_back(reset_source);
+        first_idle_zero = 1'b0;
+        feed_generation++;
+        repeat (2) @(posedge clk);
+        while (driver_busy[reset_source]) begin
+          @(posedge clk);
+          if (cycle > 10 * reset_at + 100_000)
+            $fatal(1, "TEST FAILED the packet of input %0d was not taken", reset_source);
+        end
+        repeat (100) @(posedge clk);
+        check(driver_packets[reset_source] == 1,
+              $sformatf("input %0d did not send its packet", reset_source));
+        $display("reset: input %0d holds a partial cell of 100 bytes, PACK_TIMEOUT %0d",
+                 reset_source, pack_timeout);
+      end
+      default: ;
+    endcase
+
+    $display("reset: asserted at cycle %0d with %0d packets delivered, %0d outstanding", cycle,
+             u_scoreboard.packets_delivered, u_scoreboard.outstanding);
+    apply_reset(8);
+    u_scoreboard.clear();
+    out_hold            = '0;
+    input_off           = '0;
+    outputs_off         = '0;
+    input_enable_shadow  = build_mask();
+    output_enable_shadow = build_mask();
+    start_traffic(0, 1'b1);
+    release_reset();
+    released = cycle;
+
+    // The group table is lost with the reset, so it is written again before
+    // the first multicast packet can start
+    if (reset_case == "mcast") begin
+      foreach (setup_address[i]) reg_write(setup_address[i], setup_data[i]);
+      check(cycle - released < 300, $sformatf("group table written again only %0d cycles after reset",
+                                              cycle - released));
+    end
+  endtask
+
   longint      traffic_start;
   longint      window_cycles;
   longint      window_start;
@@ -1603,6 +1796,37 @@ module tb_top
     if (taken_old + taken_new != 0)
       $display("group write: %0d packets took the old fanout, %0d the new", taken_old, taken_new);
   endtask
+
+  // --------------------------------------------------------------------------
+  // Initial state
+  // --------------------------------------------------------------------------
+  // The simulator randomizes every variable at time zero, so before the first
+  // clock edge the flops behind the output ports must hold a mix of ones and
+  // zeros. All zeros or all ones means the run did not start from random
+  // state. The signature tells the seeds apart in the logs.
+  initial begin
+    int unsigned ones;
+    int unsigned total;
+    logic [31:0] signature;
+    #1;
+    ones      = 0;
+    total     = 0;
+    signature = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int w = 0; w < 8; w++) begin
+        signature = {signature[30:0], signature[31]} ^ m_axis_tdata[p][32*w+:32];
+        ones += $countones(m_axis_tdata[p][32*w+:32]);
+        total += 32;
+      end
+      signature = {signature[30:0], signature[31]} ^ m_axis_tkeep[p];
+      ones += $countones(m_axis_tkeep[p]);
+      total += 32;
+    end
+    $display("initial state: %0d of %0d output data bits set before the first edge, signature %h",
+             ones, total, signature);
+    check(!$isunknown(m_axis_tdata) && ones != 0 && ones != total,
+          "output data bits are all equal before the first edge, so the state was not randomized");
+  end
 
   // --------------------------------------------------------------------------
   // Watchdog
@@ -1823,6 +2047,41 @@ module tb_top
     if ((timeout_source >= 0) != (timeout_dest >= 0) || timeout_source >= NUM_PORTS ||
         timeout_dest >= NUM_PORTS || (timeout_source >= 0 && pack_timeout == 0))
       $fatal(1, "TEST FAILED the timeout case needs +timeout_source, +timeout_dest and +pack_timeout");
+    pause_permille   = 0;
+    pause_max        = 1;
+    long_stall_gap   = 0;
+    long_stall_max   = 2;
+    pauses_stop      = 1'b0;
+    reset_case       = "plain";
+    reset_input      = -1;
+    reset_output     = -1;
+    reset_source     = -1;
+    reset_dest       = -1;
+    outputs_off      = '0;
+    void'($value$plusargs("pause_permille=%d", pause_permille));
+    void'($value$plusargs("pause_max=%d", pause_max));
+    void'($value$plusargs("long_stall_gap=%d", long_stall_gap));
+    void'($value$plusargs("long_stall_max=%d", long_stall_max));
+    void'($value$plusargs("reset_case=%s", reset_case));
+    void'($value$plusargs("reset_input=%d", reset_input));
+    void'($value$plusargs("reset_output=%d", reset_output));
+    void'($value$plusargs("reset_source=%d", reset_source));
+    void'($value$plusargs("reset_dest=%d", reset_dest));
+    strict_cuts      = $test$plusargs("strict_cuts");
+    if (long_stall_max < 2) long_stall_max = 2;
+    if (reset_case != "plain" && reset_case != "flush" && reset_case != "mcast" &&
+        reset_case != "timeout")
+      $fatal(1, "TEST FAILED unknown +reset_case=%s", reset_case);
+    if (reset_case != "plain" && reset_at == 0)
+      $fatal(1, "TEST FAILED +reset_case needs +reset_at");
+    if (reset_case == "flush" && (reset_input < 0 || reset_input >= NUM_PORTS ||
+                                  reset_output < 0 || reset_output >= NUM_PORTS))
+      $fatal(1, "TEST FAILED the flush reset needs +reset_input and +reset_output");
+    if (reset_case == "mcast" && (hold_port < 0 || hold_cycles != 0))
+      $fatal(1, "TEST FAILED the multicast reset needs +hold_port and no +hold_cycles");
+    if (reset_case == "timeout" && (reset_source < 0 || reset_source >= NUM_PORTS ||
+                                    reset_dest < 0 || reset_dest >= NUM_PORTS || pack_timeout < 1000))
+      $fatal(1, "TEST FAILED the timeout reset needs +reset_source, +reset_dest and +pack_timeout of 1000 or more");
     warmup_cycles    = 0;
     measure_cycles   = 0;
     void'($value$plusargs("warmup=%d", warmup_cycles));
@@ -1835,6 +2094,12 @@ module tb_top
              test_name, vec_dir, seed, ready_percent, gap_percent, hold_cycles, reset_at);
 
     load_vectors();
+    if (reset_case == "timeout") begin
+      foreach (stim_port[i]) begin
+        if (stim_port[i] == reset_source)
+          $fatal(1, "TEST FAILED input %0d of the timeout reset also sends vectors", reset_source);
+      end
+    end
     config_generation++;
 
     // Output held low for the backpressure run: the busiest output unless named
@@ -1860,28 +2125,12 @@ module tb_top
     if (test_name == "regs") register_test();
     foreach (setup_address[i]) reg_write(setup_address[i], setup_data[i]);
     if (pack_timeout != 0) reg_write(ADDR_PACK_TIMEOUT, pack_timeout);
-    if (reset_at != 0 && setup_address.size() != 0)
+    if (reset_at != 0 && setup_address.size() != 0 && reset_case != "mcast")
       $fatal(1, "TEST FAILED the reset run takes vectors without register writes");
 
     // Traffic cut by a reset, then the whole set again
     if (reset_at != 0) begin
-      start_traffic(INDEX_SHIFT, 1'b0);
-      repeat (reset_at) @(posedge clk);
-      begin
-        bit mid_packet;
-        mid_packet = 1'b0;
-        while (!mid_packet) begin
-          @(posedge clk);
-          if (cycle > 10 * reset_at + 100_000) $fatal(1, "TEST FAILED no packet in flight to reset");
-          for (int p = 0; p < NUM_PORTS; p++) mid_packet |= driver_in_packet[p];
-        end
-      end
-      $display("reset: asserted at cycle %0d with %0d packets delivered, %0d outstanding", cycle,
-               u_scoreboard.packets_delivered, u_scoreboard.outstanding);
-      apply_reset(8);
-      u_scoreboard.clear();
-      start_traffic(0, 1'b1);
-      release_reset();
+      reset_in_traffic();
     end else begin
       start_traffic(0, 1'b0);
     end
@@ -1930,6 +2179,7 @@ module tb_top
     while (sequences_done != disable_at.size()) @(posedge clk);
     if (timeout_source >= 0) while (timeout_latency < 0) @(posedge clk);
     wait_done(idle_timeout);
+    pauses_stop = 1'b1;
     repeat (drain_cycles) @(posedge clk);
     $display("traffic: %0d of %0d packets delivered at cycle %0d", u_scoreboard.packets_delivered,
              u_scoreboard.packets_expected, cycle);
