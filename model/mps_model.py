@@ -1329,6 +1329,8 @@ def make_packets(args, rng, ports):
             cls = int(rng.integers(0, NUM_CLASSES)) if args.classes == 'all' else int(args.classes)
             mcast = 0
             error_beat = 0xFF
+            # The error beat field holds beats 0 to 254, 0xFF meaning none
+            error_beats = min(beats, 0xFF)
             kind = rng.random()
             if kind < args.mcast_rate and cycles < args.mcast_start:
                 kind = 1.0
@@ -1337,12 +1339,12 @@ def make_packets(args, rng, ports):
                 dest = mcast_groups[int(rng.integers(0, len(mcast_groups)))]
                 if args.format_error_rate and rng.random() < args.format_error_rate \
                         and groups.get(dest, 0) & ((1 << ports) - 1):
-                    error_beat = int(rng.integers(0, beats))
+                    error_beat = int(rng.integers(0, error_beats))
             elif kind < args.mcast_rate + args.dest_error_rate:
                 dest = int(rng.integers(ports, 64)) if ports < 64 else dest
             elif kind < args.mcast_rate + args.dest_error_rate + args.format_error_rate:
                 if dest not in disabled:
-                    error_beat = int(rng.integers(0, beats))
+                    error_beat = int(rng.integers(0, error_beats))
             if not mcast and dest in held:
                 raise SystemExit(f'unicast packet to held output {dest}')
             debt += size / bytes_per_cycle - beats
