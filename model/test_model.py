@@ -1135,6 +1135,16 @@ def test_top_multicast_start_and_mixed_lengths():
     counters = _counters(folder, 16)
     assert all(c['RX_DROPS'] == (0, 0) for c in counters)
 
+
+def test_top_format_error_beat_fits_its_field():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.9',
+                   '--slots', '600', '--seed', '6', '--lengths', 'fixed:9216',
+                   '--format-error-rate', '0.5'])
+    beats = [(word >> 48) & 0xFF for word in _words(folder, 'stim.hex')]
+    assert all(word >> 56 == 0 for word in _words(folder, 'stim.hex'))
+    errors = [beat for beat in beats if beat != 0xFF]
+    assert errors and max(errors) < 0xFF and max(errors) > 200
+
 if __name__ == '__main__':
     failures = 0
     for name, function in sorted(globals().items()):
