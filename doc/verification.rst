@@ -37,7 +37,8 @@ Option                   Default           Meaning
 ``--out``                vec               Output folder
 ``--mode``               both              sched, top, both (``sched/`` and ``top/``) or quality (section 4.1)
 ``--searchers``          build             S, number of searchers (0 to 8)
-``--lengths``            uniform:64:9216   Packet lengths: fixed:L, uniform:A:B or imix (7:4:1 of 64, 594, 1518)
+``--lengths``            uniform:64:9216   Packet lengths: fixed:L, uniform:A:B, imix (7:4:1 of 64, 594,
+                                           1518) or mixed:A:B (imix or uniform:A:B, one half each)
 ``--classes``            all               Class of every cell or packet, or all for a uniform draw
 ``--hot``                0                 Output of incast traffic
 ``--cells``              build             Cells per input before the buffer manager refuses a cell
@@ -272,7 +273,13 @@ Option                   Default           Meaning
                                            one half, otherwise to a uniform output
 ``--flow``               none              INPUT:OUTPUT, every unicast packet of the input goes to
                                            the output, whatever the traffic pattern
+``--mcast-start``        0                 Cycles of an input's planned schedule before its first
+                                           multicast packet may start
 ======================== ================= ==========================================================
+
+Several ``--disable`` options, of one port or of many, make one run. The
+model marks the copies of every port named in any of them as cut, and the
+testbench narrows that in the random runs (top-level test plan, section 4.5).
 
 1.4 Self-test
 -------------
@@ -289,7 +296,8 @@ disabled outputs empty a residual (and none for a disabled input), an output
 that stays dropped once enabled again, an aged head that takes two reserved
 outputs from the matching ahead of a younger head first in the order of m(j),
 an aged head whose outputs all lack credit and so reserves nothing, a held age
-of 65,535, round grants with the moves of g(j) and a(i) and a grant that is not
+of 65,535, a held age cleared by the flush of its disabled input so that the
+first head after the enable is aged only at its own age, round grants with the moves of g(j) and a(i) and a grant that is not
 accepted, and a fanout split over two slots with free. For the multicast heads
 it checks the class order after the last head, the next head, and a group
 write between the cells of a packet. A 16-port multicast run must deliver
@@ -568,6 +576,13 @@ mcdis16_s33        16    Inputs 0 to 3 send multicast packets of up to 4 cells u
                          full
 disable4_s34       4     Input and output disables one at a time, together, and of every
                          input and every output, with multicast
+mcage4_s36         4     Input 0 sends single-cell multicast packets to output 1, which is
+                         stalled in slots 10 to 66,149 with MC_AGE_THRESHOLD at 65,535, so
+                         its head is held at the age limit from slot 65,583. Input 0 is
+                         disabled in slot 66,000 and enabled in slot 66,020, and
+                         MC_AGE_THRESHOLD is set to 256 in slot 66,100. The first head after
+                         the enable (slot 66,039) must not be aged until slot 66,294, when
+                         it reserves output 1 from the matching
 ================== ===== ======================================================================
 
 Every run checks the searcher candidates. A searcher wins in every run except
