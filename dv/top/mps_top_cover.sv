@@ -200,7 +200,10 @@ module mps_top_cover #(
     clear_state();
   end
 
-  logic rst_q;
+  // The event flags and rst_q start from random values, so nothing counts
+  // before the first edge has computed them
+  logic rst_q   = 1'b0;
+  bit   started = 1'b0;
 
   always @(posedge clk) begin
     logic [8:0]  user;
@@ -457,36 +460,35 @@ module mps_top_cover #(
         out_in_packet[o] = out_open_count[o] != 0;
       end
     end
+    started = 1'b1;
   end
-
-  initial rst_q = 1'b0;
 
   // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
-  cov_input_disable_in_flight:  cover property (@(posedge clk) input_disable_in_packet);
-  cov_output_disable_in_flight: cover property (@(posedge clk) output_disable_in_packet);
-  cov_input_disable_done:       cover property (@(posedge clk) input_done_seen);
-  cov_output_disable_done:      cover property (@(posedge clk) output_done_seen);
-  cov_incast_backpressure:      cover property (@(posedge clk) ev_incast);
-  cov_mcast_all_diagonal:       cover property (@(posedge clk) ev_mcast_diagonal);
-  cov_output_long_hold:         cover property (@(posedge clk) ev_long_hold);
-  cov_reset_mid_packet:         cover property (@(posedge clk) ev_reset_in_packet);
-  cov_reset_output_mid_packet:  cover property (@(posedge clk) ev_reset_out_packet);
-  cov_reset_during_disable:     cover property (@(posedge clk) ev_reset_disable);
-  cov_reset_partial_cell:       cover property (@(posedge clk) ev_reset_partial_cell);
-  cov_reset_mcast_split:        cover property (@(posedge clk) ev_reset_mcast_split);
-  cov_packet_spans_cells:       cover property (@(posedge clk) ev_spans_cells);
-  cov_cell_two_ends:            cover property (@(posedge clk) ev_two_ends);
-  cov_cell_four_ends:           cover property (@(posedge clk) ev_four_ends);
-  cov_timeout_mid_packet:       cover property (@(posedge clk) ev_timeout_mid_packet);
-  cov_timeout_idle:             cover property (@(posedge clk) ev_timeout_idle);
-  cov_error_dest:               cover property (@(posedge clk) ev_error_dest);
-  cov_error_group:              cover property (@(posedge clk) ev_error_group);
-  cov_error_disabled_output:    cover property (@(posedge clk) ev_error_disabled_output);
-  cov_error_disabled_input:     cover property (@(posedge clk) ev_error_disabled_input);
-  cov_error_format_first:       cover property (@(posedge clk) ev_error_format_first);
-  cov_error_format_later:       cover property (@(posedge clk) ev_error_format_later);
+  cov_input_disable_in_flight:  cover property (@(posedge clk) started && input_disable_in_packet);
+  cov_output_disable_in_flight: cover property (@(posedge clk) started && output_disable_in_packet);
+  cov_input_disable_done:       cover property (@(posedge clk) started && input_done_seen);
+  cov_output_disable_done:      cover property (@(posedge clk) started && output_done_seen);
+  cov_incast_backpressure:      cover property (@(posedge clk) started && ev_incast);
+  cov_mcast_all_diagonal:       cover property (@(posedge clk) started && ev_mcast_diagonal);
+  cov_output_long_hold:         cover property (@(posedge clk) started && ev_long_hold);
+  cov_reset_mid_packet:         cover property (@(posedge clk) started && ev_reset_in_packet);
+  cov_reset_output_mid_packet:  cover property (@(posedge clk) started && ev_reset_out_packet);
+  cov_reset_during_disable:     cover property (@(posedge clk) started && ev_reset_disable);
+  cov_reset_partial_cell:       cover property (@(posedge clk) started && ev_reset_partial_cell);
+  cov_reset_mcast_split:        cover property (@(posedge clk) started && ev_reset_mcast_split);
+  cov_packet_spans_cells:       cover property (@(posedge clk) started && ev_spans_cells);
+  cov_cell_two_ends:            cover property (@(posedge clk) started && ev_two_ends);
+  cov_cell_four_ends:           cover property (@(posedge clk) started && ev_four_ends);
+  cov_timeout_mid_packet:       cover property (@(posedge clk) started && ev_timeout_mid_packet);
+  cov_timeout_idle:             cover property (@(posedge clk) started && ev_timeout_idle);
+  cov_error_dest:               cover property (@(posedge clk) started && ev_error_dest);
+  cov_error_group:              cover property (@(posedge clk) started && ev_error_group);
+  cov_error_disabled_output:    cover property (@(posedge clk) started && ev_error_disabled_output);
+  cov_error_disabled_input:     cover property (@(posedge clk) started && ev_error_disabled_input);
+  cov_error_format_first:       cover property (@(posedge clk) started && ev_error_format_first);
+  cov_error_format_later:       cover property (@(posedge clk) started && ev_error_format_later);
 
   // --------------------------------------------------------------------------
   // Hits, printed at the end of the run
@@ -494,29 +496,31 @@ module mps_top_cover #(
   int unsigned hits[23];
 
   always @(negedge clk) begin
-    hits[0]  += input_disable_in_packet;
-    hits[1]  += output_disable_in_packet;
-    hits[2]  += input_done_seen;
-    hits[3]  += output_done_seen;
-    hits[4]  += ev_incast;
-    hits[5]  += ev_mcast_diagonal;
-    hits[6]  += ev_long_hold;
-    hits[7]  += ev_reset_in_packet;
-    hits[8]  += ev_reset_out_packet;
-    hits[9]  += ev_reset_disable;
-    hits[10] += ev_reset_partial_cell;
-    hits[11] += ev_reset_mcast_split;
-    hits[12] += ev_spans_cells;
-    hits[13] += ev_two_ends;
-    hits[14] += ev_four_ends;
-    hits[15] += ev_timeout_mid_packet;
-    hits[16] += ev_timeout_idle;
-    hits[17] += ev_error_dest;
-    hits[18] += ev_error_group;
-    hits[19] += ev_error_disabled_output;
-    hits[20] += ev_error_disabled_input;
-    hits[21] += ev_error_format_first;
-    hits[22] += ev_error_format_later;
+    if (started) begin
+      hits[0]  += input_disable_in_packet;
+      hits[1]  += output_disable_in_packet;
+      hits[2]  += input_done_seen;
+      hits[3]  += output_done_seen;
+      hits[4]  += ev_incast;
+      hits[5]  += ev_mcast_diagonal;
+      hits[6]  += ev_long_hold;
+      hits[7]  += ev_reset_in_packet;
+      hits[8]  += ev_reset_out_packet;
+      hits[9]  += ev_reset_disable;
+      hits[10] += ev_reset_partial_cell;
+      hits[11] += ev_reset_mcast_split;
+      hits[12] += ev_spans_cells;
+      hits[13] += ev_two_ends;
+      hits[14] += ev_four_ends;
+      hits[15] += ev_timeout_mid_packet;
+      hits[16] += ev_timeout_idle;
+      hits[17] += ev_error_dest;
+      hits[18] += ev_error_group;
+      hits[19] += ev_error_disabled_output;
+      hits[20] += ev_error_disabled_input;
+      hits[21] += ev_error_format_first;
+      hits[22] += ev_error_format_later;
+    end
   end
 
   initial foreach (hits[i]) hits[i] = 0;
