@@ -590,6 +590,11 @@ single16_s4, where the round grants the cells before any snapshot weighs them
 and every computation ties on zero corrected sums. The runs age4_s16 and age4_s17
 hold output 1 stalled for 65,650 slots in age mode, so the 16-bit slot counter
 wraps while the edge's age stays at 65,535.
+In mcage4_s36 the model gives the head after the enable its multicast grant in
+slot 66,295. With the held age kept across the flush, which the model gives
+when its clear is removed, the grant comes in slot 66,151, so the run tells
+the two rules apart. The run passes on the design of this release, in 66,400
+slots and 26 s.
 The following table gives the fill events of the multicast runs, counted by
 the model over the run, with reserved outputs summed over the computations.
 
