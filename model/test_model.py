@@ -478,6 +478,33 @@ def test_fill_head_age_saturates():
     assert result['aged'] == 0 and result['kind'] == [1, 1, 1, 1]
 
 
+def test_fill_held_head_age_cleared_by_input_flush():
+    avail = np.eye(4, dtype=int)
+    old_head = [_head(0b0010, slot=0), None, None, None]
+    new_head = [_head(0b0010, slot=65600), None, None, None]
+    for disabled in (False, True):
+        fill = model.Fill(4)
+        # Output 1 without credit keeps the head at the age limit, held there
+        result = _fill_run(fill, [0, 1, 2, 3], avail, old_head, credit=(64, 0, 64, 64),
+                           slot_count=65535, mc_age_threshold=0x20)
+        assert result['aged'] == 1 and fill.age_held[0]
+        result = _fill_run(fill, [0, 1, 2, 3], avail, old_head, credit=(64, 0, 64, 64),
+                           slot_count=65540, mc_age_threshold=0x20)
+        assert result['aged'] == 1 and fill.age_held[0]
+        if not disabled:
+            continue
+        # The flush of the disabled input takes the head and its held age
+        result = _fill_run(fill, [0, 1, 2, 3], avail, [None] * 4, slot_count=65541,
+                           in_en=0b1110, mc_age_threshold=0x20)
+        assert result['kind'][0] == model.GRANT_NONE and not fill.age_held[0]
+        # The first head after the enable is aged only at its own threshold
+        for slot_count, aged in ((65601, 0), (65631, 0), (65632, 1)):
+            result = _fill_run(fill, [0, 1, 2, 3], avail, new_head, credit=(64, 0, 64, 64),
+                               slot_count=slot_count, mc_age_threshold=0x20)
+            assert result['aged'] == aged, (slot_count, result['aged'])
+            assert not fill.age_held[0]
+
+
 def test_fill_round_grant_and_pointers():
     fill = model.Fill(4)
     fill.grant_pointer[1] = 2
@@ -1081,6 +1108,42 @@ def test_top_flow_sends_one_input_to_one_output():
             continue
         raise AssertionError(f'--flow {item} was taken')
 
+
+
+def test_top_multicast_start_and_mixed_lengths():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'diagonal', '--load', '0.8',
+                   '--slots', '300', '--seed', '5', '--lengths', 'mixed:64:9216',
+                   '--mcast-rate', '0.2', '--mcast-start', '400', '--mcast-groups', '0',
+                   '--group', '0:0xffff'])
+    when = {}
+    lengths = []
+    multicast = 0
+    for word in _words(folder, 'stim.hex'):
+        port, idle, length = (word >> 32) & 0xFF, (word >> 40) & 0xFF, word & 0xFFFF
+        start = when.get(port, 0) + idle
+        user = (word >> 16) & 0x1FF
+        if user >> 8:
+            multicast += 1
+            assert start >= 400, (port, start)
+        else:
+            assert user & 0x3F in (port, (port + 1) % 16), 'unicast off the diagonal'
+        when[port] = start + -(-length // 32)
+        lengths.append(length)
+    assert multicast > 0
+    assert min(lengths) >= 64 and max(lengths) <= 9216
+    assert lengths.count(64) > len(lengths) / 8 and any(length > 1518 for length in lengths)
+    counters = _counters(folder, 16)
+    assert all(c['RX_DROPS'] == (0, 0) for c in counters)
+
+
+def test_top_format_error_beat_fits_its_field():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.9',
+                   '--slots', '600', '--seed', '6', '--lengths', 'fixed:9216',
+                   '--format-error-rate', '0.5'])
+    beats = [(word >> 48) & 0xFF for word in _words(folder, 'stim.hex')]
+    assert all(word >> 56 == 0 for word in _words(folder, 'stim.hex'))
+    errors = [beat for beat in beats if beat != 0xFF]
+    assert errors and max(errors) < 0xFF and max(errors) > 200
 
 if __name__ == '__main__':
     failures = 0
