@@ -31,3 +31,9 @@ synth_run = gatesyn tools/synth.tcl threads $(SYNTH_THREADS) \
 # and is not used.
 synth_figures = grep -E '^synth.tcl:|^Note: \[FLOW-04[0246]\]' $(1)
 synth_met     = grep -q 'FLOW-040.* is met' $(1)
+
+# Gate-level runs in the second simulator: the kit's RVT cell models with
+# their specify blocks off, so every register and macro starts unknown
+GLS_CELL_DIR    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_MODELS = $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_SIM_RUN     = poppy sim --timescale 1ns/1ps -nospecify --threads 2 --build-threads 2
