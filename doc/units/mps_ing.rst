@@ -219,6 +219,11 @@ disable.
 3. Storage
 ==========
 
+The unit registers the slot phase from the broadcast and advances it by one
+cycle, so its copy equals the broadcast in every cycle after the shared reset.
+The read enables and the row address of both RAMs are decoded one cycle ahead
+into flops of their own, so no path from the slot timer reaches a RAM pin.
+
 Payload byte p of a cell lies in row (p + 16) div 32, in lane (p + 16) mod 32.
 The open cell holds payload bytes 0 to 15 and the row being filled in flops.
 Every other row goes to the row RAM, one ``mps_ram_1r1w`` of 64 words by 256

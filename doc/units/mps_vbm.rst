@@ -245,6 +245,15 @@ each phase. A cell is counted in the slot in which its step is taken, and an
 access is made only when its step has work. No RAM has more than one access
 in a cycle, so none has more than eight in a slot.
 
+The unit registers the slot phase and the slot counter from the broadcast and
+advances both by one cycle, so its copies equal the broadcast in every cycle
+after the shared reset. Every phase decode below and the stamp of each cell
+come from these copies, which keeps the slot timer's fan-out out of the paths
+to the RAM pins. The copies carry the keep attribute, because synthesis would
+otherwise join them with the timer's registers. The enables and addresses of
+the two cell banks are decoded one cycle ahead, from the next phase and the
+next stream state, into flops that drive the macro pins directly.
+
 3.1 Head, tail and link RAMs
 ----------------------------
 
@@ -485,6 +494,7 @@ a_flush_*       Flush events only in phase 6, for an edge of an inactive port,
                 and with the four queues of the edge empty
 a_splice_*      A splice takes a nonempty queue with its whole length
 a_lane_*        Every lane cell has exactly eight beats, sop on the first
+a_*_copy        The local phase and stamp equal the slot broadcast
 =============== =====================================================================
 
 6.2 Proof

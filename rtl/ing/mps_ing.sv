@@ -571,6 +571,42 @@ module mps_ing
   assign stat.drop_group    = stat_drop_group_q;
 
   // --------------------------------------------------------------------------
+  // Slot phase
+  // --------------------------------------------------------------------------
+  // The broadcast phase is registered here and advanced by one cycle, so
+  // phase_q equals slot.phase in every cycle once both have restarted with the
+  // shared reset. The RAM read controls are decoded from the next phase into
+  // flops of their own, so no path from the slot timer reaches a RAM pin.
+  // The flops are kept, or synthesis would join them with the timer's.
+  localparam logic [PHASE_W-1:0] PHASE_RESET = '0;
+
+  logic [PHASE_W-1:0] phase_next;
+  (* keep *)
+  logic [PHASE_W-1:0] phase_q;
+  (* keep *)
+  logic               head_read_q;
+  (* keep *)
+  logic               row_read_q;
+  (* keep *)
+  logic [  ROW_W-1:0] read_row_q;
+
+  assign phase_next = slot.phase + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q     <= PHASE_RESET;
+      head_read_q <= (PHASE_RESET == PHASE_OFFER);
+      row_read_q  <= (PHASE_RESET != PHASE_OFFER);
+      read_row_q  <= ROW_W'(PHASE_RESET + 3'd2);
+    end else begin
+      phase_q     <= phase_next;
+      head_read_q <= (phase_next == PHASE_OFFER);
+      row_read_q  <= (phase_next != PHASE_OFFER);
+      read_row_q  <= ROW_W'(phase_next + 3'd2);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Cell FIFO
   // --------------------------------------------------------------------------
   // An entry stays in use after its handshake until beat 7 has been read in
@@ -596,8 +632,8 @@ module mps_ing
   cell_header_t                    read_header;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign transfer      = cell_out.valid && cell_out.ready && (slot.phase == PHASE_CELL_START);
-  assign release_entry = sent_q && (slot.phase == PHASE_FREE);
+  assign transfer      = cell_out.valid && cell_out.ready && (phase_q == PHASE_CELL_START);
+  assign release_entry = sent_q && (phase_q == PHASE_FREE);
   assign used_next     = used_count_q + ENTRY_COUNT_W'(close_now) - ENTRY_COUNT_W'(release_entry);
 
   // Beat 0 of the closing cell, from the flops of the open cell
@@ -623,13 +659,13 @@ module mps_ing
     .wen  (close_now),
     .waddr(tail_q[FIFO_PTR_W-1:0]),
     .wdata(close_word),
-    .ren  (slot.phase == PHASE_OFFER),
+    .ren  (head_read_q),
     .raddr(read_entry_q[FIFO_PTR_W-1:0]),
     .rdata(head_word)
   );
 
   // Row r is read in phase r + 6
-  assign read_row = ROW_W'(slot.phase + 3'd2);
+  assign read_row = read_row_q;
 
   mps_ram_1r1w #(
     .WIDTH(BEAT_W),
@@ -639,7 +675,7 @@ module mps_ing
     .wen  (row_wen),
     .waddr(row_waddr),
     .wdata(row_wdata),
-    .ren  (slot.phase != PHASE_OFFER),
+    .ren  (row_read_q),
     .raddr({read_entry_q, read_row}),
     .rdata(row_word)
   );
@@ -673,13 +709,13 @@ module mps_ing
       end else if (release_entry) begin
         sent_q <= 1'b0;
       end
-      if (slot.phase == PHASE_LATCH) begin
+      if (phase_q == PHASE_LATCH) begin
         read_entry_q <= head_q;
       end
-      if (slot.phase == PHASE_OFFER) begin
+      if (phase_q == PHASE_OFFER) begin
         offer_q <= closed_count_q != '0;
       end
-      valid_q <= (slot.phase == PHASE_VALID) && offer_q;
+      valid_q <= (phase_q == PHASE_VALID) && offer_q;
 
       if (inactive) begin
         head_q         <= tail_q;
@@ -693,7 +729,7 @@ module mps_ing
       // handed over before the disable are all gone
       if (transfer) begin
         streaming_q <= 1'b1;
-      end else if (slot.phase == PHASE_VALID) begin
+      end else if (phase_q == PHASE_VALID) begin
         streaming_q <= 1'b0;
       end
       quiet_q <= inactive && !open_busy && (closed_count_q == '0) && !streaming_q;
@@ -703,10 +739,10 @@ module mps_ing
   // Beat b is read in phase b + 6 and registered for phase b. Rows past the
   // byte count of the cell were not written for it and are sent as zeros.
   assign read_header    = cell_header_t'(head_word[HEADER_W-1:0]);
-  assign read_row_start = {ROW_W'(slot.phase + 3'd1), LANE_W'(0)} - POS_W'(HEADER_BYTES);
+  assign read_row_start = {ROW_W'(phase_q + 3'd1), LANE_W'(0)} - POS_W'(HEADER_BYTES);
 
   always_ff @(posedge clk) begin
-    if (slot.phase == PHASE_VALID) begin
+    if (phase_q == PHASE_VALID) begin
       data_q       <= head_word;
       read_count_q <= read_header.byte_count;
     end else if (read_row_start < POS_W'(read_count_q)) begin

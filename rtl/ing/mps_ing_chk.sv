@@ -11,6 +11,7 @@ module mps_ing_chk
   input logic                  clk,
   input logic                  rst_n,
   input logic [   PHASE_W-1:0] phase,
+  input logic [   PHASE_W-1:0] local_phase,
   input logic [ TIMEOUT_W-1:0] pack_timeout,
   input logic [    PORT_W-1:0] port_id,
   input logic                  s_axis_tvalid,
@@ -124,6 +125,9 @@ module mps_ing_chk
 
   a_valid_phase :
   assert property (@(posedge clk) disable iff (!rst_n) cell_valid |-> phase == PHASE_CELL_START);
+
+  a_phase_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) local_phase == phase);
 
   // --------------------------------------------------------------------------
   // Header of every cell leaving
@@ -242,6 +246,7 @@ bind mps_ing mps_ing_chk #(
   .clk           (clk),
   .rst_n         (rst_n),
   .phase         (slot.phase),
+  .local_phase   (phase_q),
   .pack_timeout  (cfg.pack_timeout),
   .port_id       (port_id),
   .s_axis_tvalid (s_axis_tvalid),

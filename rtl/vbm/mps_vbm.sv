@@ -98,11 +98,28 @@ module mps_vbm
     return choice;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Slot phase and count
+  // --------------------------------------------------------------------------
+  // The broadcast is registered here and advanced by one cycle, so the copies
+  // equal slot.phase and slot.slot in every cycle once both have restarted
+  // with the shared reset. No path from the slot timer then reaches a macro
+  // pin of this unit. The copies are kept, or synthesis would join them with
+  // the timer's own registers.
+  (* keep *)
   logic [PHASE_W-1:0] phase;
+  (* keep *)
   logic [TS_W-1:0]    stamp;
 
-  assign phase = slot.phase;
-  assign stamp = slot.slot;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= '0;
+      stamp <= '0;
+    end else begin
+      phase <= slot.phase + 1'b1;
+      stamp <= slot.slot + TS_W'(slot.phase == PHASE_W'(SLOT_CYCLES - 1));
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Cell handshake

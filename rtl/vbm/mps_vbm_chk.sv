@@ -17,6 +17,9 @@ module mps_vbm_chk
   input logic               clk,
   input logic               rst_n,
   input logic [PHASE_W-1:0] phase,
+  input logic [   TS_W-1:0] stamp,
+  input logic [PHASE_W-1:0] slot_phase,
+  input logic [   TS_W-1:0] slot_count,
   input logic [ PORT_W-1:0] port_id,
 
   input logic                        cell_valid,
@@ -496,6 +499,12 @@ module mps_vbm_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                                   (beats != '0) && (beats < 4'd8) |-> lane_valid && !lane_sop);
 
+  // Local copies of the slot timer
+  a_phase_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) phase == slot_phase);
+  a_stamp_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp == slot_count);
+
 endmodule
 
 bind mps_vbm mps_vbm_chk #(
@@ -505,6 +514,9 @@ bind mps_vbm mps_vbm_chk #(
   .clk(clk),
   .rst_n(rst_n),
   .phase(phase),
+  .stamp(stamp),
+  .slot_phase(slot.phase),
+  .slot_count(slot.slot),
   .port_id(port_id),
   .cell_valid(cell_in.valid),
   .cell_ready(cell_in.ready),

@@ -39,19 +39,13 @@ module mps_vbm_store
   localparam logic [PHASE_W-1:0] PHASE_READ_LOAD = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_LANE_LOAD = 3'd7;
 
-  logic                  write_active;
-  logic [    CELL_W-1:0] write_cell_q;
-  logic [    BEAT_W-1:0] write_beat;
-  logic                  read_active;
-  logic                  read_null_q;
-  logic [    CELL_W-1:0] read_cell_q;
-  logic                  lane_null;
-
-  logic [BEAT_IDX_W-1:0] write_index;
-  logic [BEAT_IDX_W-1:0] read_index;
-  logic                  write_even;
-  logic                  read_even;
-  logic                  read_enable;
+  logic              write_active;
+  logic [CELL_W-1:0] write_cell_q;
+  logic [BEAT_W-1:0] write_beat;
+  logic              read_active;
+  logic              read_null_q;
+  logic [CELL_W-1:0] read_cell_q;
+  logic              lane_null;
 
   // --------------------------------------------------------------------------
   // Streams
@@ -80,11 +74,63 @@ module mps_vbm_store
     write_beat <= write_data;
   end
 
-  assign write_index = phase - BEAT_IDX_W'(1);
-  assign read_index  = phase + BEAT_IDX_W'(2);
-  assign write_even  = !write_index[0];
-  assign read_even   = !read_index[0];
-  assign read_enable = read_active && !read_null_q;
+  // --------------------------------------------------------------------------
+  // Bank controls
+  // --------------------------------------------------------------------------
+  // The enables and addresses of both banks are decoded one cycle ahead, from
+  // the next phase and the next stream state, into flops that drive the
+  // macro pins directly.
+  localparam logic [PHASE_W-1:0] PHASE_RESET = '0;
+
+  typedef struct packed {
+    logic                   write;
+    logic                   read;
+    logic [BANK_ADDR_W-1:0] addr;
+  } bank_control_t;
+
+  function automatic bank_control_t bank_control(
+    input logic parity, input logic [PHASE_W-1:0] at_phase, input logic writing,
+    input logic [CELL_W-1:0] write_at, input logic reading, input logic [CELL_W-1:0] read_at);
+    logic          [BEAT_IDX_W-1:0] write_index;
+    logic          [BEAT_IDX_W-1:0] read_index;
+    bank_control_t                  control;
+    write_index = at_phase - BEAT_IDX_W'(1);
+    read_index = at_phase + BEAT_IDX_W'(2);
+    control.write = writing && (write_index[0] == parity);
+    control.read = reading && (read_index[0] == parity);
+    control.addr  = control.write ? {write_at, write_index[BEAT_IDX_W-1:1]}
+                                  : {read_at, read_index[BEAT_IDX_W-1:1]};
+    return control;
+  endfunction
+
+  logic          [PHASE_W-1:0] phase_next;
+  logic                        write_active_next;
+  logic          [ CELL_W-1:0] write_cell_next;
+  logic                        read_enable_next;
+  logic          [ CELL_W-1:0] read_cell_next;
+  bank_control_t               even_q;
+  bank_control_t               odd_q;
+
+  assign phase_next = phase + 1'b1;
+  assign write_active_next = (phase == PHASE_CELL_START) ? write_start : write_active;
+  assign write_cell_next = (phase == PHASE_CELL_START) ? write_cell : write_cell_q;
+  assign read_enable_next  = (phase == PHASE_READ_LOAD) ? (read_start && !read_null)
+                                                        : (read_active && !read_null_q);
+  assign read_cell_next = (phase == PHASE_READ_LOAD) ? read_cell : read_cell_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      even_q <= bank_control(1'b0, PHASE_RESET, 1'b0, '0, 1'b0, '0);
+      odd_q  <= bank_control(1'b1, PHASE_RESET, 1'b0, '0, 1'b0, '0);
+    end else begin
+      even_q <= bank_control(
+        1'b0, phase_next, write_active_next, write_cell_next, read_enable_next, read_cell_next
+      );
+      odd_q <= bank_control(
+        1'b1, phase_next, write_active_next, write_cell_next, read_enable_next, read_cell_next
+      );
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Banks
@@ -102,22 +148,20 @@ module mps_vbm_store
   logic                   odd_write;
   logic                   odd_read;
 
-  assign even_write = write_active && write_even;
-  assign even_read = read_enable && read_even;
-  assign odd_write = write_active && !write_even;
-  assign odd_read = read_enable && !read_even;
+  assign even_write      = even_q.write;
+  assign even_read       = even_q.read;
+  assign odd_write       = odd_q.write;
+  assign odd_read        = odd_q.read;
 
-  assign even_en = even_write || even_read;
-  assign even_we = even_write;
-  assign even_addr = even_write ? {write_cell_q, write_index[BEAT_IDX_W-1:1]}
-                                : {read_cell_q, read_index[BEAT_IDX_W-1:1]};
-  assign odd_en = odd_write || odd_read;
-  assign odd_we = odd_write;
-  assign odd_addr  = odd_write ? {write_cell_q, write_index[BEAT_IDX_W-1:1]}
-                               : {read_cell_q, read_index[BEAT_IDX_W-1:1]};
+  assign even_en         = even_write || even_read;
+  assign even_we         = even_write;
+  assign even_addr       = even_q.addr;
+  assign odd_en          = odd_write || odd_read;
+  assign odd_we          = odd_write;
+  assign odd_addr        = odd_q.addr;
 
   assign obs_even_access = {even_read, even_write};
-  assign obs_odd_access = {odd_read, odd_write};
+  assign obs_odd_access  = {odd_read, odd_write};
 
   mps_ram_sp #(
     .WIDTH(BEAT_W),
@@ -147,9 +191,21 @@ module mps_vbm_store
   // Lane
   // --------------------------------------------------------------------------
   // Beat b is read in phase b - 2 and registered at the end of phase b - 1.
+  // The zero select of the 256 lane flops is decoded one cycle ahead.
+  logic read_null_next;
+  logic lane_null_next;
   logic beat_null;
 
-  assign beat_null = (phase == PHASE_LANE_LOAD) ? read_null_q : lane_null;
+  assign read_null_next = (phase == PHASE_READ_LOAD) ? read_null : read_null_q;
+  assign lane_null_next = (phase == PHASE_LANE_LOAD) ? read_null_q : lane_null;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_null <= 1'b0;
+    end else begin
+      beat_null <= (phase_next == PHASE_LANE_LOAD) ? read_null_next : lane_null_next;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -55,7 +55,17 @@ module mps_xbar #(
   // --------------------------------------------------------------------------
   // Beat 0 arrives with the select, so phase 0 steers from xsel directly and
   // the later beats of the slot use the held copy.
-  logic                             slot_start;
+  //
+  // The phase-0 strobe is decoded from the next phase into one flop per
+  // output, so that no path from the slot timer fans out across the muxes.
+  // Each strobe equals (slot.phase == PHASE_SELECT) in every cycle once both
+  // have restarted with the shared reset. The copies are kept, or synthesis
+  // would join them into one.
+  localparam logic [PHASE_W-1:0] PHASE_RESET = '0;
+
+  logic [  PHASE_W-1:0]             phase_next;
+  (* keep *)
+  logic [NUM_PORTS-1:0]             slot_start_q;
   logic [NUM_PORTS-1:0]             select_valid_q;
   logic [NUM_PORTS-1:0][PORT_W-1:0] select_port_q;
   logic [NUM_PORTS-1:0]             active_valid;
@@ -66,18 +76,29 @@ module mps_xbar #(
   logic                             unused_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_slot  = ^slot.slot;
-  assign slot_start   = (slot.phase == PHASE_SELECT);
-  assign active_valid = slot_start ? xsel.valid : select_valid_q;
-  assign active_port  = slot_start ? xsel.input_port : select_port_q;
+  assign unused_slot = ^slot.slot;
+  assign phase_next  = slot.phase + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      select_valid_q <= '0;
-      select_port_q  <= '0;
-    end else if (slot_start) begin
-      select_valid_q <= xsel.valid;
-      select_port_q  <= xsel.input_port;
+      slot_start_q <= {NUM_PORTS{PHASE_RESET == PHASE_SELECT}};
+    end else begin
+      slot_start_q <= {NUM_PORTS{phase_next == PHASE_SELECT}};
+    end
+  end
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_select
+    assign active_valid[j] = slot_start_q[j] ? xsel.valid[j] : select_valid_q[j];
+    assign active_port[j]  = slot_start_q[j] ? xsel.input_port[j] : select_port_q[j];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        select_valid_q[j] <= 1'b0;
+        select_port_q[j]  <= '0;
+      end else if (slot_start_q[j]) begin
+        select_valid_q[j] <= xsel.valid[j];
+        select_port_q[j]  <= xsel.input_port[j];
+      end
     end
   end
 

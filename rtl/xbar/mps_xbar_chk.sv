@@ -5,17 +5,18 @@
 module mps_xbar_chk #(
   parameter int NUM_PORTS = 16
 ) (
-  input logic                                        clk,
-  input logic                                        rst_n,
-  input logic                                        slot_start,
-  input logic [NUM_PORTS-1:0]                        active_valid,
-  input logic [NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] active_port,
-  input logic [NUM_PORTS-1:0]                        in_valid,
-  input logic [NUM_PORTS-1:0]                        in_sop,
-  input logic [NUM_PORTS-1:0][  mps_pkg::BEAT_W-1:0] in_data,
-  input logic [NUM_PORTS-1:0]                        out_valid,
-  input logic [NUM_PORTS-1:0]                        out_sop,
-  input logic [NUM_PORTS-1:0][  mps_pkg::BEAT_W-1:0] out_data
+  input logic                                               clk,
+  input logic                                               rst_n,
+  input logic [mps_pkg::PHASE_W-1:0]                        slot_phase,
+  input logic [       NUM_PORTS-1:0]                        start_strobes,
+  input logic [       NUM_PORTS-1:0]                        active_valid,
+  input logic [       NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] active_port,
+  input logic [       NUM_PORTS-1:0]                        in_valid,
+  input logic [       NUM_PORTS-1:0]                        in_sop,
+  input logic [       NUM_PORTS-1:0][  mps_pkg::BEAT_W-1:0] in_data,
+  input logic [       NUM_PORTS-1:0]                        out_valid,
+  input logic [       NUM_PORTS-1:0]                        out_sop,
+  input logic [       NUM_PORTS-1:0][  mps_pkg::BEAT_W-1:0] out_data
 );
 
   import mps_pkg::*;
@@ -37,6 +38,9 @@ module mps_xbar_chk #(
   logic [   NUM_PORTS-1:0]             previous_valid_q;
   logic [   NUM_PORTS-1:0][PORT_W-1:0] previous_port_q;
   logic                                previous_reset_done_q;
+  logic                                slot_start;
+
+  assign slot_start = (slot_phase == PHASE_SELECT);
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
@@ -64,6 +68,10 @@ module mps_xbar_chk #(
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
+  // Per-output copies of the phase-0 strobe
+  a_start_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) start_strobes == {NUM_PORTS{slot_start}});
+
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
     // Select held through the slot
     a_select_held :
@@ -90,15 +98,16 @@ endmodule
 bind mps_xbar mps_xbar_chk #(
   .NUM_PORTS(NUM_PORTS)
 ) u_xbar_chk (
-  .clk         (clk),
-  .rst_n       (rst_n),
-  .slot_start  (slot_start),
-  .active_valid(active_valid),
-  .active_port (active_port),
-  .in_valid    (in_valid[NUM_PORTS-1:0]),
-  .in_sop      (in_sop[NUM_PORTS-1:0]),
-  .in_data     (in_data[NUM_PORTS-1:0]),
-  .out_valid   (out_valid),
-  .out_sop     (out_sop),
-  .out_data    (out_data)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .slot_phase   (slot.phase),
+  .start_strobes(slot_start_q),
+  .active_valid (active_valid),
+  .active_port  (active_port),
+  .in_valid     (in_valid[NUM_PORTS-1:0]),
+  .in_sop       (in_sop[NUM_PORTS-1:0]),
+  .in_data      (in_data[NUM_PORTS-1:0]),
+  .out_valid    (out_valid),
+  .out_sop      (out_sop),
+  .out_data     (out_data)
 );
