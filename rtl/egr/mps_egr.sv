@@ -373,12 +373,14 @@ module mps_egr
     end
   end
 
+  // The output entries are not reset, so tlast and tuser are held low without
+  // tvalid to keep them known from reset on.
   assign m_axis_tvalid   = (out_count_q != '0);
   assign m_axis_tdata    = out_q[out_rd_q].data;
   assign m_axis_tkeep    = out_q[out_rd_q].keep;
-  assign m_axis_tlast    = out_q[out_rd_q].last;
+  assign m_axis_tlast    = m_axis_tvalid && out_q[out_rd_q].last;
   assign m_axis_tid      = out_q[out_rd_q].tid;
-  assign m_axis_tuser[0] = out_q[out_rd_q].error;
+  assign m_axis_tuser[0] = m_axis_tvalid && out_q[out_rd_q].error;
 
   // --------------------------------------------------------------------------
   // Statistics
