@@ -27,7 +27,7 @@ SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-li
 
 TESTS ?= top sched fill vbm egr ing srch rnd wgt csr xbar ram
 
-.PHONY: lint elab model-test test test-alt coverage formal quality quality-study mutants synth format clean
+.PHONY: lint elab model-test test test-alt coverage formal quality quality-study mutants synth gls format clean
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -160,3 +160,33 @@ synth: | build
 	@$(call synth_figures,$(SYNTH_DIR)/synth.log)
 	@if $(call synth_met,$(SYNTH_DIR)/synth.log); then echo "synth $(BUILD) $(UNIT) PASS"; \
 	 else echo "synth $(BUILD) $(UNIT) FAIL"; exit 1; fi
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation (outside CI). The top of GLS_BUILD is synthesized as
+# by make synth, then runs one top-level test (GLS_TEST) and the reset check
+# of dv/gls, which starts from unknown state and requires every control
+# output of mps_top to be known, in the second simulator with the kit's cell
+# models and without timing.
+# ----------------------------------------------------------------------------
+GLS_BUILD   ?= small
+GLS_TEST    ?= registers
+GLS_DIR      = build/gls_$(GLS_BUILD)
+GLS_NETLIST  = build/synth_$(GLS_BUILD)/mps_top/mps_top.v
+RTL_SOURCES  = $(shell grep -v '^\s*//' rtl/mps_rtl.f)
+
+$(GLS_NETLIST): $(RTL_SOURCES) syn/mps_top.sdc
+	$(MAKE) synth BUILD=$(GLS_BUILD) UNIT=mps_top
+
+# The netlist keeps the name mps_top_netlist, and dv/gls/mps_top.sv gives the
+# testbenches the parameterized top that they instantiate.
+gls: $(GLS_NETLIST) | build
+	@mkdir -p $(GLS_DIR)
+	@sed 's/^module mps_top(/module mps_top_netlist(/' $(GLS_NETLIST) > $(GLS_DIR)/mps_top_netlist.v
+	@grep -q '^module mps_top_netlist(' $(GLS_DIR)/mps_top_netlist.v || \
+	  { echo "gls FAIL: no module mps_top in $(GLS_NETLIST)"; exit 1; }
+	@for f in rtl/mps_pkg.sv $(GLS_DIR)/mps_top_netlist.v dv/gls/mps_top.sv $(GLS_CELL_MODELS) \
+	   $(MACRO_MODELS); do test -f $$f || { echo "gls FAIL: $$f missing"; exit 1; }; echo $$f; \
+	 done > $(GLS_DIR)/netlist.f
+	python3 dv/run_tests.py --tests top gls --only top/$(GLS_TEST) gls/reset_x --jobs 1 \
+	  --sim-run "$(GLS_SIM_RUN)" --file-list $(GLS_DIR)/netlist.f \
+	  --top-params "$(PARAMS_$(GLS_BUILD))" --build-dir $(GLS_DIR)/test
