@@ -191,19 +191,20 @@ module mps_vbm_store
   // Lane
   // --------------------------------------------------------------------------
   // Beat b is read in phase b - 2 and registered at the end of phase b - 1.
-  // The zero select of the 256 lane flops is decoded one cycle ahead.
+  // The zero select of the 256 lane flops is decoded one cycle ahead. The
+  // select of this beat is also the next value of lane_null.
   logic read_null_next;
-  logic lane_null_next;
   logic beat_null;
+  logic beat_null_q;
 
   assign read_null_next = (phase == PHASE_READ_LOAD) ? read_null : read_null_q;
-  assign lane_null_next = (phase == PHASE_LANE_LOAD) ? read_null_q : lane_null;
+  assign beat_null = (phase == PHASE_LANE_LOAD) ? read_null_q : lane_null;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_null <= 1'b0;
+      beat_null_q <= 1'b0;
     end else begin
-      beat_null <= (phase_next == PHASE_LANE_LOAD) ? read_null_next : lane_null_next;
+      beat_null_q <= (phase_next == PHASE_LANE_LOAD) ? read_null_next : beat_null;
     end
   end
 
@@ -222,7 +223,7 @@ module mps_vbm_store
   end
 
   always_ff @(posedge clk) begin
-    if (beat_null) begin
+    if (beat_null_q) begin
       lane_data <= '0;
     end else if (phase[0]) begin
       lane_data <= even_rdata;
