@@ -160,3 +160,36 @@ synth: | build
 	@$(call synth_figures,$(SYNTH_DIR)/synth.log)
 	@if $(call synth_met,$(SYNTH_DIR)/synth.log); then echo "synth $(BUILD) $(UNIT) PASS"; \
 	 else echo "synth $(BUILD) $(UNIT) FAIL"; exit 1; fi
+
+# ----------------------------------------------------------------------------
+# Layout and equivalence (outside CI). Each block of syn/pnr/blocks.mk is
+# synthesized, placed and routed at the slow and fast corners, proved equal
+# to its RTL, and its reports are checked (PNR_BLOCKS=ing picks blocks).
+# ----------------------------------------------------------------------------
+include syn/pnr/blocks.mk
+include tools/pnr.mk
+
+PNR_DIR = build/pnr
+pnr_util    = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL_DEFAULT))
+pnr_density = $(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY_DEFAULT))
+pnr_final   = $(call pnr_results,$(1),,,$(CURDIR)/$(PNR_DIR)/$(1))/6_final.v
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-check-,$(PNR_BLOCKS))
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	python3 syn/pnr/check.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS))
+
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: | build
+	@mkdir -p $(PNR_DIR)/$*/synth
+	@echo "pnr $*: synthesis"
+	@$(call pnr_synth,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(PNR_DIR)/$*/synth) \
+	  > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+	@echo "pnr $*: layout"
+	@$(call pnr_layout,$*,$(PNR_TOP_$*),$(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v,$(CURDIR)/$(PNR_DIR)/$*,$(call pnr_util,$*),$(call pnr_density,$*)) \
+	  > $(PNR_DIR)/$*/layout.log 2>&1 || { tail -30 $(PNR_DIR)/$*/layout.log; exit 1; }
+	@echo "pnr $*: equivalence"
+	@$(call pnr_equiv,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(PNR_DIR)/$*,$(call pnr_final,$*))
+	@python3 syn/pnr/check.py $(PNR_DIR)/$*
+
+$(addprefix pnr-check-,$(PNR_BLOCKS)): pnr-check-%:
+	@python3 syn/pnr/check.py $(PNR_DIR)/$*

@@ -1,0 +1,29 @@
+# ============================================================================
+# blocks.mk : blocks taken through layout, with their sizes
+# ============================================================================
+
+# The whole chip is far past the size that one layout run takes, so each
+# unit goes through its wrapper. Per-port units run at the size of the build
+# that they belong to while under about 40,000 cells. The buffer manager of
+# the large build (77,545 cells) runs at the small build's size, and the
+# shared units at reduced port counts.
+PNR_BLOCKS ?= ing vbm egr xbar sched csr
+
+#                  wrapper            parameters
+PNR_TOP_ing      = mps_syn_ing
+PNR_PARAMS_ing   = NUM_PORTS=64
+PNR_TOP_vbm      = mps_syn_vbm
+PNR_PARAMS_vbm   = NUM_PORTS=16 NUM_CELLS=512
+PNR_TOP_egr      = mps_syn_egr
+PNR_PARAMS_egr   = NUM_PORTS=64
+PNR_TOP_xbar     = mps_syn_xbar
+PNR_PARAMS_xbar  = NUM_PORTS=8
+PNR_TOP_sched    = mps_syn_sched
+PNR_PARAMS_sched = NUM_PORTS=4 NUM_SEARCHERS=4
+PNR_TOP_csr      = mps_syn_csr
+PNR_PARAMS_csr   = NUM_PORTS=4 NUM_SEARCHERS=4 NUM_CELLS=512
+
+# Core utilization and placement density in percent and as a fraction
+PNR_UTIL_DEFAULT    = 40
+PNR_DENSITY_DEFAULT = 0.60
+PNR_UTIL_vbm        = 30
