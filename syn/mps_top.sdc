@@ -9,15 +9,22 @@ set output_max   [expr {0.25 * $clock_period}]
 set output_min   50
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Port delays count from a virtual clock that stands for the registers of
+# the neighbouring units. They sit on the same clock tree, so after the tree
+# is built the layout gives this clock the tree's insertion delay as source
+# latency. Without it every input would be held against the full insertion
+# delay at its capturing register and every output would lose it.
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
 
 # Every port but the clock, reset included
 set reset_ports [get_ports rst_n]
 set port_inputs [all_inputs -no_clocks]
-set_input_delay  -max $input_max  -clock clk $port_inputs
-set_input_delay  -min $input_min  -clock clk $port_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay  -max $input_max  -clock clk_ports $port_inputs
+set_input_delay  -min $input_min  -clock clk_ports $port_inputs
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
 
 # rst_n is not timed before placement. At the top it is asserted
 # asynchronously and released through the reset synchronizer, and at a unit

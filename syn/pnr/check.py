@@ -85,14 +85,16 @@ def check_block(folder):
                 result["faults"].append(f"{check} slack {slack} ps at {corner}")
 
     counts = {}
-    for title in ("routing", "cells"):
+    for title in ("routing", "cells", "wiring"):
         if title not in sections:
             raise ReportError(f"section '{title}' missing")
         for line in sections[title]:
             if match := COUNT.match(line.strip()):
                 counts[match.group(1)] = int(match.group(2))
-    if sections["cells"][-1:] != ["end"]:
-        raise ReportError("report cut short")
+    for title in ("cells", "wiring"):
+        lines = [line for line in sections[title] if line.strip()]
+        if lines[-1:] != ["end"]:
+            raise ReportError(f"section '{title}' cut short")
     for key in ("signal nets", "unrouted nets", "wiring faults", "instances"):
         if key not in counts:
             raise ReportError(f"line '{key}' missing")

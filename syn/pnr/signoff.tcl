@@ -46,12 +46,10 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
-set wiring_faults [check_wiring]
 
 signoff_section "routing"
 signoff_line "signal nets [format %d $pinned]"
 signoff_line "unrouted nets [format %d $unrouted]"
-signoff_line "wiring faults [format %d $wiring_faults]"
 
 signoff_section "cells"
 signoff_line "instances [llength [[ord::get_db_block] getInsts]]"
