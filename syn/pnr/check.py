@@ -12,7 +12,7 @@ CHECKS = ("setup", "hold")
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack\s+\((MET|VIOLATED)\)")
 START = re.compile(r"^Startpoint:\s+(\S+)")
 END = re.compile(r"^Endpoint:\s+(\S+)")
-COUNT = re.compile(r"^(signal nets|unrouted nets|wiring faults|instances)\s+(\d+)$")
+COUNT = re.compile(r"^(signal nets|unrouted nets|wiring faults|instances|logic cells)\s+(\d+)$")
 
 
 class ReportError(Exception):
@@ -95,7 +95,7 @@ def check_block(folder):
         lines = [line for line in sections[title] if line.strip()]
         if lines[-1:] != ["end"]:
             raise ReportError(f"section '{title}' cut short")
-    for key in ("signal nets", "unrouted nets", "wiring faults", "instances"):
+    for key in ("signal nets", "unrouted nets", "wiring faults", "instances", "logic cells"):
         if key not in counts:
             raise ReportError(f"line '{key}' missing")
     if counts["signal nets"] == 0:
@@ -133,7 +133,7 @@ def check_block(folder):
 
 def main(folders):
     passed = True
-    header = "block   instances  setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence"
+    header = "block     cells  setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence"
     print(header)
     for folder in map(Path, folders):
         try:
@@ -142,7 +142,7 @@ def main(folders):
             print(f"{folder.name:<7} FAIL: {error}")
             passed = False
             continue
-        print(f"{result['block']:<7} {result['instances']:>9} "
+        print(f"{result['block']:<7} {result['logic cells']:>7} "
               f"{result['setup WC']:>9.1f} {result['hold WC']:>8.1f} "
               f"{result['setup BC']:>9.1f} {result['hold BC']:>8.1f} "
               f"{result['drc']:>4} {result['unrouted nets']:>9}  {result['equiv']}")

@@ -51,6 +51,16 @@ signoff_section "routing"
 signoff_line "signal nets [format %d $pinned]"
 signoff_line "unrouted nets [format %d $unrouted]"
 
+# Cells that the netlist keeps: fill, decap and tap cells left out
+set physical_only [find_physical_only_masters]
+set logic_cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [lsearch -exact $physical_only [[$inst getMaster] getName]] < 0 } {
+    incr logic_cells
+  }
+}
+
 signoff_section "cells"
 signoff_line "instances [llength [[ord::get_db_block] getInsts]]"
+signoff_line "logic cells [format %d $logic_cells]"
 signoff_line "end"
