@@ -40,7 +40,8 @@ pnr_layout  = rm -rf $(addprefix $(4)/,results logs reports objects) && \
 # Equivalence of the routed netlist with the RTL. eqcheck refuses inputs in
 # its working folder and paths through links, so it runs in the block's real
 # folder with every input one folder below. Only exit 0 passes; the code is
-# kept in equiv/status for the report check.
+# kept in equiv/status for the report check. The proof holds from reset,
+# because synthesis may rest on states that only the reset reaches.
 # $(1) top, $(2) parameters, $(3) block folder, $(4) routed netlist
 pnr_equiv = rm -rf $(3)/equiv && mkdir -p $(3)/equiv && \
             gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
@@ -56,6 +57,8 @@ pnr_equiv = rm -rf $(3)/equiv && mkdir -p $(3)/equiv && \
               echo "golden_x: free"; \
               echo "coarse_cells: true"; \
               echo "clock: ['clk']"; \
+              echo "reset: {rst_n: 0}"; \
+              echo "reset_cycles: 4"; \
               echo "hints: ['synth/stages']"; \
               echo "report_json: 'equiv/report.json'"; \
               echo "budget_wall_s: 1800"; } > $(3)/equiv/job.yaml && \
