@@ -174,7 +174,8 @@ pnr_util    = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL_DEFAULT))
 pnr_density = $(or $(PNR_DENSITY_$(1)),$(PNR_DENSITY_DEFAULT))
 pnr_final   = $(call pnr_results,$(1),,,$(CURDIR)/$(PNR_DIR)/$(1))/6_final.v
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-check-,$(PNR_BLOCKS))
+.PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-equiv-,$(PNR_BLOCKS)) \
+        $(addprefix pnr-check-,$(PNR_BLOCKS))
 
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	python3 syn/pnr/check.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS))
@@ -188,6 +189,10 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: | build
 	@$(call pnr_layout,$*,$(PNR_TOP_$*),$(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v,$(CURDIR)/$(PNR_DIR)/$*,$(call pnr_util,$*),$(call pnr_density,$*)) \
 	  > $(PNR_DIR)/$*/layout.log 2>&1 || { tail -30 $(PNR_DIR)/$*/layout.log; exit 1; }
 	@echo "pnr $*: equivalence"
+	@$(call pnr_equiv,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(PNR_DIR)/$*,$(call pnr_final,$*))
+	@python3 syn/pnr/check.py $(PNR_DIR)/$*
+
+$(addprefix pnr-equiv-,$(PNR_BLOCKS)): pnr-equiv-%:
 	@$(call pnr_equiv,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(PNR_DIR)/$*,$(call pnr_final,$*))
 	@python3 syn/pnr/check.py $(PNR_DIR)/$*
 
