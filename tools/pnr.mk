@@ -41,7 +41,10 @@ pnr_layout  = rm -rf $(addprefix $(4)/,results logs reports objects) && \
 # its working folder and paths through links, so it runs in the block's real
 # folder with every input one folder below. Only exit 0 passes; the code is
 # kept in equiv/status for the report check. The proof holds from reset,
-# because synthesis may rest on states that only the reset reaches.
+# because synthesis may rest on states that only the reset reaches. An x of
+# the reference may take any value (golden_x: dont_care): gatesyn ref writes
+# reads past the end of arrays whose depth is no power of 2 as x (SV-276),
+# and under golden_x: free no proof of the buffer manager ended in 30 min.
 # $(1) top, $(2) parameters, $(3) block folder, $(4) routed netlist
 pnr_equiv = rm -rf $(3)/equiv && mkdir -p $(3)/equiv && \
             gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
@@ -54,7 +57,7 @@ pnr_equiv = rm -rf $(3)/equiv && mkdir -p $(3)/equiv && \
               echo "verilog_design2_top: '$(1)'"; \
               echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma) ,$(strip $(foreach l,$(SYNTH_LIBS),'$(l)')))]"; \
               echo "mode: replace"; \
-              echo "golden_x: free"; \
+              echo "golden_x: dont_care"; \
               echo "coarse_cells: true"; \
               echo "clock: ['clk']"; \
               echo "reset: {rst_n: 0}"; \
