@@ -50,4 +50,5 @@ export HOLD_SLACK_MARGIN = 20
 # Hooks
 # ----------------------------------------------------------------------------
 export PRE_CTS_TCL           = $(PNR_SCRIPTS)/reset_timing.tcl
+export POST_CTS_TCL          = $(PNR_SCRIPTS)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff.tcl
