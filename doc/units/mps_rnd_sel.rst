@@ -1,6 +1,6 @@
-=====================================================================
-Random Candidate, Searchers and Selector (mps_rnd, mps_srch, mps_sel)
-=====================================================================
+================================================================================================
+Random Candidate, Searchers, Greedy Candidate and Selector (mps_rnd, mps_srch, mps_grd, mps_sel)
+================================================================================================
 
 1. Random Candidate
 ===================
@@ -175,23 +175,139 @@ when many iterations run per slot (rows 10 and 11), and at three iterations it
 lowers the uniform figure. Pairing neighbors in two of the three iterations
 raises the diagonal figure by 0.0075 but lowers the uniform one by 0.04,
 because it favors the shape of the diagonal load. A start from C_k-1 would
-also need the corrected sums and the argmax in two cycles, where section 3.2
-uses three. The built design is kept.
+also need the corrected sums and the argmax in two cycles, where section 4.2
+uses three. The searchers were therefore kept as they are. Rows 1 to 12 have
+no greedy candidate. They were measured before the fill round was added, and
+``make quality-study`` now runs them on the design with the round.
 
-3. Selector
-===========
+More search from the held matching cannot reach 0.90 within the budget, so the
+candidate set was changed instead. The variants below keep the held matching,
+the eight searchers, the random candidate and the argmax with its tie rule,
+and add candidates or steps. The study follows the timing of the Interface
+Specification (section 5.2). The searchers and the greedy candidate read
+snapshot k, every candidate is scored on the corrected weights, and a variant
+that needs a step the cycle plan cannot hold is marked in the last column.
+
+The following table gives, for each variant, the served over offered cells,
+the occupancy trend (mean of the last 5,000 slots over slots 10,000 to 15,000)
+and the mean chosen weight over the mean maximum-weight matching weight, at 64
+ports, load 0.95, 20,000 slots and seed 7. The two right columns give the
+diagonal weight ratio at seeds 1 and 2. The targets are a served ratio of at
+least 0.99, a trend of at most 1.10 and a diagonal weight ratio of at least
+0.90. All figures come from the model (``make quality-study``).
+
+==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ======
+Row  Variant                                  Diagonal Diagonal Diagonal Uniform  Uniform  Uniform  Diagonal Diagonal Timing
+                                              served   trend    ratio    served   trend    ratio    seed 1   seed 2
+==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ======
+13   Greedy, 1 round, snapshot k (chosen)     0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
+14   Greedy, 2 rounds, heaviest free output   0.9950   1.0232   0.9440                                                 no (1)
+==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ======
+
+(1) The second request needs the outputs granted in the first round, so a
+second request tree and grant tree follow the first pair and end in cycle 7.
+The completion and the weight read would then fall after the snapshot is
+replaced at the end of cycle 7.
+
+The greedy candidate with one round (row 13, section 3) is the smallest
+variant that reaches 0.90 on the diagonal run, and it is built. It reaches it
+at all three seeds, and it keeps the served ratio and the occupancy trend
+within their targets on both workloads. On the diagonal run it wins 5,177 of
+the 20,000 computations, and the searchers, which start from it two slots
+later, win 6,838 more. Every input's heaviest edge is on the diagonal or the
+shifted diagonal, so one round finds nearly every heavy edge at once, where
+the swaps move the end of a run by one port per improving pair.
+
+3. Greedy Candidate
+===================
 
 3.1 Design
 ----------
 
-``mps_sel`` scores ``NUM_SEARCHERS`` + 2 candidates on the corrected weights of
+``mps_grd`` forms the greedy candidate of the Interface Specification (section
+7.6) from snapshot k in cycles 0 to 5 of slot k, beside the searchers. It
+holds no state from one computation to the next, and every stage below is a
+register stage of a straight pipeline.
+
+Every input has a request tree over its own snapshot row. The tree has 63
+nodes in six levels, each an 8-bit compare and a select of the weight and its
+6-bit output index. A node keeps its lower half on equal weights, which gives
+the lowest output among equal weights. The tree is cut by a register after
+level 3. The request of input i is its winning output r(i) and weight v(i),
+valid when v(i) is nonzero.
+
+Every output has a grant tree of the same shape over the 64 inputs. Leaf i of
+output j holds v(i) when input i requests j and 0 otherwise, so the leaves are
+the decoded requests and need no read of the snapshot. A node keeps its lower
+half on equal values, which gives the lowest input. The grant of output j is
+its winning input and a granted flag (the winning value is nonzero).
+
+The completion pairs the inputs left unmatched with the outputs left
+ungranted in index order. An input is matched when some output grants it,
+which is the OR over the outputs of the decoded winners. Prefix counts over the
+64 unmatched-input flags and the 64 ungranted-output flags give every such
+port its rank. Every unmatched input compares its rank with the rank of every
+ungranted output (64 equality compares of 6 bits) and encodes the one match.
+Matched inputs take their granted output, and the result is registered as G(k)
+on ``greedy_perm``.
+
+3.2 Cycle plan
+--------------
+
+The following table gives the steps of computation k, with cycles counted from
+the first cycle of slot k.
+
+====== ====== ================================================================
+Cycle  Phase  Step
+====== ====== ================================================================
+-1     7      Snapshot k loaded by the weight unit
+0      0      Request trees, levels 1 to 3
+1      1      Request trees, levels 4 to 6, r(i) and v(i) registered
+2      2      Requests decoded, grant trees levels 1 to 3
+3      3      Grant trees levels 4 to 6, winner and granted flag registered
+4      4      Matched-input flags, prefix ranks of unmatched inputs and
+              ungranted outputs registered
+5      5      Rank compare and encode, G(k) registered on ``greedy_perm``
+6      6      Weights of G(k) read from snapshot k by the selector
+====== ====== ================================================================
+
+G(k) holds from the end of cycle 5 to the end of cycle 13, and the selector
+takes it in cycle 6. Cycle 7 is free, so the greedy pipeline has one cycle of
+margin against the selector's plan.
+
+3.3 Timing
+----------
+
+Each cycle of the request and grant trees holds three levels of an 8-bit
+compare and a 14-bit select, which is shallower than the decision cycle of a
+searcher (a partner multiplexer, two 9-bit adds, a 9-bit compare and the swap
+multiplexer). The request trees read the snapshot rows directly and the grant
+trees read registered requests, so only the snapshot load fans out into the
+first cycle, as it already does to the searchers. The rank compare cycle
+holds a 64-way 6-bit equality compare and a 64-to-6 encoder. There is no
+loop, and no step walks the ports in sequence. These depths are estimates
+from the structure, not yet confirmed by synthesis of the unit.
+
+The unit holds 64 request trees and 64 grant trees of 63 nodes each (8,064
+compare-and-select nodes), 4,096 rank compares and two 64-bit prefix counts.
+The selector gains one adder tree, one row multiplexer read per slot, and the
+argmax grows from 45 to 55 pairwise compares at 64 ports.
+
+4. Selector
+===========
+
+4.1 Design
+----------
+
+``mps_sel`` scores ``NUM_SEARCHERS`` + 3 candidates on the corrected weights of
 the Interface Specification (section 8.2) and registers the argmax. Candidate
-0 is the held matching, candidates 1 to S are the searchers and candidate
-S + 1 is the random candidate. Every input has one row multiplexer that picks
-an 8-bit weight out of its snapshot row. It is shared by three reads per slot,
-selected by the phase: the edges granted by the previous computation, the held
-candidate and the random candidate. The snapshot holds for the whole slot, so
-each read takes one cycle. The searchers hand over their permutations together
+0 is the held matching, candidates 1 to S are the searchers, candidate S + 1
+is the random candidate and candidate S + 2 is the greedy candidate. Every
+input has one row multiplexer that picks an 8-bit weight out of its snapshot
+row. It is shared by four reads per slot, selected by the phase: the edges
+granted by the previous computation, the held candidate, the random candidate
+and the greedy candidate. The snapshot holds for the whole slot, so each read
+takes one cycle. The searchers hand over their permutations together
 with their weights under the same snapshot, so they need no read.
 
 A candidate's weight at input i is replaced by the corrected weight when the
@@ -204,7 +320,7 @@ ports). The argmax compares every pair of candidates in parallel. A candidate
 wins when its sum is above that of every lower index and not below that of
 any higher index, so exactly one wins and ties keep the lower index.
 
-3.2 Cycle plan
+4.2 Cycle plan
 --------------
 
 The following table gives the steps of computation k, with cycles counted from
@@ -216,7 +332,8 @@ Cycle  Phase  Step
 4      4      Held candidate C_k-1 registered, its weights read from snapshot k
 5      5      Random candidate k registered, its weights read from snapshot k
 6      6      Searcher results and weights registered, grants of computation
-              k - 1 registered (none in slot 0)
+              k - 1 registered (none in slot 0), greedy candidate k taken
+              and its weights read from snapshot k
 8      0      Corrected weights read from snapshot k + 1 at the granted edges
 9      1      Weights replaced, lower adder levels
 10     2      Upper adder levels, sums registered
@@ -229,7 +346,7 @@ pulse. ``start.perm`` is the same register, so in phase 0 of slot k it holds
 C_k-2. Before the first choice both hold the identity. The first result is that
 of computation 0, in phase 4 of slot 1.
 
-3.3 Observation
+4.3 Observation
 ---------------
 
 The observation fields hold the values of computation k in cycle 12 (phase 4
@@ -240,7 +357,8 @@ Field                 Content
 ===================== ==========================================================
 ``snapshot``          ``snap.weight`` (snapshot of the current slot)
 ``candidate``         C_k-1 at index 0, searchers 0 to S - 1 at indices 1 to S,
-                      random candidate k at index S + 1
+                      random candidate k at index S + 1, greedy candidate k at
+                      index S + 2
 ``candidate_sum``     Sums over the corrected weights
 ``corrected_valid``   Input granted by computation k - 1
 ``corrected_output``  Output of that grant, zero for an input without a grant
@@ -249,7 +367,7 @@ Field                 Content
 ``chosen``            C_k
 ===================== ==========================================================
 
-4. Verification
+5. Verification
 ===============
 
 The unit testbench of the random candidate compares the 4-, 16- and 64-port
@@ -286,7 +404,7 @@ searcher checker asserts that every result is a permutation, that its weights
 are those of snapshot k on its edges, that its sum is not below that of the
 start matching and that the decoded flags follow the phase.
 
-5. Not Built
+6. Not Built
 ============
 
 The lookahead form of the searcher loop, which carries only swap decisions
