@@ -378,6 +378,7 @@ Cycle   Step                                                              Unit
 ======= ================================================================= ==========
 0       Snapshot k valid, random candidate k valid (drawn in slot k - 1)  mps_wgt
 0-5     Three swap iterations from chosen matching k - 2                  mps_srch
+0-5     Greedy candidate k from snapshot k                                mps_grd
 6       Grants of computation k - 1 presented and applied to the ledger   mps_fill
 7       Weights of ledger k computed, loaded as snapshot k + 1            mps_wgt
 7-10    Candidate sums with corrected weights and argmax                  mps_sel
@@ -566,14 +567,67 @@ joint state has at least log2(N!) bits (45 for N = 16 and 296 for N = 64). The
 draw is not uniform because a Benes network has more settings than
 permutations and gives different permutations different numbers of settings.
 
+7.6 Greedy candidate
+--------------------
+
+The greedy candidate G(k) of computation k is formed from snapshot k in one
+request-grant round, followed by a completion that makes it a full
+permutation. It reads the weights of snapshot k as loaded, without the
+corrections of section 8.2, because those exist only from cycle 8 of the
+computation (section 5.2). The steps are:
+
+1. **Request.** Every input i whose row of snapshot k holds a nonzero weight
+   requests the output r(i) with the largest weight w(i, j), the lowest j among
+   equal weights. An input whose row is all zero does not request.
+2. **Grant.** Every output j that is requested by at least one input grants
+   the requesting input with the largest w(i, j), the lowest i among equal
+   weights, and that input is matched to j. Every input requests at most one
+   output and therefore accepts every grant it receives.
+3. **Completion.** The inputs left unmatched, in increasing index order, are
+   matched to the outputs left ungranted, in increasing index order. The
+   unmatched input of rank r (counted from 0) takes the ungranted output of
+   rank r.
+
+G(k) holds no state, draws no random bits and depends on snapshot k alone.
+SEED_LOAD and the seed registers do not affect it. An edge of weight 0 (empty,
+disabled input or output, output without credit) is never requested, so it can
+enter G(k) only through the completion, where the fill drops it as it drops
+such an edge of any candidate (section 8.4). Outputs reserved by aged multicast
+heads are not seen by any candidate and are taken out of C(k) by the fill. A
+snapshot that is all zero gives the identity. Snapshot 0 is all zero, so G(0)
+is the identity, and computation 0 keeps the held identity by the tie rule of
+section 8.3.
+
+When G(k) is chosen it becomes C(k), so the searchers of computation k + 2
+start from it (section 7.2) and it is the held candidate of computation k + 1.
+
+The greedy candidate is there because the swap search alone stays below 0.90
+of the maximum-weight matching on diagonal traffic. On the diagonal load every
+input's heaviest edge is on the diagonal or the shifted diagonal, and one
+round finds nearly all of them at once. The model gives the following figures
+at 64 ports, load 0.95 and 20,000 slots (``make quality-study``, row 13 of the
+study in the unit note of the selector).
+
+========= ==== ================ =============== ================================
+Traffic   Seed Served / offered Occupancy trend Chosen / maximum matching weight
+========= ==== ================ =============== ================================
+diagonal  7    0.9968           1.0250          0.9305
+diagonal  1    0.9965           1.0381          0.9302
+diagonal  2    0.9965           1.0106          0.9296
+uniform   7    0.9957           1.0171          0.6875
+uniform   1    0.9956           0.9928          0.6858
+========= ==== ================ =============== ================================
+
 8. Selection and Fill
 =====================
 
 8.1 Candidate indices
 ---------------------
 
-Candidate 0 is the held matching, candidates 1 to S are the searchers and
-candidate S + 1 is the random candidate.
+Candidate 0 is the held matching, candidates 1 to S are the searchers,
+candidate S + 1 is the random candidate and candidate S + 2 is the greedy
+candidate. Computation k has S + 3 candidates (7 for 16 ports and 11 for 64
+ports).
 
 8.2 Corrected weights
 ---------------------
@@ -590,7 +644,8 @@ snapshot k. Computation 0 has no corrections.
 The sum of a candidate is the sum over every input i of the corrected weight of
 (i, m(i)), a 14-bit value for N = 64. The chosen matching C(k) is the candidate
 with the largest sum, and among equal sums the one with the lowest index, so a
-tie keeps the held matching.
+tie keeps the held matching and the greedy candidate is chosen only when its
+sum is above that of every other candidate.
 
 8.4 Fill
 --------
@@ -936,7 +991,8 @@ Port                Interface and modport     Use
 
 ``obs.snapshot`` holds snapshot k throughout slot k. ``obs.result_valid`` pulses
 once per computation, starting with computation 0, while the other observation
-fields hold that computation's candidates, candidate sums, corrected weights
+fields hold that computation's S + 3 candidates in the index order of section
+8.1, candidate sums, corrected weights
 (per input: valid, output and weight of the edge granted by the previous
 computation, with output and weight zero for an input that it did not grant)
 and choice.

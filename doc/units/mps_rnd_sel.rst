@@ -254,26 +254,40 @@ on ``greedy_perm``.
 3.2 Cycle plan
 --------------
 
-The following table gives the steps of computation k, with cycles counted from
-the first cycle of slot k.
+The following table gives the path of computation k from its snapshot to the
+crossbar select, with cycles counted from the first cycle of slot k. The
+greedy candidate takes cycles 0 to 5, and every later step is the one the
+design already has.
 
-====== ====== ================================================================
-Cycle  Phase  Step
-====== ====== ================================================================
--1     7      Snapshot k loaded by the weight unit
-0      0      Request trees, levels 1 to 3
-1      1      Request trees, levels 4 to 6, r(i) and v(i) registered
-2      2      Requests decoded, grant trees levels 1 to 3
-3      3      Grant trees levels 4 to 6, winner and granted flag registered
-4      4      Matched-input flags, prefix ranks of unmatched inputs and
-              ungranted outputs registered
-5      5      Rank compare and encode, G(k) registered on ``greedy_perm``
-6      6      Weights of G(k) read from snapshot k by the selector
-====== ====== ================================================================
+====== ============ ================================================================
+Cycle  Slot, phase  Step
+====== ============ ================================================================
+-1     k - 1, 7     Snapshot k loaded by the weight unit
+0      k, 0         Greedy request trees levels 1 to 3, searcher iteration 1 lookup
+1      k, 1         Request trees levels 4 to 6, r(i) and v(i) registered
+2      k, 2         Requests decoded, grant trees levels 1 to 3
+3      k, 3         Grant trees levels 4 to 6, winners and granted flags registered
+4      k, 4         Matched-input flags and prefix ranks registered, held
+                    candidate read
+5      k, 5         Rank compare and encode, G(k) registered, random candidate read
+6      k, 6         Searcher results taken, G(k) read from snapshot k, grants of
+                    computation k - 1 presented and applied to the ledger
+7      k, 7         Snapshot k + 1 computed and loaded
+8      k + 1, 0     Corrected weights read from snapshot k + 1
+9      k + 1, 1     Weights replaced, lower adder levels of S + 3 sums
+10     k + 1, 2     Upper adder levels, sums registered
+11     k + 1, 3     Argmax over S + 3 candidates, C(k) registered
+12     k + 1, 4     C(k) on ``chosen``, edge drop and fill arbiters
+13     k + 1, 5     Accept and multicast arbiters, grant registers loaded
+14     k + 1, 6     Grants of computation k presented and applied to the ledger
+15-23  k + 1, 7 to  Class pick, head lookup and cell read in the buffer manager,
+       k + 2, 7     dequeue event in cycle 22
+24     k + 3, 0     Crossbar select with beat 0
+====== ============ ================================================================
 
-G(k) holds from the end of cycle 5 to the end of cycle 13, and the selector
-takes it in cycle 6. Cycle 7 is free, so the greedy pipeline has one cycle of
-margin against the selector's plan.
+G(k) holds from the end of cycle 5 to the end of cycle 13. Cycle 7 is not used
+by the greedy candidate, so its pipeline has one cycle of margin against the
+selector's plan.
 
 3.3 Timing
 ----------

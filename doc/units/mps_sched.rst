@@ -9,33 +9,35 @@ Scheduler Weights and Fill (mps_wgt, mps_fill)
 ------------
 
 ``mps_sched`` wraps the scheduler so that it can run alone in the slot-level
-harness. It connects five units through internal interfaces. ``mps_wgt`` keeps
+harness. It connects six units through internal interfaces. ``mps_wgt`` keeps
 the per-edge ledger and loads one weight snapshot per slot. ``mps_srch``,
-``mps_rnd`` and ``mps_sel`` form the candidates and choose a matching. ``mps_fill`` turns the
-chosen matching into grants, runs the request-grant-accept round and the
-multicast fanout (in ``mps_fill_round`` and ``mps_fill_mcast``, with the
-arbiter ``mps_fill_arb``), keeps the output credits and drives the crossbar
-selects. The searchers, the random candidate and the selector have a document
-of their own.
+``mps_rnd``, ``mps_grd`` and ``mps_sel`` form the candidates and choose a
+matching. ``mps_fill`` turns the chosen matching into grants, runs the
+request-grant-accept round and the multicast fanout (in ``mps_fill_round`` and
+``mps_fill_mcast``, with the arbiter ``mps_fill_arb``), keeps the output
+credits and drives the crossbar selects. The searchers, the random candidate,
+the greedy candidate and the selector have a document of their own.
 
 The following table lists the internal interfaces of the wrapper.
 
 ================= ============== ======================= ==================================
 Interface         Type           Driver                  Readers
 ================= ============== ======================= ==================================
-``snap``          mps_snap_if    mps_wgt                 mps_srch, mps_sel (weight),
-                                                         mps_fill (avail_nonzero)
+``snap``          mps_snap_if    mps_wgt                 mps_srch, mps_grd, mps_sel
+                                                         (weight), mps_fill
+                                                         (avail_nonzero)
 ``issue``         mps_issue_if   mps_fill                mps_wgt, mps_sel
 ``random_perm``   mps_match_if   mps_rnd                 mps_sel
 ``chosen``        mps_match_if   mps_sel                 mps_fill
 ``search_start``  mps_match_if   mps_sel                 mps_srch
 ``search_perm``,  logic arrays   mps_srch                mps_sel
 ``search_weight``
+``greedy_perm``   logic array    mps_grd                 mps_sel
 ================= ============== ======================= ==================================
 
 The wrapper ports are those of the Interface Specification (section 12). The
-observation port carries ``NUM_SEARCHERS`` + 2 candidates in index order: the
-held matching, the searchers and the random candidate.
+observation port carries ``NUM_SEARCHERS`` + 3 candidates in index order: the
+held matching, the searchers, the random candidate and the greedy candidate.
 
 1.2 Computation timing
 ----------------------
