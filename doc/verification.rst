@@ -325,7 +325,7 @@ sN + p. The following table lists the files.
 =================== ========== ===================== ==========================================================
 File                Digits     Lines                 Fields
 =================== ========== ===================== ==========================================================
-``meta.hex``        8          3                     N, slots, candidates (S + 2)
+``meta.hex``        8          3                     N, slots, candidates (S + 3)
 ``config.hex``      64         slot                  [63:0] input_enable, [127:64] output_enable,
                                                      [143:128] class_weight, [159:144] age_threshold,
                                                      [167:160] age_boost, [168] weight_mode, [171:169] phase
@@ -358,10 +358,12 @@ File                Digits     Lines                 Fields
 environment. The testbench compares its buffer managers and egresses with them,
 so a disagreement of the two environments is told apart from a fault of the
 design. Candidate c follows the numbering of the specification: 0 is the held
-matching, 1 to S are the searchers and S + 1 is the random candidate.
+matching, 1 to S are the searchers, S + 1 is the random candidate and S + 2 is
+the greedy candidate.
 ``summary.txt`` counts offered, accepted, refused and served cells, grants,
-null dequeues, the computations won by a searcher (``chosen_searcher``) and by
-the random candidate (``chosen_random``), ties kept by the held matching, and
+null dequeues, the computations won by a searcher (``chosen_searcher``), by
+the random candidate (``chosen_random``) and by the greedy candidate
+(``chosen_greedy``), ties kept by the held matching, and
 the computations in which the corrected weights reversed the choice of the
 uncorrected ones (``r1_flips``) or a held matching through an output without
 credit lost (``creditless_held_lost``). For the fill it counts round grants,

@@ -193,6 +193,34 @@ def search(start, pairings, weights):
     return [int(x) for x in matching]
 
 # =============================================================================
+# Greedy candidate
+# =============================================================================
+
+
+def greedy(weights):
+    """One weighted request-grant round on a snapshot, then the rank completion."""
+    weights = np.asarray(weights, np.int64)
+    ports = weights.shape[0]
+    rows = np.arange(ports)
+
+    # Request: heaviest edge of the row, lowest output on a tie
+    request = weights.argmax(axis=1)
+    requesting = weights[rows, request] > 0
+
+    # Grant: heaviest requester, lowest input on a tie
+    offer = np.full((ports, ports), -1, np.int64)
+    offer[rows[requesting], request[requesting]] = weights[rows[requesting],
+                                                           request[requesting]]
+    granted = offer.max(axis=0) > 0
+    winner = offer.argmax(axis=0)
+    matching = np.full(ports, -1, np.int64)
+    matching[winner[granted]] = rows[granted]
+
+    # Completion: unmatched inputs and outputs paired in index order
+    matching[matching < 0] = rows[~granted]
+    return [int(x) for x in matching]
+
+# =============================================================================
 # Weight function
 # =============================================================================
 
@@ -560,8 +588,9 @@ class Fill:
 class SchedulerModel:
     """Ledger, snapshots, candidates, argmax and fill of mps_sched."""
 
-    def __init__(self, ports, reset_config, searchers=0):
+    def __init__(self, ports, reset_config, searchers=0, greedy=None):
         self.ports = ports
+        self.greedy = searchers > 0 if greedy is None else greedy
         self.occ = np.zeros((ports, ports), np.int64)
         self.gif = np.zeros((ports, ports), np.int64)
         self.ts = np.zeros((ports, ports), np.int64)
@@ -634,6 +663,8 @@ class SchedulerModel:
         rows = np.arange(ports)
         searched = [search(self.start, pairing, self.snapshot) for pairing in self.pairings]
         candidates = [list(self.held)] + searched + [list(self.random_matching)]
+        if self.greedy:
+            candidates.append(greedy(self.snapshot))
         sums = [int(corrected[rows, candidate].sum()) for candidate in candidates]
         raw_sums = [int(self.snapshot[rows, candidate].sum()) for candidate in candidates]
         chosen_index = 0
@@ -792,7 +823,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
 
     bm = BufferManagers(ports)
     searchers = SEARCHERS[ports] if args.searchers is None else args.searchers
-    sched = SchedulerModel(ports, timeline.reset_value, searchers)
+    greedy_on = searchers > 0 if args.greedy is None else bool(args.greedy)
+    sched = SchedulerModel(ports, timeline.reset_value, searchers, greedy_on)
     random_index = searchers + 1
     wire = dict(timeline.reset_value)
     egress_count = np.zeros(ports, np.int64)
@@ -802,7 +834,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
     select_history = []
     records = []
     stats = {'offered': 0, 'accepted': 0, 'refused': 0, 'served': 0, 'null': 0,
-             'r1_flips': 0, 'chosen_random': 0, 'chosen_searcher': 0, 'ties': 0,
+             'r1_flips': 0, 'chosen_random': 0, 'chosen_searcher': 0, 'chosen_greedy': 0,
+             'ties': 0,
              'tie_nonzero': 0, 'creditless_held_lost': 0, 'grants': 0,
              'mc_offered': 0, 'mc_accepted': 0, 'mc_grants': 0, 'mc_copies': 0,
              'mc_free': 0, 'releases': 0, 'round_grants': 0, 'aged_heads': 0,
@@ -962,6 +995,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
         sums = result['sums']
         if chosen_index == random_index:
             stats['chosen_random'] += 1
+        elif chosen_index > random_index:
+            stats['chosen_greedy'] += 1
         elif chosen_index != 0:
             stats['chosen_searcher'] += 1
         if chosen_index != 0:
@@ -1025,8 +1060,10 @@ def run_scheduler(args, ports, slots, rng, sink=None):
 
     stats['slots'] = slots
     stats['searchers'] = searchers
+    stats['greedy'] = int(greedy_on)
     return {'records': records[:slots], 'drain': drain, 'phase': return_phase,
-            'stats': stats, 'ports': ports, 'slots': slots, 'searchers': searchers}
+            'stats': stats, 'ports': ports, 'slots': slots, 'searchers': searchers,
+            'candidates': searchers + 2 + int(greedy_on)}
 
 # =============================================================================
 # Scheduler vector files
@@ -1066,7 +1103,7 @@ def write_sched_vectors(run, out):
     records = run['records']
     os.makedirs(out, exist_ok=True)
 
-    candidates = run['searchers'] + 2
+    candidates = run['candidates']
     hex_lines(os.path.join(out, 'meta.hex'), [ports, slots, candidates], 8)
     hex_lines(os.path.join(out, 'config.hex'), (config_word(r['line']) for r in records), 64)
 
@@ -1151,11 +1188,13 @@ def write_sched_vectors(run, out):
 def run_quality(args, ports, out):
     os.makedirs(out, exist_ok=True)
     searchers = SEARCHERS[ports] if args.searchers is None else args.searchers
+    greedy_on = searchers > 0 if args.greedy is None else bool(args.greedy)
     matrix_file = open(os.path.join(out, 'matrices.bin'), 'wb')
     compute_file = open(os.path.join(out, 'compute.txt'), 'w')
     slot_file = open(os.path.join(out, 'slots.txt'), 'w')
     compute_file.write(f'# ports {ports} slots {args.slots} load {args.load:f} '
-                       f'traffic {args.traffic} seed {args.seed} candidates {searchers + 2}\n')
+                       f'traffic {args.traffic} seed {args.seed} '
+                       f'candidates {searchers + 2 + int(greedy_on)}\n')
 
     def sink(slot, record):
         result = record['result']
@@ -1704,6 +1743,8 @@ def build_parser():
     parser.add_argument('--out', default='vec')
     parser.add_argument('--mode', default='both', choices=['sched', 'top', 'both', 'quality'])
     parser.add_argument('--searchers', type=int, default=None)
+    parser.add_argument('--greedy', type=int, default=None, choices=(0, 1),
+                        help='greedy candidate, on by default when there are searchers')
     parser.add_argument('--lengths', default='uniform:64:9216')
     parser.add_argument('--classes', default='all')
     parser.add_argument('--hot', type=int, default=0)

@@ -362,6 +362,109 @@ def test_corrected_weights_replace_granted_edges():
     assert result['corrected_weight'] == [0, 0, 0, 0]
 
 # =============================================================================
+# Greedy candidate
+# =============================================================================
+
+
+def test_greedy_hand_worked_ties():
+    weights = np.array([[5, 5, 0, 0],
+                        [5, 0, 0, 0],
+                        [0, 3, 3, 0],
+                        [0, 0, 7, 0]])
+    # Requests: 0 -> 0 (tie with 1, lower output), 1 -> 0, 2 -> 1, 3 -> 2.
+    # Output 0 grants input 0 (tie with input 1, lower input). Input 1 and
+    # output 3 are left and meet in the completion.
+    assert model.greedy(weights) == [0, 3, 1, 2]
+
+
+def test_greedy_completion_in_index_order():
+    weights = np.zeros((6, 6), np.int64)
+    weights[4, 1] = 9
+    weights[2, 1] = 9
+    weights[5, 5] = 1
+    # Output 1 grants input 2; inputs 0, 1, 3, 4 take outputs 0, 2, 3, 4
+    assert model.greedy(weights) == [0, 2, 1, 3, 4, 5]
+
+
+def test_greedy_empty_snapshot_is_identity():
+    assert model.greedy(np.zeros((16, 16), np.int64)) == list(range(16))
+
+
+def test_greedy_never_takes_a_zero_edge_in_the_round():
+    ports = 4
+    sched = model.SchedulerModel(ports, _config(ports))
+    sched.occ[:] = 3
+    sched.credit[1] = 0
+    config = _config(ports, in_en=0b1011, out_en=0b0111)
+    weights = sched.ledger_update(0, [None] * 4, [None] * 4, [None] * 4,
+                                  np.zeros(4, np.int64), config)
+    assert (weights[2] == 0).all() and (weights[:, 1] == 0).all() and (weights[:, 3] == 0).all()
+    # Inputs 0, 1 and 3 all request output 0 and input 0 wins the tie.
+    # Input 1 meets output 1 and input 2 output 2 in the completion, input 3 output 3.
+    assert model.greedy(weights) == [0, 1, 2, 3]
+    weights[3, 2] = 4
+    assert model.greedy(weights) == [0, 1, 3, 2]
+
+
+def test_greedy_reads_snapshot_and_is_scored_corrected():
+    ports = 4
+    sched = model.SchedulerModel(ports, _config(ports), searchers=1)
+    assert sched.greedy
+    sched.config = _config(ports)
+    sched.occ[:] = 1
+    sched.snapshot = np.array([[1, 9, 0, 0], [0, 1, 0, 0], [0, 0, 1, 0], [0, 0, 0, 1]])
+    sched.previous_grants = [1, None, None, None]
+    next_snapshot = np.zeros((4, 4), np.int64)
+    result = sched.compute(3, next_snapshot)
+    # Greedy works on snapshot k and keeps edge (0, 1); the corrected weight
+    # of that granted edge is 0 under snapshot k + 1
+    assert result['candidates'][3] == [1, 0, 2, 3]
+    assert result['sums'][3] == 2 and result['sums'][0] == 4
+    assert result['chosen_index'] == 0
+
+
+def test_greedy_tie_with_held_keeps_held():
+    ports = 4
+    sched = model.SchedulerModel(ports, _config(ports), searchers=1)
+    sched.config = _config(ports)
+    sched.occ[:] = 1
+    sched.snapshot = np.array([[2, 2, 0, 0], [2, 2, 0, 0], [0, 0, 2, 2], [0, 0, 2, 2]])
+    sched.held = [1, 0, 3, 2]
+    sched.random_matching = [3, 2, 1, 0]
+    result = sched.compute(4, sched.snapshot.copy())
+    assert result['candidates'][3] == [0, 1, 2, 3]
+    assert result['sums'][0] == result['sums'][3] == 8
+    assert result['chosen_index'] == 0 and result['chosen'] == [1, 0, 3, 2]
+
+
+def test_greedy_candidate_after_reset_and_its_index():
+    run = _scheduler_records(['--mode', 'sched', '--ports', '16', '--traffic', 'diagonal',
+                              '--load', '0.95', '--slots', '200', '--seed', '4'])
+    records = run['records']
+    assert run['candidates'] == 7 and run['stats']['greedy'] == 1
+    # Computation 0 sees the zero snapshot 0: the identity, and the held matching wins
+    first = records[0]['result']
+    assert first['candidates'][6] == list(range(16)) and first['chosen_index'] == 0
+    wins = 0
+    for k, record in enumerate(records):
+        result = record['result']
+        assert result['candidates'][6] == model.greedy(record['snapshot'])
+        wins += result['chosen_index'] == 6
+        # A chosen greedy candidate is the start of the searchers two computations on
+        if k >= 2 and records[k - 2]['result']['chosen_index'] == 6:
+            start = records[k - 2]['result']['candidates'][6]
+            for index in range(1, 5):
+                assert result['candidates'][index] == model.search(
+                    start, result['pairings'][index - 1], record['snapshot'])
+    # The statistics also count the computations of the three slots after the run
+    assert wins > 0 and run['stats']['chosen_greedy'] >= wins
+    plain = _scheduler_records(['--mode', 'sched', '--ports', '16', '--traffic', 'diagonal',
+                                '--load', '0.95', '--slots', '20', '--seed', '4',
+                                '--greedy', '0'])
+    assert plain['candidates'] == 6
+    assert all(len(r['result']['candidates']) == 6 for r in plain['records'])
+
+# =============================================================================
 # Fill: residuals, release, reservations, round and multicast fanout
 # =============================================================================
 
@@ -708,7 +811,8 @@ def test_searchers_start_from_chosen_two_back():
                     >= int(record['snapshot'][rows, start].sum()))
         held = list(range(4)) if k < 1 else records[k - 1]['result']['chosen']
         assert result['candidates'][0] == held
-        assert len(result['candidates']) == 4 and len(result['sums']) == 4
+        assert len(result['candidates']) == 5 and len(result['sums']) == 5
+        assert result['candidates'][4] == model.greedy(record['snapshot'])
         wins += result['chosen_index'] in (1, 2)
     assert wins > 0
     # Computation 0 works on a zero snapshot, so every searcher keeps the identity
@@ -875,8 +979,9 @@ def test_disables_flush_queues_and_answer_grants_with_nulls():
             if event is not None and event[1]:
                 assert records[t - 1]['flush'][i] == event[0]
                 assert records[t - 1]['grants'][i] == event[0]
-    assert records[100]['flush'][1] == records[100]['grants'][1] == 1
-    assert records[101]['deq'][1] == (1, 1, 0)
+    granted = records[100]['grants'][1]
+    assert granted is not None and records[100]['flush'][1] == granted
+    assert records[101]['deq'][1] == (granted, 1, 0)
 
 
 def test_stalled_output_loses_credit():

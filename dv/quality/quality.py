@@ -21,6 +21,10 @@ WEIGHT_RATIO_MIN = 0.90
 TREND_BASE = (10000, 15000)
 TREND_TAIL = 5000
 
+# Searchers of each build; the candidate count then tells whether the greedy
+# candidate is present
+BUILD_SEARCHERS = {4: 2, 8: 2, 16: 4, 32: 4, 64: 8}
+
 
 def fail(text):
     print(f'quality: {text}')
@@ -101,7 +105,12 @@ def main():
         best[k] = int(matrices[k][row, col].astype(np.int64).sum())
     weight_ratio = chosen_sum.mean() / best.mean() if best.mean() > 0 else float('nan')
 
-    print(f'run: {ports} ports, {candidates - 2} searchers, {traffic} traffic, load {load:.3f}, '
+    searchers = BUILD_SEARCHERS.get(ports, candidates - 2)
+    if candidates not in (searchers + 2, searchers + 3):
+        searchers = candidates - 2
+    greedy = candidates == searchers + 3
+    print(f'run: {ports} ports, {searchers} searchers, '
+          f'{"greedy candidate, " if greedy else ""}{traffic} traffic, load {load:.3f}, '
           f'{slots} slots, {count} computations')
     print(f'{"figure":44s} {"value":>12s} {"target":>12s}  result')
     print(f'{"served / offered cells":44s} {served_ratio:12.4f} {">= " + str(SERVED_RATIO_MIN):>12s}  '
@@ -119,10 +128,11 @@ def main():
           f'refused at full buffers {offered - accepted}')
     print(f'mean occupancy: slots 10000-15000 {base.mean() if base.size else float("nan"):.1f}, '
           f'last 5000 {tail.mean():.1f} cells')
-    searcher_wins = int(((chosen_index >= 1) & (chosen_index <= candidates - 2)).sum())
+    searcher_wins = int(((chosen_index >= 1) & (chosen_index <= searchers)).sum())
     print(f'mean chosen weight {chosen_sum.mean():.1f}, mean maximum weight {best.mean():.1f}')
     print(f'computations won: held {int((chosen_index == 0).sum())}, searchers {searcher_wins}, '
-          f'random {int((chosen_index == candidates - 1).sum())}')
+          f'random {int((chosen_index == searchers + 1).sum())}'
+          + (f', greedy {int((chosen_index == searchers + 2).sum())}' if greedy else ''))
     status = 0
     if inconsistent:
         print(f'quality: {inconsistent} computations report a chosen sum that differs from the '
