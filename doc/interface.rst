@@ -616,6 +616,7 @@ diagonal  1    0.9965           1.0381          0.9302
 diagonal  2    0.9965           1.0106          0.9296
 uniform   7    0.9957           1.0171          0.6875
 uniform   1    0.9956           0.9928          0.6858
+uniform   2    0.9958           1.0008          0.6812
 ========= ==== ================ =============== ================================
 
 8. Selection and Fill

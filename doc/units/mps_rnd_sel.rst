@@ -194,20 +194,45 @@ and the mean chosen weight over the mean maximum-weight matching weight, at 64
 ports, load 0.95, 20,000 slots and seed 7. The two right columns give the
 diagonal weight ratio at seeds 1 and 2. The targets are a served ratio of at
 least 0.99, a trend of at most 1.10 and a diagonal weight ratio of at least
-0.90. All figures come from the model (``make quality-study``).
+0.90. All figures come from the model (``make quality-study``). Row 1 is the
+design before the greedy candidate, and its figures at seed 7 are those that
+the RTL gives in the quality harness (``make quality BUILD=large``). An empty
+cell is a run that was not made.
 
-==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ======
+==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ========
 Row  Variant                                  Diagonal Diagonal Diagonal Uniform  Uniform  Uniform  Diagonal Diagonal Timing
                                               served   trend    ratio    served   trend    ratio    seed 1   seed 2
-==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ======
-13   Greedy, 1 round, snapshot k (chosen)     0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
-14   Greedy, 2 rounds, heaviest free output   0.9950   1.0232   0.9440                                                 no (1)
-==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ======
+==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ========
+1    Built before the greedy candidate        0.9938   1.0031   0.8572   0.9972   1.0052   0.4974   0.8554            fits
+13   Greedy, 1 round (chosen)                 0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
+14   Greedy, 2 rounds, heaviest free output   0.9950   1.0232   0.9440                                                no (1)
+==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ========
 
-(1) The second request needs the outputs granted in the first round, so a
-second request tree and grant tree follow the first pair and end in cycle 7.
-The completion and the weight read would then fall after the snapshot is
-replaced at the end of cycle 7.
+The notes of the timing column are these:
+
+1. The second request needs the outputs granted in the first round, so a
+   second request tree and grant tree follow the first pair and end in cycle
+   7. The completion and the weight read would fall after snapshot k is
+   replaced at the end of cycle 7.
+2. The corrected weights exist only from cycle 8, when the sums start.
+3. A merge needs the cycles of the union of two matchings. Pointer jumping
+   finds them in six steps at 64 ports and the sums along each cycle in six
+   more, each step a 64-to-1 multiplexer and an add, so about 12 cycles after
+   both matchings exist. The candidate would arrive after the argmax of cycle
+   11, and as a step after the argmax it would delay the fill. The study runs
+   every merge with no latency, as a bound on what it could give.
+4. Every iteration reads S swapped weights per input on one shared matching,
+   which is the lookup logic of S more searchers, and resolves the conflicts
+   between searchers in the decision cycle, which has no margin (section 2.3).
+   The study runs it with three iterations.
+5. The fourth iteration takes cycles 6 and 7, and the selector takes the
+   searcher results in cycle 8 instead of 6. They hold until the first
+   decision of the next computation at the end of cycle 9.
+6. The lookup and the decision in one cycle exceed the cycle time (section
+   2.3).
+7. The request trees keep the two heaviest edges of every row, with three
+   compares per node. The two grant trees take cycles 2 to 5, the completion
+   cycle 6 and the weight read cycle 7.
 
 The greedy candidate with one round (row 13, section 3) is the smallest
 variant that reaches 0.90 on the diagonal run, and it is built. It reaches it
@@ -424,3 +449,10 @@ start matching and that the decoded flags follow the phase.
 The lookahead form of the searcher loop, which carries only swap decisions
 and selects among precomputed lookups, is not built. Carry-save adders are not
 used in the selector, because the adds of the tree are at most 14 bits wide.
+
+The RTL of the greedy candidate (``mps_grd``) and the selector's fourth read
+and eleventh candidate are specified and modeled but not yet built. Until they
+are, the scheduler testbench and the quality harness run the design without
+the greedy candidate, and the scheduler vectors of the model hold one
+candidate more than the design. The greedy variants with two rounds, the
+merges of section 2.4 and the union of searcher swaps are not built.
