@@ -110,15 +110,18 @@ quality: | build
 	  +out=$(QUALITY_DIR)/run
 	python3 dv/quality/quality.py $(QUALITY_DIR)/run
 
-# Scheduler variants in the model, same figures as the harness; ROWS picks
-# table rows, and REUSE=1 keeps the figures of runs already in the folder
+# Scheduler variants in the model, same figures as the harness. ROWS picks
+# table rows, RUNS single runs (row:d|u:seed), and REUSE=1 keeps the figures
+# of runs already in the folder
 STUDY_SEEDS ?= 7,1,2
 ROWS        ?=
+RUNS        ?=
 REUSE       ?=
 quality-study: | build
 	python3 -c 'import scipy' 2> /dev/null || python3 -m pip install --quiet scipy
 	python3 dv/quality/study.py --out build/quality_study --load $(LOAD) --slots $(SLOTS) \
-	  --seeds $(STUDY_SEEDS) --jobs $(JOBS) --rows '$(ROWS)' $(if $(REUSE),--reuse)
+	  --seeds $(STUDY_SEEDS) --jobs $(JOBS) --rows '$(ROWS)' --runs '$(RUNS)' \
+	  $(if $(REUSE),--reuse)
 
 # ----------------------------------------------------------------------------
 # Proofs, each .sby run in its own folder under build/formal

@@ -199,14 +199,22 @@ design before the greedy candidate, and its figures at seed 7 are those that
 the RTL gives in the quality harness (``make quality BUILD=large``). An empty
 cell is a run that was not made.
 
-==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ========
-Row  Variant                                  Diagonal Diagonal Diagonal Uniform  Uniform  Uniform  Diagonal Diagonal Timing
-                                              served   trend    ratio    served   trend    ratio    seed 1   seed 2
-==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ========
-1    Built before the greedy candidate        0.9938   1.0031   0.8572   0.9972   1.0052   0.4974   0.8554            fits
-13   Greedy, 1 round (chosen)                 0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
-14   Greedy, 2 rounds, heaviest free output   0.9950   1.0232   0.9440                                                no (1)
-==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ========
+==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
+Row  Variant                                      Diagonal Diagonal Diagonal Uniform  Uniform  Uniform  Diagonal Diagonal Timing
+                                                  served   trend    ratio    served   trend    ratio    seed 1   seed 2
+==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
+1    Built before the greedy candidate            0.9938   1.0031   0.8572   0.9972   1.0052   0.4974   0.8554            fits
+13   Greedy, 1 round (chosen)                     0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
+14   Greedy, 2 rounds, heaviest free output       0.9950   1.0232   0.9440                                                no (1)
+25   Greedy, 2 rounds, second choice              0.9950   1.0232   0.9440                                                fits (7)
+16   Merge of held and random                     0.9936   1.0191   0.8545                                                no (3)
+17   Merge of the best two searchers              0.9945   1.0110   0.8552                                                no (3)
+18   Merge of winner and runner-up after argmax   0.9951   0.9301   0.8559                                                no (3)
+22   Greedy 1 round, merge with held              0.9977   1.0935   0.9362                                                no (3)
+23   Greedy 2 rounds, merge with held             0.9977   1.0623   0.9517                                                no (3)
+19   Union of searcher swaps                      0.9959   1.0057   0.8551                                                no (4)
+24   Greedy 2 rounds and union of swaps           0.9954   1.0019   0.9444                                                no (4)
+==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
 
 The notes of the timing column are these:
 
@@ -236,12 +244,26 @@ The notes of the timing column are these:
 
 The greedy candidate with one round (row 13, section 3) is the smallest
 variant that reaches 0.90 on the diagonal run, and it is built. It reaches it
-at all three seeds, and it keeps the served ratio and the occupancy trend
-within their targets on both workloads. On the diagonal run it wins 5,177 of
-the 20,000 computations, and the searchers, which start from it two slots
+at all three seeds and keeps the served ratio and the occupancy trend within
+their targets on both workloads. On the diagonal run at seed 7 it wins 5,177
+of the 20,000 computations, and the searchers, which start from it two slots
 later, win 6,838 more. Every input's heaviest edge is on the diagonal or the
 shifted diagonal, so one round finds nearly every heavy edge at once, where
 the swaps move the end of a run by one port per improving pair.
+
+A second round adds 0.0135 (rows 14 and 25). On the diagonal load an input has
+two nonzero edges, so its second choice is its heaviest free output and the
+two forms give the same figure. The form of row 25 fits the cycle plan, but
+it needs request trees that keep two edges per row and a second grant tree,
+about twice the logic of row 13, and it is not needed for the target.
+
+The merges do not move the figure without the greedy candidate (rows 16 to
+18), because the held matching, the searchers and the random candidate hold
+the same runs of shifted edges, and a merge only recombines edges that its two
+matchings already hold. Merged with the held matching, the greedy candidate
+gains 0.006 to 0.008 (rows 22 and 23) with a merge of no latency, which the
+cycle plan cannot hold. The union of searcher swaps changes nothing (rows 19
+and 24).
 
 3. Greedy Candidate
 ===================
