@@ -254,8 +254,9 @@ the swaps move the end of a run by one port per improving pair.
 A second round adds 0.0135 (rows 14 and 25). On the diagonal load an input has
 two nonzero edges, so its second choice is its heaviest free output and the
 two forms give the same figure. The form of row 25 fits the cycle plan, but
-it needs request trees that keep two edges per row and a second grant tree,
-about twice the logic of row 13, and it is not needed for the target.
+it needs request trees that keep two edges per row (three compares per node)
+and a second grant tree, 2.5 times the compare nodes of row 13, and it is not
+needed for the target.
 
 The merges do not move the figure without the greedy candidate (rows 16 to
 18), because the held matching, the searchers and the random candidate hold
