@@ -386,6 +386,33 @@ def test_greedy_completion_in_index_order():
     assert model.greedy(weights) == [0, 2, 1, 3, 4, 5]
 
 
+def _greedy_by_loops(weights):
+    ports = len(weights)
+    request = {}
+    for i in range(ports):
+        best = max(range(ports), key=lambda j: (weights[i][j], -j))
+        if weights[i][best] > 0:
+            request[i] = best
+    matched = {}
+    for j in range(ports):
+        asking = [i for i in request if request[i] == j]
+        if asking:
+            matched[max(asking, key=lambda i: (weights[i][j], -i))] = j
+    left_outputs = [j for j in range(ports) if j not in matched.values()]
+    left_inputs = [i for i in range(ports) if i not in matched]
+    matched.update(zip(left_inputs, left_outputs))
+    return [matched[i] for i in range(ports)]
+
+
+def test_greedy_matches_a_plain_implementation():
+    rng = np.random.default_rng(11)
+    for trial in range(300):
+        ports = (4, 8, 16)[trial % 3]
+        sparse = rng.random((ports, ports)) < 0.4
+        weights = rng.integers(0, 1 + trial % 5, (ports, ports)) * sparse
+        assert model.greedy(weights) == _greedy_by_loops(weights.tolist()), trial
+
+
 def test_greedy_empty_snapshot_is_identity():
     assert model.greedy(np.zeros((16, 16), np.int64)) == list(range(16))
 
