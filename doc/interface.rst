@@ -378,7 +378,7 @@ Cycle   Step                                                              Unit
 ======= ================================================================= ==========
 0       Snapshot k valid, random candidate k valid (drawn in slot k - 1)  mps_wgt
 0-5     Three swap iterations from chosen matching k - 2                  mps_srch
-0-5     Greedy candidate k from snapshot k                                mps_grd
+0-6     Greedy candidate k from snapshot k                                mps_grd
 6       Grants of computation k - 1 presented and applied to the ledger   mps_fill
 7       Weights of ledger k computed, loaded as snapshot k + 1            mps_wgt
 7-10    Candidate sums with corrected weights and argmax                  mps_sel

@@ -273,7 +273,7 @@ and 24).
 ----------
 
 ``mps_grd`` forms the greedy candidate of the Interface Specification (section
-7.6) from snapshot k in cycles 0 to 5 of slot k, beside the searchers. It
+7.6) from snapshot k in cycles 0 to 6 of slot k, beside the searchers. It
 holds no state from one computation to the next, and every stage below is a
 register stage of a straight pipeline.
 
@@ -291,10 +291,10 @@ half on equal values, which gives the lowest input. The grant of output j is
 its winning input and a granted flag (the winning value is nonzero).
 
 The completion pairs the inputs left unmatched with the outputs left
-ungranted in index order. An input is matched when some output grants it,
-which is the OR over the outputs of the decoded winners. Prefix counts over the
-64 unmatched-input flags and the 64 ungranted-output flags give every such
-port its rank. Every unmatched input compares its rank with the rank of every
+ungranted in index order. Input i is matched when the winner of output r(i) is
+i and that output is granted, which takes a 64-to-1 multiplexer of the winner
+indices and a 6-bit compare. Prefix counts over the 64 unmatched-input flags
+and the 64 ungranted-output flags give every such port its rank. Every unmatched input compares its rank with the rank of every
 ungranted output (64 equality compares of 6 bits) and encodes the one match.
 Matched inputs take their granted output, and the result is registered as G(k)
 on ``greedy_perm``.
@@ -304,7 +304,7 @@ on ``greedy_perm``.
 
 The following table gives the path of computation k from its snapshot to the
 crossbar select, with cycles counted from the first cycle of slot k. The
-greedy candidate takes cycles 0 to 5, and every later step is the one the
+greedy candidate takes cycles 0 to 7, and every later step is the one the
 design already has.
 
 ====== ============ ================================================================
@@ -315,12 +315,13 @@ Cycle  Slot, phase  Step
 1      k, 1         Request trees levels 4 to 6, r(i) and v(i) registered
 2      k, 2         Requests decoded, grant trees levels 1 to 3
 3      k, 3         Grant trees levels 4 to 6, winners and granted flags registered
-4      k, 4         Matched-input flags and prefix ranks registered, held
+4      k, 4         Matched-input flags and ungranted-output ranks registered, held
                     candidate read
-5      k, 5         Rank compare and encode, G(k) registered, random candidate read
-6      k, 6         Searcher results taken, G(k) read from snapshot k, grants of
-                    computation k - 1 presented and applied to the ledger
-7      k, 7         Snapshot k + 1 computed and loaded
+5      k, 5         Unmatched-input ranks registered, random candidate read
+6      k, 6         Rank compare and encode, G(k) registered, searcher results
+                    taken, grants of computation k - 1 presented and applied to
+                    the ledger
+7      k, 7         G(k) read from snapshot k, snapshot k + 1 computed and loaded
 8      k + 1, 0     Corrected weights read from snapshot k + 1
 9      k + 1, 1     Weights replaced, lower adder levels of S + 3 sums
 10     k + 1, 2     Upper adder levels, sums registered
@@ -333,15 +334,16 @@ Cycle  Slot, phase  Step
 24     k + 3, 0     Crossbar select with beat 0
 ====== ============ ================================================================
 
-G(k) holds from the end of cycle 5 to the end of cycle 13. Cycle 7 is not used
-by the greedy candidate, so its pipeline has one cycle of margin against the
-selector's plan.
+G(k) holds from the end of cycle 6 to the end of cycle 14. Cycle 7 is the
+last cycle of snapshot k, so the read of G(k) cannot move later, and the plan
+holds no spare cycle. Each tree has two cycles for its six levels, and the
+ranks take two cycles, which leaves margin inside the cycles instead.
 
 3.3 Timing
 ----------
 
 Each cycle of the request and grant trees holds three levels of an 8-bit
-compare and a 14-bit select, which is shallower than the decision cycle of a
+compare and a 14-bit select, which is comparable to the decision cycle of a
 searcher (a partner multiplexer, two 9-bit adds, a 9-bit compare and the swap
 multiplexer). The request trees read the snapshot rows directly and the grant
 trees read registered requests, so only the snapshot load fans out into the
@@ -394,8 +396,8 @@ Cycle  Phase  Step
 4      4      Held candidate C_k-1 registered, its weights read from snapshot k
 5      5      Random candidate k registered, its weights read from snapshot k
 6      6      Searcher results and weights registered, grants of computation
-              k - 1 registered (none in slot 0), greedy candidate k taken
-              and its weights read from snapshot k
+              k - 1 registered (none in slot 0)
+7      7      Greedy candidate k taken, its weights read from snapshot k
 8      0      Corrected weights read from snapshot k + 1 at the granted edges
 9      1      Weights replaced, lower adder levels
 10     2      Upper adder levels, sums registered
