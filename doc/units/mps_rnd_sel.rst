@@ -206,7 +206,8 @@ Row  Variant                                      Diagonal Diagonal Diagonal Uni
 1    Built before the greedy candidate            0.9938   1.0031   0.8572   0.9972   1.0052   0.4974   0.8554            fits
 13   Greedy, 1 round (chosen)                     0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
 14   Greedy, 2 rounds, heaviest free output       0.9950   1.0232   0.9440                                                no (1)
-25   Greedy, 2 rounds, second choice              0.9950   1.0232   0.9440                                                fits (7)
+15   Greedy, 2 rounds, corrected weights          0.9944   1.0536   0.9440                                                no (2)
+25   Greedy, 2 rounds, second choice              0.9950   1.0232   0.9440   0.9952   0.9936   0.7610                     fits (7)
 16   Merge of held and random                     0.9936   1.0191   0.8545                                                no (3)
 17   Merge of the best two searchers              0.9945   1.0110   0.8552                                                no (3)
 18   Merge of winner and runner-up after argmax   0.9951   0.9301   0.8559                                                no (3)
@@ -214,6 +215,8 @@ Row  Variant                                      Diagonal Diagonal Diagonal Uni
 23   Greedy 2 rounds, merge with held             0.9977   1.0623   0.9517                                                no (3)
 19   Union of searcher swaps                      0.9959   1.0057   0.8551                                                no (4)
 24   Greedy 2 rounds and union of swaps           0.9954   1.0019   0.9444                                                no (4)
+20   C_k-2, 4 iterations in cycles 0 to 7         0.9946   1.0043   0.8526                                                fits (5)
+21   C_k-2, 6 one-cycle iterations                0.9954   0.9979   0.8521                                                no (6)
 ==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
 
 The notes of the timing column are these:
@@ -264,7 +267,9 @@ the same runs of shifted edges, and a merge only recombines edges that its two
 matchings already hold. Merged with the held matching, the greedy candidate
 gains 0.006 to 0.008 (rows 22 and 23) with a merge of no latency, which the
 cycle plan cannot hold. The union of searcher swaps changes nothing (rows 19
-and 24).
+and 24), and neither does a fourth or a sixth swap iteration per slot (rows 20
+and 21). Corrected weights would not help the greedy candidate either. Row 15
+reads them and gives the same figure as row 14, which reads snapshot k.
 
 3. Greedy Candidate
 ===================
