@@ -32,7 +32,9 @@ except ImportError:
 # a particular LFSR mapping.
 #
 # Candidate fields:
-#   greedy   (rounds, weights) of the weighted greedy candidate. Weights
+#   greedy   (rounds, weights) of the weighted greedy candidate, with a
+#            third item 'second' when round 2 requests the second heaviest
+#            edge of the row instead of the heaviest free one. Weights
 #            'stale' are snapshot k, which the candidate reads in cycles 0 to
 #            6 beside the searchers. 'corrected' are the corrected weights of
 #            section 8.2, which exist only from cycle 8 and cannot be used
