@@ -203,9 +203,9 @@ cell is a run that was not made.
 Row  Variant                                      Diagonal Diagonal Diagonal Uniform  Uniform  Uniform  Diagonal Diagonal Timing
                                                   served   trend    ratio    served   trend    ratio    seed 1   seed 2
 ==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
-1    Built before the greedy candidate            0.9938   1.0031   0.8572   0.9972   1.0052   0.4974   0.8554            fits
+1    Built before the greedy candidate            0.9938   1.0031   0.8572   0.9972   1.0052   0.4974   0.8554   0.8552   fits
 13   Greedy, 1 round (chosen)                     0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
-14   Greedy, 2 rounds, heaviest free output       0.9950   1.0232   0.9440                                                no (1)
+14   Greedy, 2 rounds, heaviest free output       0.9950   1.0232   0.9440   0.9978   1.0051   0.7812                     no (1)
 15   Greedy, 2 rounds, corrected weights          0.9944   1.0536   0.9440                                                no (2)
 25   Greedy, 2 rounds, second choice              0.9950   1.0232   0.9440   0.9952   0.9936   0.7610   0.9438   0.9441   fits (7)
 16   Merge of held and random                     0.9936   1.0191   0.8545                                                no (3)
@@ -214,8 +214,8 @@ Row  Variant                                      Diagonal Diagonal Diagonal Uni
 22   Greedy 1 round, merge with held              0.9977   1.0935   0.9362   0.9957   0.9972   0.6872                     no (3)
 23   Greedy 2 rounds, merge with held             0.9977   1.0623   0.9517   0.9978   0.9997   0.7817                     no (3)
 19   Union of searcher swaps                      0.9959   1.0057   0.8551                                                no (4)
-24   Greedy 2 rounds and union of swaps           0.9954   1.0019   0.9444                                                no (4)
-20   C_k-2, 4 iterations in cycles 0 to 7         0.9946   1.0043   0.8526                                                fits (5)
+24   Greedy 2 rounds and union of swaps           0.9954   1.0019   0.9444   0.9978   1.0087   0.7812                     no (4)
+20   C_k-2, 4 iterations in cycles 0 to 7         0.9946   1.0043   0.8526   0.9977   1.0084   0.5232                     fits (5)
 21   C_k-2, 6 one-cycle iterations                0.9954   0.9979   0.8521                                                no (6)
 ==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
 
