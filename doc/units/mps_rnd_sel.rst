@@ -208,12 +208,12 @@ Row  Variant                                      Diagonal Diagonal Diagonal Uni
 14   Greedy, 2 rounds, heaviest free output       0.9950   1.0232   0.9440   0.9978   1.0051   0.7812                     no (1)
 15   Greedy, 2 rounds, corrected weights          0.9944   1.0536   0.9440                                                no (2)
 25   Greedy, 2 rounds, second choice              0.9950   1.0232   0.9440   0.9952   0.9936   0.7610   0.9438   0.9441   fits (7)
-16   Merge of held and random                     0.9936   1.0191   0.8545                                                no (3)
-17   Merge of the best two searchers              0.9945   1.0110   0.8552                                                no (3)
-18   Merge of winner and runner-up after argmax   0.9951   0.9301   0.8559                                                no (3)
+16   Merge of held and random                     0.9936   1.0191   0.8545   0.9972   1.0052   0.4974                     no (3)
+17   Merge of the best two searchers              0.9945   1.0110   0.8552   0.9976   1.0094   0.5240                     no (3)
+18   Merge of winner and runner-up after argmax   0.9951   0.9301   0.8559   0.9976   1.0094   0.5240                     no (3)
 22   Greedy 1 round, merge with held              0.9977   1.0935   0.9362   0.9957   0.9972   0.6872                     no (3)
 23   Greedy 2 rounds, merge with held             0.9977   1.0623   0.9517   0.9978   0.9997   0.7817                     no (3)
-19   Union of searcher swaps                      0.9959   1.0057   0.8551                                                no (4)
+19   Union of searcher swaps                      0.9959   1.0057   0.8551   0.9984   1.0101   0.5905                     no (4)
 24   Greedy 2 rounds and union of swaps           0.9954   1.0019   0.9444   0.9978   1.0087   0.7812                     no (4)
 20   C_k-2, 4 iterations in cycles 0 to 7         0.9946   1.0043   0.8526   0.9977   1.0084   0.5232                     fits (5)
 21   C_k-2, 6 one-cycle iterations                0.9954   0.9979   0.8521                                                no (6)
