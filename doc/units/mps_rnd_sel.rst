@@ -1,6 +1,6 @@
-=====================================================================
-Random Candidate, Searchers and Selector (mps_rnd, mps_srch, mps_sel)
-=====================================================================
+================================================================================================
+Random Candidate, Searchers, Greedy Candidate and Selector (mps_rnd, mps_srch, mps_grd, mps_sel)
+================================================================================================
 
 1. Random Candidate
 ===================
@@ -175,23 +175,208 @@ when many iterations run per slot (rows 10 and 11), and at three iterations it
 lowers the uniform figure. Pairing neighbors in two of the three iterations
 raises the diagonal figure by 0.0075 but lowers the uniform one by 0.04,
 because it favors the shape of the diagonal load. A start from C_k-1 would
-also need the corrected sums and the argmax in two cycles, where section 3.2
-uses three. The built design is kept.
+also need the corrected sums and the argmax in two cycles, where section 4.2
+uses three. The searchers were therefore kept as they are. Rows 1 to 12 have
+no greedy candidate. They were measured before the fill round was added, and
+``make quality-study`` now runs them on the design with the round.
 
-3. Selector
-===========
+More search from the held matching cannot reach 0.90 within the budget, so the
+candidate set was changed instead. The variants below keep the held matching,
+the eight searchers, the random candidate and the argmax with its tie rule,
+and add candidates or steps. The study follows the timing of the Interface
+Specification (section 5.2). The searchers and the greedy candidate read
+snapshot k, every candidate is scored on the corrected weights, and a variant
+that needs a step the cycle plan cannot hold is marked in the last column.
+
+The following table gives, for each variant, the served over offered cells,
+the occupancy trend (mean of the last 5,000 slots over slots 10,000 to 15,000)
+and the mean chosen weight over the mean maximum-weight matching weight, at 64
+ports, load 0.95, 20,000 slots and seed 7. The two right columns give the
+diagonal weight ratio at seeds 1 and 2. The targets are a served ratio of at
+least 0.99, a trend of at most 1.10 and a diagonal weight ratio of at least
+0.90. All figures come from the model (``make quality-study``). Row 1 is the
+design before the greedy candidate, and its figures at seed 7 are those that
+the RTL gives in the quality harness (``make quality BUILD=large``). An empty
+cell is a run that was not made.
+
+==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
+Row  Variant                                      Diagonal Diagonal Diagonal Uniform  Uniform  Uniform  Diagonal Diagonal Timing
+                                                  served   trend    ratio    served   trend    ratio    seed 1   seed 2
+==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
+1    Built before the greedy candidate            0.9938   1.0031   0.8572   0.9972   1.0052   0.4974   0.8554   0.8552   fits
+13   Greedy, 1 round (chosen)                     0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
+14   Greedy, 2 rounds, heaviest free output       0.9950   1.0232   0.9440   0.9978   1.0051   0.7812                     no (1)
+15   Greedy, 2 rounds, corrected weights          0.9944   1.0536   0.9440                                                no (2)
+25   Greedy, 2 rounds, second choice              0.9950   1.0232   0.9440   0.9952   0.9936   0.7610   0.9438   0.9441   fits (7)
+16   Merge of held and random                     0.9936   1.0191   0.8545   0.9972   1.0052   0.4974                     no (3)
+17   Merge of the best two searchers              0.9945   1.0110   0.8552   0.9976   1.0094   0.5240                     no (3)
+18   Merge of winner and runner-up after argmax   0.9951   0.9301   0.8559   0.9976   1.0094   0.5240                     no (3)
+22   Greedy 1 round, merge with held              0.9977   1.0935   0.9362   0.9957   0.9972   0.6872                     no (3)
+23   Greedy 2 rounds, merge with held             0.9977   1.0623   0.9517   0.9978   0.9997   0.7817                     no (3)
+19   Union of searcher swaps                      0.9959   1.0057   0.8551   0.9984   1.0101   0.5905                     no (4)
+24   Greedy 2 rounds and union of swaps           0.9954   1.0019   0.9444   0.9978   1.0087   0.7812                     no (4)
+20   C_k-2, 4 iterations in cycles 0 to 7         0.9946   1.0043   0.8526   0.9977   1.0084   0.5232                     fits (5)
+21   C_k-2, 6 one-cycle iterations                0.9954   0.9979   0.8521                                                no (6)
+==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
+
+The notes of the timing column are these:
+
+1. The second request needs the outputs granted in the first round, so a
+   second request tree and grant tree follow the first pair and end in cycle
+   7. The completion and the weight read would fall after snapshot k is
+   replaced at the end of cycle 7.
+2. The corrected weights exist only from cycle 8, when the sums start.
+3. A merge needs the cycles of the union of two matchings. Pointer jumping
+   finds them in six steps at 64 ports and the sums along each cycle in six
+   more, each step a 64-to-1 multiplexer and an add, so about 12 cycles after
+   both matchings exist. The candidate would arrive after the argmax of cycle
+   11, and as a step after the argmax it would delay the fill. The study runs
+   every merge with no latency, as a bound on what it could give.
+4. Every iteration reads S swapped weights per input on one shared matching,
+   which is the lookup logic of S more searchers, and resolves the conflicts
+   between searchers in the decision cycle, which has no margin (section 2.3).
+   The study runs it with three iterations.
+5. The fourth iteration takes cycles 6 and 7, and the selector takes the
+   searcher results in cycle 8 instead of 6. They hold until the first
+   decision of the next computation at the end of cycle 9.
+6. The lookup and the decision in one cycle exceed the cycle time (section
+   2.3).
+7. The request trees keep the two heaviest edges of every row, with three
+   compares per node. The two grant trees take cycles 2 to 5, the completion
+   cycle 6 and the weight read cycle 7.
+
+The greedy candidate with one round (row 13, section 3) is the smallest
+variant that reaches 0.90 on the diagonal run, and it is built. It reaches it
+at all three seeds and keeps the served ratio and the occupancy trend within
+their targets on both workloads. On the diagonal run at seed 7 it wins 5,177
+of the 20,000 computations, and the searchers, which start from it two slots
+later, win 6,838 more. Every input's heaviest edge is on the diagonal or the
+shifted diagonal, so one round finds nearly every heavy edge at once, where
+the swaps move the end of a run by one port per improving pair.
+
+A second round adds 0.0135 (rows 14 and 25). On the diagonal load an input has
+two nonzero edges, so its second choice is its heaviest free output and the
+two forms give the same figure. The form of row 25 fits the cycle plan, but
+it needs request trees that keep two edges per row (three compares per node)
+and a second grant tree, 2.5 times the compare nodes of row 13, and it is not
+needed for the target.
+
+The merges do not move the figure without the greedy candidate (rows 16 to
+18), because the held matching, the searchers and the random candidate hold
+the same runs of shifted edges, and a merge only recombines edges that its two
+matchings already hold. Merged with the held matching, the greedy candidate
+gains 0.006 to 0.008 (rows 22 and 23) with a merge of no latency, which the
+cycle plan cannot hold. The union of searcher swaps changes nothing (rows 19
+and 24), and neither does a fourth or a sixth swap iteration per slot (rows 20
+and 21). Corrected weights would not help the greedy candidate either. Row 15
+reads them and gives the same figure as row 14, which reads snapshot k.
+
+3. Greedy Candidate
+===================
 
 3.1 Design
 ----------
 
-``mps_sel`` scores ``NUM_SEARCHERS`` + 2 candidates on the corrected weights of
+``mps_grd`` forms the greedy candidate of the Interface Specification (section
+7.6) from snapshot k in cycles 0 to 6 of slot k, beside the searchers. It
+holds no state from one computation to the next, and every stage below is a
+register stage of a straight pipeline.
+
+Every input has a request tree over its own snapshot row. The tree has 63
+nodes in six levels, each an 8-bit compare and a select of the weight and its
+6-bit output index. A node keeps its lower half on equal weights, which gives
+the lowest output among equal weights. The tree is cut by a register after
+level 3. The request of input i is its winning output r(i) and weight v(i),
+valid when v(i) is nonzero.
+
+Every output has a grant tree of the same shape over the 64 inputs. Leaf i of
+output j holds v(i) when input i requests j and 0 otherwise, so the leaves are
+the decoded requests and need no read of the snapshot. A node keeps its lower
+half on equal values, which gives the lowest input. The grant of output j is
+its winning input and a granted flag (the winning value is nonzero).
+
+The completion pairs the inputs left unmatched with the outputs left
+ungranted in index order. Input i is matched when the winner of output r(i) is
+i and that output is granted, which takes a 64-to-1 multiplexer of the winner
+indices and a 6-bit compare. Prefix counts over the 64 unmatched-input flags
+and the 64 ungranted-output flags give every such port its rank. Every unmatched input compares its rank with the rank of every
+ungranted output (64 equality compares of 6 bits) and encodes the one match.
+Matched inputs take their granted output, and the result is registered as G(k)
+on ``greedy_perm``.
+
+3.2 Cycle plan
+--------------
+
+The following table gives the path of computation k from its snapshot to the
+crossbar select, with cycles counted from the first cycle of slot k. The
+greedy candidate takes cycles 0 to 7, and every later step is the one the
+design already has.
+
+====== ============ ================================================================
+Cycle  Slot, phase  Step
+====== ============ ================================================================
+-1     k - 1, 7     Snapshot k loaded by the weight unit
+0      k, 0         Greedy request trees levels 1 to 3, searcher iteration 1 lookup
+1      k, 1         Request trees levels 4 to 6, r(i) and v(i) registered
+2      k, 2         Requests decoded, grant trees levels 1 to 3
+3      k, 3         Grant trees levels 4 to 6, winners and granted flags registered
+4      k, 4         Matched-input flags and ungranted-output ranks registered, held
+                    candidate read
+5      k, 5         Unmatched-input ranks registered, random candidate read
+6      k, 6         Rank compare and encode, G(k) registered, searcher results
+                    taken, grants of computation k - 1 presented and applied to
+                    the ledger
+7      k, 7         G(k) read from snapshot k, snapshot k + 1 computed and loaded
+8      k + 1, 0     Corrected weights read from snapshot k + 1
+9      k + 1, 1     Weights replaced, lower adder levels of S + 3 sums
+10     k + 1, 2     Upper adder levels, sums registered
+11     k + 1, 3     Argmax over S + 3 candidates, C(k) registered
+12     k + 1, 4     C(k) on ``chosen``, edge drop and fill arbiters
+13     k + 1, 5     Accept and multicast arbiters, grant registers loaded
+14     k + 1, 6     Grants of computation k presented and applied to the ledger
+15-23  k + 1, 7 to  Class pick, head lookup and cell read in the buffer manager,
+       k + 2, 7     dequeue event in cycle 22
+24     k + 3, 0     Crossbar select with beat 0
+====== ============ ================================================================
+
+G(k) holds from the end of cycle 6 to the end of cycle 14. Cycle 7 is the
+last cycle of snapshot k, so the read of G(k) cannot move later, and the plan
+holds no spare cycle. Each tree has two cycles for its six levels, and the
+ranks take two cycles, which leaves margin inside the cycles instead.
+
+3.3 Timing
+----------
+
+Each cycle of the request and grant trees holds three levels of an 8-bit
+compare and a 14-bit select, which is comparable to the decision cycle of a
+searcher (a partner multiplexer, two 9-bit adds, a 9-bit compare and the swap
+multiplexer). The request trees read the snapshot rows directly and the grant
+trees read registered requests, so only the snapshot load fans out into the
+first cycle, as it already does to the searchers. The rank compare cycle
+holds a 64-way 6-bit equality compare and a 64-to-6 encoder. There is no
+loop, and no step walks the ports in sequence. These depths are estimates
+from the structure, not yet confirmed by synthesis of the unit.
+
+The unit holds 64 request trees and 64 grant trees of 63 nodes each (8,064
+compare-and-select nodes), 4,096 rank compares and two 64-bit prefix counts.
+The selector gains one adder tree, one row multiplexer read per slot, and the
+argmax grows from 45 to 55 pairwise compares at 64 ports.
+
+4. Selector
+===========
+
+4.1 Design
+----------
+
+``mps_sel`` scores ``NUM_SEARCHERS`` + 3 candidates on the corrected weights of
 the Interface Specification (section 8.2) and registers the argmax. Candidate
-0 is the held matching, candidates 1 to S are the searchers and candidate
-S + 1 is the random candidate. Every input has one row multiplexer that picks
-an 8-bit weight out of its snapshot row. It is shared by three reads per slot,
-selected by the phase: the edges granted by the previous computation, the held
-candidate and the random candidate. The snapshot holds for the whole slot, so
-each read takes one cycle. The searchers hand over their permutations together
+0 is the held matching, candidates 1 to S are the searchers, candidate S + 1
+is the random candidate and candidate S + 2 is the greedy candidate. Every
+input has one row multiplexer that picks an 8-bit weight out of its snapshot
+row. It is shared by four reads per slot, selected by the phase: the edges
+granted by the previous computation, the held candidate, the random candidate
+and the greedy candidate. The snapshot holds for the whole slot, so each read
+takes one cycle. The searchers hand over their permutations together
 with their weights under the same snapshot, so they need no read.
 
 A candidate's weight at input i is replaced by the corrected weight when the
@@ -204,7 +389,7 @@ ports). The argmax compares every pair of candidates in parallel. A candidate
 wins when its sum is above that of every lower index and not below that of
 any higher index, so exactly one wins and ties keep the lower index.
 
-3.2 Cycle plan
+4.2 Cycle plan
 --------------
 
 The following table gives the steps of computation k, with cycles counted from
@@ -217,6 +402,7 @@ Cycle  Phase  Step
 5      5      Random candidate k registered, its weights read from snapshot k
 6      6      Searcher results and weights registered, grants of computation
               k - 1 registered (none in slot 0)
+7      7      Greedy candidate k taken, its weights read from snapshot k
 8      0      Corrected weights read from snapshot k + 1 at the granted edges
 9      1      Weights replaced, lower adder levels
 10     2      Upper adder levels, sums registered
@@ -229,7 +415,7 @@ pulse. ``start.perm`` is the same register, so in phase 0 of slot k it holds
 C_k-2. Before the first choice both hold the identity. The first result is that
 of computation 0, in phase 4 of slot 1.
 
-3.3 Observation
+4.3 Observation
 ---------------
 
 The observation fields hold the values of computation k in cycle 12 (phase 4
@@ -240,7 +426,8 @@ Field                 Content
 ===================== ==========================================================
 ``snapshot``          ``snap.weight`` (snapshot of the current slot)
 ``candidate``         C_k-1 at index 0, searchers 0 to S - 1 at indices 1 to S,
-                      random candidate k at index S + 1
+                      random candidate k at index S + 1, greedy candidate k at
+                      index S + 2
 ``candidate_sum``     Sums over the corrected weights
 ``corrected_valid``   Input granted by computation k - 1
 ``corrected_output``  Output of that grant, zero for an input without a grant
@@ -249,7 +436,7 @@ Field                 Content
 ``chosen``            C_k
 ===================== ==========================================================
 
-4. Verification
+5. Verification
 ===============
 
 The unit testbench of the random candidate compares the 4-, 16- and 64-port
@@ -286,9 +473,16 @@ searcher checker asserts that every result is a permutation, that its weights
 are those of snapshot k on its edges, that its sum is not below that of the
 start matching and that the decoded flags follow the phase.
 
-5. Not Built
+6. Not Built
 ============
 
 The lookahead form of the searcher loop, which carries only swap decisions
 and selects among precomputed lookups, is not built. Carry-save adders are not
 used in the selector, because the adds of the tree are at most 14 bits wide.
+
+The RTL of the greedy candidate (``mps_grd``) and the selector's fourth read
+and eleventh candidate are specified and modeled but not yet built. Until they
+are, the scheduler testbench and the quality harness run the design without
+the greedy candidate, and the scheduler vectors of the model hold one
+candidate more than the design. The greedy variants with two rounds, the
+merges of section 2.4 and the union of searcher swaps are not built.
