@@ -29,6 +29,7 @@ rtl/sched/mps_fill_round.sv
 rtl/sched/mps_fill_mcast.sv
 rtl/sched/mps_fill.sv
 rtl/sched/mps_srch.sv
+rtl/sched/mps_grd.sv
 rtl/sched/mps_sched.sv
 rtl/xbar/mps_xbar.sv
 rtl/egr/mps_egr_seq.sv

@@ -10,7 +10,7 @@ module tb_quality #(
   import mps_pkg::*;
 
   localparam int PORT_W         = $clog2(NUM_PORTS);
-  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
+  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 3;
   localparam int HALF_PERIOD    = 5;
   localparam int CREDIT_PHASE   = 2;
 

@@ -11,8 +11,9 @@ module tb_sched #(
   import mps_pkg::*;
 
   localparam int PORT_W         = $clog2(NUM_PORTS);
-  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
+  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 3;
   localparam int RANDOM_INDEX   = NUM_SEARCHERS + 1;
+  localparam int GREEDY_INDEX   = NUM_SEARCHERS + 2;
   localparam int SUM_W          = WEIGHT_W + PORT_W;
   localparam int ROWS           = MAX_SLOTS * NUM_PORTS;
   localparam int ROW_W          = NUM_PORTS * WEIGHT_W;
@@ -475,7 +476,7 @@ module tb_sched #(
                          obs_if.chosen_index, summary[7:0]));
         if (int'(summary[7:0]) < NUM_CANDIDATES && obs_if.chosen_index == summary[7:0]) begin
           wins[int'(summary[7:0])]++;
-          if (summary[7:0] != 0 && int'(summary[7:0]) != RANDOM_INDEX) searcher_wins++;
+          if (summary[7:0] != 0 && int'(summary[7:0]) < RANDOM_INDEX) searcher_wins++;
         end
         for (int i = 0; i < NUM_PORTS; i++) begin
           detail = compute_row_mem[k * NUM_PORTS + i];
@@ -679,8 +680,8 @@ module tb_sched #(
                checked_results, checked_grants);
       $display("snapshot to crossbar select: %0d to %0d cycles over %0d computations",
                latency_min, latency_max, latency_count);
-      $display("computations won: held %0d, searchers %0d, random %0d", wins[0], searcher_wins,
-               wins[RANDOM_INDEX]);
+      $display("computations won: held %0d, searchers %0d, random %0d, greedy %0d", wins[0],
+               searcher_wins, wins[RANDOM_INDEX], wins[GREEDY_INDEX]);
       $display("multicast grants %0d, release grants %0d", multicast_grants, release_grants);
       $display("flush events %0d, null dequeues %0d", flush_events, null_dequeues);
       for (int o = 0; o < NUM_PORTS; o++)

@@ -2,8 +2,8 @@
 // mps_sched.sv : scheduler of weights, candidates, selection and fill
 // ============================================================================
 
-// The observation port carries NUM_SEARCHERS + 2 candidates: the held
-// matching, the searchers and the random candidate.
+// The observation port carries NUM_SEARCHERS + 3 candidates: the held
+// matching, the searchers, the random candidate and the greedy candidate.
 module mps_sched #(
   parameter int NUM_PORTS     = 16,
   parameter int NUM_SEARCHERS = 4
@@ -28,6 +28,7 @@ module mps_sched #(
   mps_snap_if #(.NUM_PORTS(NUM_PORTS)) snap ();
   mps_issue_if #(.NUM_PORTS(NUM_PORTS)) issue ();
   mps_match_if #(.NUM_PORTS(NUM_PORTS)) random_perm ();
+  mps_match_if #(.NUM_PORTS(NUM_PORTS)) greedy_perm ();
   mps_match_if #(.NUM_PORTS(NUM_PORTS)) chosen ();
   mps_match_if #(.NUM_PORTS(NUM_PORTS)) search_start ();
 
@@ -78,6 +79,16 @@ module mps_sched #(
     .result_weight(search_weight)
   );
 
+  mps_grd #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_grd (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .slot  (slot),
+    .snap  (snap),
+    .greedy(greedy_perm)
+  );
+
   mps_sel #(
     .NUM_PORTS    (NUM_PORTS),
     .NUM_SEARCHERS(NUM_SEARCHERS)
@@ -89,6 +100,7 @@ module mps_sched #(
     .search_perm  (search_perm),
     .search_weight(search_weight),
     .rnd          (random_perm),
+    .greedy       (greedy_perm),
     .issue        (issue),
     .chosen       (chosen),
     .start        (search_start),

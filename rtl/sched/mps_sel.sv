@@ -13,6 +13,7 @@ module mps_sel #(
   input logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] search_perm,
   input logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] search_weight,
   mps_match_if.dst rnd,
+  mps_match_if.dst greedy,
   mps_issue_if.sel issue,
   mps_match_if.src chosen,
   mps_match_if.src start,
@@ -22,11 +23,12 @@ module mps_sel #(
 
   localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int SUM_W = WEIGHT_W + PORT_W;
-  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
+  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 3;
   localparam int CAND_W = (NUM_CANDIDATES > 1) ? $clog2(NUM_CANDIDATES) : 1;
   localparam int HELD = 0;
   localparam int FIRST_SEARCHER = 1;
-  localparam int RANDOM = NUM_CANDIDATES - 1;
+  localparam int RANDOM = NUM_SEARCHERS + 1;
+  localparam int GREEDY = NUM_SEARCHERS + 2;
   localparam int LOW_LEVELS = (PORT_W + 1) / 2;
   localparam int NUM_PARTIALS = NUM_PORTS >> LOW_LEVELS;
 
@@ -91,9 +93,10 @@ module mps_sel #(
   // Weight gather
   // --------------------------------------------------------------------------
 
-  // One row multiplexer per input serves three reads per slot: the granted
+  // One row multiplexer per input serves four reads per slot: the granted
   // edges of the previous computation against the new snapshot in phase 0,
-  // the held candidate once it is chosen (phase 4) and the random one.
+  // the held candidate once it is chosen (phase 4), the random one and the
+  // greedy one.
   perm_t chosen_q;
   perm_t gather_index;
   row_t  gather_weight;
@@ -102,6 +105,7 @@ module mps_sel #(
     case (slot.phase)
       PHASE_CORRECT: gather_index = grant_output_q;
       PHASE_RANDOM:  gather_index = rnd.perm;
+      PHASE_SEARCH:  gather_index = greedy.perm;
       default:       gather_index = chosen_q;
     endcase
 
@@ -131,8 +135,11 @@ module mps_sel #(
       candidate_weight_q[RANDOM] <= gather_weight;
     end
 
-    // The searchers hand over their own weights under the same snapshot
     if (slot.phase == PHASE_SEARCH) begin
+      candidate_q[GREEDY]        <= greedy.perm;
+      candidate_weight_q[GREEDY] <= gather_weight;
+
+      // The searchers hand over their own weights under the same snapshot
       for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
         candidate_q[FIRST_SEARCHER+searcher]        <= search_perm[searcher];
         candidate_weight_q[FIRST_SEARCHER+searcher] <= search_weight[searcher];

@@ -8,7 +8,8 @@ module mps_sel_chk #(
   parameter int NUM_CANDIDATES = 2,
   parameter int HELD           = 0,
   parameter int FIRST_SEARCHER = 1,
-  parameter int RANDOM         = 1
+  parameter int RANDOM         = 1,
+  parameter int GREEDY         = 2
 ) (
   input logic clk,
   input logic rst_n,
@@ -20,6 +21,7 @@ module mps_sel_chk #(
   input logic [NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] chosen,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] weight,
   input logic [NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] random_perm,
+  input logic [NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] greedy_perm,
   input logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] search_perm,
   input logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] search_weight,
   input logic [NUM_PORTS-1:0] grant_valid,
@@ -117,6 +119,7 @@ module mps_sel_chk #(
   matrix_t                             snapshot_q;
   perm_t                               held_q;
   perm_t                               random_q;
+  perm_t                               greedy_q;
   perm_t   [NUM_SEARCHERS-1:0]         searched_q;
   row_t    [NUM_SEARCHERS-1:0]         searched_weight_q;
   logic    [NUM_PORTS-1:0]             granted_q;
@@ -137,6 +140,7 @@ module mps_sel_chk #(
         granted_q         <= grant_valid & {NUM_PORTS{running_q}};
         granted_output_q  <= grant_output;
         searched_q        <= search_perm;
+        greedy_q          <= greedy_perm;
         searched_weight_q <= search_weight;
       end
       if (result_valid) begin
@@ -151,6 +155,9 @@ module mps_sel_chk #(
     end
     if (index == RANDOM) begin
       return random_q;
+    end
+    if (index == GREEDY) begin
+      return greedy_q;
     end
     return searched_q[index-FIRST_SEARCHER];
   endfunction
@@ -172,7 +179,7 @@ module mps_sel_chk #(
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (granted_q[port] && granted_output_q[port] == matching[port]) begin
         expected_sum = expected_sum + SUM_W'(weight[port][granted_output_q[port]]);
-      end else if (index != HELD && index != RANDOM) begin
+      end else if (index != HELD && index != RANDOM && index != GREEDY) begin
         expected_sum = expected_sum + SUM_W'(searched_weight_q[index-FIRST_SEARCHER][port]);
       end else begin
         expected_sum = expected_sum + SUM_W'(snapshot_q[port][matching[port]]);
@@ -255,6 +262,9 @@ module mps_sel_chk #(
     candidate_sum
   ) > 1);
 
+  cov_greedy_wins :
+  cover property (@(posedge clk) disable iff (!rst_n) result_valid && int'(chosen_index) == GREEDY);
+
   // The simulator's own covergroup members are never read
   /* verilator lint_off UNUSEDSIGNAL */
   covergroup cg_winner @(posedge clk iff (rst_n && result_valid));
@@ -262,6 +272,7 @@ module mps_sel_chk #(
       bins held = {HELD};
       bins searcher[] = {[FIRST_SEARCHER : FIRST_SEARCHER + NUM_SEARCHERS - 1]};
       bins random = {RANDOM};
+      bins greedy = {GREEDY};
     }
   endgroup
 
@@ -277,7 +288,8 @@ bind mps_sel mps_sel_chk #(
   .NUM_CANDIDATES(NUM_CANDIDATES),
   .HELD          (HELD),
   .FIRST_SEARCHER(FIRST_SEARCHER),
-  .RANDOM        (RANDOM)
+  .RANDOM        (RANDOM),
+  .GREEDY        (GREEDY)
 ) u_sel_chk (
   .clk          (clk),
   .rst_n        (rst_n),
@@ -289,6 +301,7 @@ bind mps_sel mps_sel_chk #(
   .chosen          (chosen_q),
   .weight          (snap.weight),
   .random_perm     (rnd.perm),
+  .greedy_perm     (greedy.perm),
   .search_perm     (search_perm),
   .search_weight   (search_weight),
   .grant_valid     (issue.grant_valid),

@@ -50,7 +50,7 @@ module mps_top
 );
 
   localparam int PORT_W = $clog2(NUM_PORTS);
-  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
+  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 3;
 
   // --------------------------------------------------------------------------
   // Reset and slot timing

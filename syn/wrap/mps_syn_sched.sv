@@ -42,7 +42,7 @@ module mps_syn_sched
   output logic        [           NUM_PORTS-1:0][   PORT_W-1:0] select_input
 );
 
-  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
+  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 3;
 
   mps_slot_if slot ();
   mps_cfg_if #(.NUM_PORTS(NUM_PORTS)) cfg ();
