@@ -25,7 +25,7 @@ SIM_FLAGS     = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -j 4 -O2
 SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-list rtl/mps_sva.f
 
-TESTS ?= top sched fill vbm egr ing srch rnd wgt csr xbar ram
+TESTS ?= top sched fill vbm egr ing srch rnd grd wgt csr xbar ram
 
 .PHONY: lint elab model-test test test-alt coverage formal quality quality-study mutants synth format clean
 

@@ -1,0 +1,1 @@
+dv/grd/tb_grd.sv
