@@ -7,6 +7,7 @@ module fv_sel (
   input  logic                  rst_n,
   input  logic [3:0][3:0][7:0]  weight,
   input  logic [3:0][1:0]       rnd_perm,
+  input  logic [3:0][1:0]       greedy_perm,
   input  logic [1:0][3:0][1:0]  search_perm,
   input  logic [1:0][3:0][7:0]  search_weight,
   input  logic [3:0]            grant_valid,
@@ -17,7 +18,7 @@ module fv_sel (
   localparam int NUM_PORTS      = 4;
   localparam int PORT_W         = 2;
   localparam int NUM_SEARCHERS  = 2;
-  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 2;
+  localparam int NUM_CANDIDATES = NUM_SEARCHERS + 3;
   localparam int SUM_W          = WEIGHT_W + PORT_W;
 
   typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
@@ -67,6 +68,7 @@ module fv_sel (
 
   mps_snap_if      #(.NUM_PORTS(NUM_PORTS))                            snap ();
   mps_match_if     #(.NUM_PORTS(NUM_PORTS))                            rnd ();
+  mps_match_if     #(.NUM_PORTS(NUM_PORTS))                            greedy ();
   mps_issue_if     #(.NUM_PORTS(NUM_PORTS))                            issue ();
   mps_match_if     #(.NUM_PORTS(NUM_PORTS))                            chosen ();
   mps_match_if     #(.NUM_PORTS(NUM_PORTS))                            start ();
@@ -76,6 +78,8 @@ module fv_sel (
   assign snap.avail_nonzero   = '0;
   assign rnd.perm             = rnd_perm;
   assign rnd.valid            = (slot.phase == 3'd0);
+  assign greedy.perm          = greedy_perm;
+  assign greedy.valid         = (slot.phase == 3'd6);
   assign issue.grant_valid    = grant_valid;
   assign issue.grant_output   = grant_output;
   assign issue.credit_nonzero = '0;
@@ -91,6 +95,7 @@ module fv_sel (
     .search_perm   (search_perm),
     .search_weight (search_weight),
     .rnd           (rnd),
+    .greedy        (greedy),
     .issue         (issue),
     .chosen        (chosen),
     .start         (start),
@@ -136,6 +141,7 @@ module fv_sel (
 
   always_comb begin
     assume (is_permutation(rnd_perm));
+    assume (is_permutation(greedy_perm));
     for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
       assume (is_permutation(search_perm[searcher]));
     end
@@ -151,6 +157,7 @@ module fv_sel (
 
   logic [3:0][3:0][7:0] snapshot_q;
   perm_t                random_q;
+  perm_t                greedy_q;
   perm_t                held_q;
   logic                 running_q;
   logic [3:0]           granted_q;
@@ -172,6 +179,7 @@ module fv_sel (
       if (slot.phase == 3'd6) begin
         granted_q        <= grant_valid & {4{running_q}};
         granted_output_q <= grant_output;
+        greedy_q         <= greedy_perm;
         for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
           searched_q[searcher]        <= search_perm[searcher];
           searched_weight_q[searcher] <= search_weight[searcher];
@@ -191,7 +199,8 @@ module fv_sel (
     for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
       expected_candidate[1+searcher] = searched_q[searcher];
     end
-    expected_candidate[NUM_CANDIDATES-1] = random_q;
+    expected_candidate[NUM_SEARCHERS+1] = random_q;
+    expected_candidate[NUM_SEARCHERS+2] = greedy_q;
 
     // Searchers bring their own weights, the others are looked up
     for (int cand = 0; cand < NUM_CANDIDATES; cand++) begin
