@@ -378,7 +378,7 @@ Cycle   Step                                                              Unit
 ======= ================================================================= ==========
 0       Snapshot k valid, random candidate k valid (drawn in slot k - 1)  mps_wgt
 0-5     Three swap iterations from chosen matching k - 2                  mps_srch
-0-5     Greedy candidate k from snapshot k                                mps_grd
+0-6     Greedy candidate k from snapshot k                                mps_grd
 6       Grants of computation k - 1 presented and applied to the ledger   mps_fill
 7       Weights of ledger k computed, loaded as snapshot k + 1            mps_wgt
 7-10    Candidate sums with corrected weights and argmax                  mps_sel
@@ -616,6 +616,7 @@ diagonal  1    0.9965           1.0381          0.9302
 diagonal  2    0.9965           1.0106          0.9296
 uniform   7    0.9957           1.0171          0.6875
 uniform   1    0.9956           0.9928          0.6858
+uniform   2    0.9958           1.0008          0.6812
 ========= ==== ================ =============== ================================
 
 8. Selection and Fill

@@ -194,29 +194,82 @@ and the mean chosen weight over the mean maximum-weight matching weight, at 64
 ports, load 0.95, 20,000 slots and seed 7. The two right columns give the
 diagonal weight ratio at seeds 1 and 2. The targets are a served ratio of at
 least 0.99, a trend of at most 1.10 and a diagonal weight ratio of at least
-0.90. All figures come from the model (``make quality-study``).
+0.90. All figures come from the model (``make quality-study``). Row 1 is the
+design before the greedy candidate, and its figures at seed 7 are those that
+the RTL gives in the quality harness (``make quality BUILD=large``). An empty
+cell is a run that was not made.
 
-==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ======
-Row  Variant                                  Diagonal Diagonal Diagonal Uniform  Uniform  Uniform  Diagonal Diagonal Timing
-                                              served   trend    ratio    served   trend    ratio    seed 1   seed 2
-==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ======
-13   Greedy, 1 round, snapshot k (chosen)     0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
-14   Greedy, 2 rounds, heaviest free output   0.9950   1.0232   0.9440                                                 no (1)
-==== ======================================== ======== ======== ======== ======== ======== ======== ======== ======== ======
+==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
+Row  Variant                                      Diagonal Diagonal Diagonal Uniform  Uniform  Uniform  Diagonal Diagonal Timing
+                                                  served   trend    ratio    served   trend    ratio    seed 1   seed 2
+==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
+1    Built before the greedy candidate            0.9938   1.0031   0.8572   0.9972   1.0052   0.4974   0.8554            fits
+13   Greedy, 1 round (chosen)                     0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
+14   Greedy, 2 rounds, heaviest free output       0.9950   1.0232   0.9440                                                no (1)
+15   Greedy, 2 rounds, corrected weights          0.9944   1.0536   0.9440                                                no (2)
+25   Greedy, 2 rounds, second choice              0.9950   1.0232   0.9440   0.9952   0.9936   0.7610   0.9438   0.9441   fits (7)
+16   Merge of held and random                     0.9936   1.0191   0.8545                                                no (3)
+17   Merge of the best two searchers              0.9945   1.0110   0.8552                                                no (3)
+18   Merge of winner and runner-up after argmax   0.9951   0.9301   0.8559                                                no (3)
+22   Greedy 1 round, merge with held              0.9977   1.0935   0.9362   0.9957   0.9972   0.6872                     no (3)
+23   Greedy 2 rounds, merge with held             0.9977   1.0623   0.9517   0.9978   0.9997   0.7817                     no (3)
+19   Union of searcher swaps                      0.9959   1.0057   0.8551                                                no (4)
+24   Greedy 2 rounds and union of swaps           0.9954   1.0019   0.9444                                                no (4)
+20   C_k-2, 4 iterations in cycles 0 to 7         0.9946   1.0043   0.8526                                                fits (5)
+21   C_k-2, 6 one-cycle iterations                0.9954   0.9979   0.8521                                                no (6)
+==== ============================================ ======== ======== ======== ======== ======== ======== ======== ======== ========
 
-(1) The second request needs the outputs granted in the first round, so a
-second request tree and grant tree follow the first pair and end in cycle 7.
-The completion and the weight read would then fall after the snapshot is
-replaced at the end of cycle 7.
+The notes of the timing column are these:
+
+1. The second request needs the outputs granted in the first round, so a
+   second request tree and grant tree follow the first pair and end in cycle
+   7. The completion and the weight read would fall after snapshot k is
+   replaced at the end of cycle 7.
+2. The corrected weights exist only from cycle 8, when the sums start.
+3. A merge needs the cycles of the union of two matchings. Pointer jumping
+   finds them in six steps at 64 ports and the sums along each cycle in six
+   more, each step a 64-to-1 multiplexer and an add, so about 12 cycles after
+   both matchings exist. The candidate would arrive after the argmax of cycle
+   11, and as a step after the argmax it would delay the fill. The study runs
+   every merge with no latency, as a bound on what it could give.
+4. Every iteration reads S swapped weights per input on one shared matching,
+   which is the lookup logic of S more searchers, and resolves the conflicts
+   between searchers in the decision cycle, which has no margin (section 2.3).
+   The study runs it with three iterations.
+5. The fourth iteration takes cycles 6 and 7, and the selector takes the
+   searcher results in cycle 8 instead of 6. They hold until the first
+   decision of the next computation at the end of cycle 9.
+6. The lookup and the decision in one cycle exceed the cycle time (section
+   2.3).
+7. The request trees keep the two heaviest edges of every row, with three
+   compares per node. The two grant trees take cycles 2 to 5, the completion
+   cycle 6 and the weight read cycle 7.
 
 The greedy candidate with one round (row 13, section 3) is the smallest
 variant that reaches 0.90 on the diagonal run, and it is built. It reaches it
-at all three seeds, and it keeps the served ratio and the occupancy trend
-within their targets on both workloads. On the diagonal run it wins 5,177 of
-the 20,000 computations, and the searchers, which start from it two slots
+at all three seeds and keeps the served ratio and the occupancy trend within
+their targets on both workloads. On the diagonal run at seed 7 it wins 5,177
+of the 20,000 computations, and the searchers, which start from it two slots
 later, win 6,838 more. Every input's heaviest edge is on the diagonal or the
 shifted diagonal, so one round finds nearly every heavy edge at once, where
 the swaps move the end of a run by one port per improving pair.
+
+A second round adds 0.0135 (rows 14 and 25). On the diagonal load an input has
+two nonzero edges, so its second choice is its heaviest free output and the
+two forms give the same figure. The form of row 25 fits the cycle plan, but
+it needs request trees that keep two edges per row (three compares per node)
+and a second grant tree, 2.5 times the compare nodes of row 13, and it is not
+needed for the target.
+
+The merges do not move the figure without the greedy candidate (rows 16 to
+18), because the held matching, the searchers and the random candidate hold
+the same runs of shifted edges, and a merge only recombines edges that its two
+matchings already hold. Merged with the held matching, the greedy candidate
+gains 0.006 to 0.008 (rows 22 and 23) with a merge of no latency, which the
+cycle plan cannot hold. The union of searcher swaps changes nothing (rows 19
+and 24), and neither does a fourth or a sixth swap iteration per slot (rows 20
+and 21). Corrected weights would not help the greedy candidate either. Row 15
+reads them and gives the same figure as row 14, which reads snapshot k.
 
 3. Greedy Candidate
 ===================
@@ -225,7 +278,7 @@ the swaps move the end of a run by one port per improving pair.
 ----------
 
 ``mps_grd`` forms the greedy candidate of the Interface Specification (section
-7.6) from snapshot k in cycles 0 to 5 of slot k, beside the searchers. It
+7.6) from snapshot k in cycles 0 to 6 of slot k, beside the searchers. It
 holds no state from one computation to the next, and every stage below is a
 register stage of a straight pipeline.
 
@@ -243,10 +296,10 @@ half on equal values, which gives the lowest input. The grant of output j is
 its winning input and a granted flag (the winning value is nonzero).
 
 The completion pairs the inputs left unmatched with the outputs left
-ungranted in index order. An input is matched when some output grants it,
-which is the OR over the outputs of the decoded winners. Prefix counts over the
-64 unmatched-input flags and the 64 ungranted-output flags give every such
-port its rank. Every unmatched input compares its rank with the rank of every
+ungranted in index order. Input i is matched when the winner of output r(i) is
+i and that output is granted, which takes a 64-to-1 multiplexer of the winner
+indices and a 6-bit compare. Prefix counts over the 64 unmatched-input flags
+and the 64 ungranted-output flags give every such port its rank. Every unmatched input compares its rank with the rank of every
 ungranted output (64 equality compares of 6 bits) and encodes the one match.
 Matched inputs take their granted output, and the result is registered as G(k)
 on ``greedy_perm``.
@@ -256,7 +309,7 @@ on ``greedy_perm``.
 
 The following table gives the path of computation k from its snapshot to the
 crossbar select, with cycles counted from the first cycle of slot k. The
-greedy candidate takes cycles 0 to 5, and every later step is the one the
+greedy candidate takes cycles 0 to 7, and every later step is the one the
 design already has.
 
 ====== ============ ================================================================
@@ -267,12 +320,13 @@ Cycle  Slot, phase  Step
 1      k, 1         Request trees levels 4 to 6, r(i) and v(i) registered
 2      k, 2         Requests decoded, grant trees levels 1 to 3
 3      k, 3         Grant trees levels 4 to 6, winners and granted flags registered
-4      k, 4         Matched-input flags and prefix ranks registered, held
+4      k, 4         Matched-input flags and ungranted-output ranks registered, held
                     candidate read
-5      k, 5         Rank compare and encode, G(k) registered, random candidate read
-6      k, 6         Searcher results taken, G(k) read from snapshot k, grants of
-                    computation k - 1 presented and applied to the ledger
-7      k, 7         Snapshot k + 1 computed and loaded
+5      k, 5         Unmatched-input ranks registered, random candidate read
+6      k, 6         Rank compare and encode, G(k) registered, searcher results
+                    taken, grants of computation k - 1 presented and applied to
+                    the ledger
+7      k, 7         G(k) read from snapshot k, snapshot k + 1 computed and loaded
 8      k + 1, 0     Corrected weights read from snapshot k + 1
 9      k + 1, 1     Weights replaced, lower adder levels of S + 3 sums
 10     k + 1, 2     Upper adder levels, sums registered
@@ -285,15 +339,16 @@ Cycle  Slot, phase  Step
 24     k + 3, 0     Crossbar select with beat 0
 ====== ============ ================================================================
 
-G(k) holds from the end of cycle 5 to the end of cycle 13. Cycle 7 is not used
-by the greedy candidate, so its pipeline has one cycle of margin against the
-selector's plan.
+G(k) holds from the end of cycle 6 to the end of cycle 14. Cycle 7 is the
+last cycle of snapshot k, so the read of G(k) cannot move later, and the plan
+holds no spare cycle. Each tree has two cycles for its six levels, and the
+ranks take two cycles, which leaves margin inside the cycles instead.
 
 3.3 Timing
 ----------
 
 Each cycle of the request and grant trees holds three levels of an 8-bit
-compare and a 14-bit select, which is shallower than the decision cycle of a
+compare and a 14-bit select, which is comparable to the decision cycle of a
 searcher (a partner multiplexer, two 9-bit adds, a 9-bit compare and the swap
 multiplexer). The request trees read the snapshot rows directly and the grant
 trees read registered requests, so only the snapshot load fans out into the
@@ -346,8 +401,8 @@ Cycle  Phase  Step
 4      4      Held candidate C_k-1 registered, its weights read from snapshot k
 5      5      Random candidate k registered, its weights read from snapshot k
 6      6      Searcher results and weights registered, grants of computation
-              k - 1 registered (none in slot 0), greedy candidate k taken
-              and its weights read from snapshot k
+              k - 1 registered (none in slot 0)
+7      7      Greedy candidate k taken, its weights read from snapshot k
 8      0      Corrected weights read from snapshot k + 1 at the granted edges
 9      1      Weights replaced, lower adder levels
 10     2      Upper adder levels, sums registered
@@ -424,3 +479,10 @@ start matching and that the decoded flags follow the phase.
 The lookahead form of the searcher loop, which carries only swap decisions
 and selects among precomputed lookups, is not built. Carry-save adders are not
 used in the selector, because the adds of the tree are at most 14 bits wide.
+
+The RTL of the greedy candidate (``mps_grd``) and the selector's fourth read
+and eleventh candidate are specified and modeled but not yet built. Until they
+are, the scheduler testbench and the quality harness run the design without
+the greedy candidate, and the scheduler vectors of the model hold one
+candidate more than the design. The greedy variants with two rounds, the
+merges of section 2.4 and the union of searcher swaps are not built.
