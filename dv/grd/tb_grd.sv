@@ -11,7 +11,7 @@ module tb_grd #(
   localparam int HALF_PERIOD = 5;
   localparam int MAX_REPORTS = 20;
 
-  localparam logic [PHASE_W-1:0] PHASE_RESULT = 3'd6;
+  localparam logic [PHASE_W-1:0] PHASE_RESULT = 3'd7;
   localparam logic [PHASE_W-1:0] PHASE_LAST = 3'd7;
 
   // Snapshot kinds, one per slot in turn, the last ones at random

@@ -17,7 +17,7 @@ module mps_grd #(
   localparam int LOW_LEVELS = (PORT_W + 1) / 2;
   localparam int NUM_NODES = NUM_PORTS >> LOW_LEVELS;
 
-  localparam logic [PHASE_W-1:0] PHASE_RESULT = 3'd5;
+  localparam logic [PHASE_W-1:0] PHASE_RESULT = 3'd6;
 
   typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
   typedef logic [NUM_PORTS-1:0][WEIGHT_W-1:0] row_t;
@@ -179,11 +179,13 @@ module mps_grd #(
     end
   end
 
+  // The input ranks follow a cycle after the matched flags, which keeps the
+  // winner multiplexer and the prefix adds in separate cycles
   always_ff @(posedge clk) begin
     matched_q     <= matched;
     free_output_q <= ~granted_q;
-    input_rank_q  <= ranks_of(~matched);
     output_rank_q <= ranks_of(~granted_q);
+    input_rank_q  <= ranks_of(~matched_q);
   end
 
   // --------------------------------------------------------------------------

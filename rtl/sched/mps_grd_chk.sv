@@ -28,9 +28,9 @@ module mps_grd_chk #(
   localparam int HELD = 0;
   localparam int GREEDY = NUM_SEARCHERS + 2;
 
-  // Every stage holds values of the current snapshot from phase 5 on, and
-  // the result register from phase 6
-  localparam logic [PHASE_W-1:0] PHASE_CHECK = 3'd6;
+  // Every stage holds values of the current snapshot from phase 6 on, and
+  // the result register in phase 7
+  localparam logic [PHASE_W-1:0] PHASE_CHECK = 3'd7;
 
   typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
 

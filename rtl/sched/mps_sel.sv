@@ -32,7 +32,7 @@ module mps_sel #(
   localparam int LOW_LEVELS = (PORT_W + 1) / 2;
   localparam int NUM_PARTIALS = NUM_PORTS >> LOW_LEVELS;
 
-  // In slot k, phases 0 to 3 finish computation k - 1 and phases 4 to 6
+  // In slot k, phases 0 to 3 finish computation k - 1 and phases 4 to 7
   // gather computation k
   localparam logic [PHASE_W-1:0] PHASE_CORRECT = 3'd0;
   localparam logic [PHASE_W-1:0] PHASE_SUM_LOW = 3'd1;
@@ -105,7 +105,7 @@ module mps_sel #(
     case (slot.phase)
       PHASE_CORRECT: gather_index = grant_output_q;
       PHASE_RANDOM:  gather_index = rnd.perm;
-      PHASE_SEARCH:  gather_index = greedy.perm;
+      PHASE_LAST:    gather_index = greedy.perm;
       default:       gather_index = chosen_q;
     endcase
 
@@ -135,15 +135,19 @@ module mps_sel #(
       candidate_weight_q[RANDOM] <= gather_weight;
     end
 
+    // The searchers hand over their own weights under the same snapshot
     if (slot.phase == PHASE_SEARCH) begin
-      candidate_q[GREEDY]        <= greedy.perm;
-      candidate_weight_q[GREEDY] <= gather_weight;
-
-      // The searchers hand over their own weights under the same snapshot
       for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
         candidate_q[FIRST_SEARCHER+searcher]        <= search_perm[searcher];
         candidate_weight_q[FIRST_SEARCHER+searcher] <= search_weight[searcher];
       end
+    end
+
+    // Phase 7 is the last cycle of the snapshot that the greedy candidate
+    // was formed from
+    if (slot.phase == PHASE_LAST) begin
+      candidate_q[GREEDY]        <= greedy.perm;
+      candidate_weight_q[GREEDY] <= gather_weight;
     end
   end
 

@@ -135,12 +135,12 @@ module mps_sel_chk #(
         running_q  <= 1'b1;
         snapshot_q <= weight;
         random_q   <= random_perm;
+        greedy_q   <= greedy_perm;
       end
       if (phase == PHASE_EVENT) begin
         granted_q         <= grant_valid & {NUM_PORTS{running_q}};
         granted_output_q  <= grant_output;
         searched_q        <= search_perm;
-        greedy_q          <= greedy_perm;
         searched_weight_q <= search_weight;
       end
       if (result_valid) begin

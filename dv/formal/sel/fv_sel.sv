@@ -79,7 +79,7 @@ module fv_sel (
   assign rnd.perm             = rnd_perm;
   assign rnd.valid            = (slot.phase == 3'd0);
   assign greedy.perm          = greedy_perm;
-  assign greedy.valid         = (slot.phase == 3'd6);
+  assign greedy.valid         = (slot.phase == 3'd7);
   assign issue.grant_valid    = grant_valid;
   assign issue.grant_output   = grant_output;
   assign issue.credit_nonzero = '0;
@@ -174,12 +174,12 @@ module fv_sel (
       if (slot.phase == 3'd7) begin
         snapshot_q   <= weight;
         random_q     <= rnd_perm;
+        greedy_q     <= greedy_perm;
         running_q    <= 1'b1;
       end
       if (slot.phase == 3'd6) begin
         granted_q        <= grant_valid & {4{running_q}};
         granted_output_q <= grant_output;
-        greedy_q         <= greedy_perm;
         for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
           searched_q[searcher]        <= search_perm[searcher];
           searched_weight_q[searcher] <= search_weight[searcher];
