@@ -278,16 +278,23 @@ reads them and gives the same figure as row 14, which reads snapshot k.
 ----------
 
 ``mps_grd`` forms the greedy candidate of the Interface Specification (section
-7.6) from snapshot k in cycles 0 to 6 of slot k, beside the searchers. It
-holds no state from one computation to the next, and every stage below is a
-register stage of a straight pipeline.
+7.6) from snapshot k in cycles 0 to 6 of slot k, beside the searchers, and
+hands it to the selector on a ``mps_match_if`` (``greedy_perm`` in the
+scheduler). It holds no state from one computation to the next. Every stage
+below is a register stage of a straight pipeline that loads in every cycle
+without an enable. The snapshot holds for the whole slot, so the register
+loaded at the end of cycle c holds values of snapshot k from cycle c + 1 of
+slot k until the snapshot changes. Only the result register is loaded at a
+fixed phase (phase 6), which keeps G(k) while the stages already work on
+snapshot k + 1. ``greedy.valid`` is high in phase 7.
 
 Every input has a request tree over its own snapshot row. The tree has 63
 nodes in six levels, each an 8-bit compare and a select of the weight and its
 6-bit output index. A node keeps its lower half on equal weights, which gives
 the lowest output among equal weights. The tree is cut by a register after
-level 3. The request of input i is its winning output r(i) and weight v(i),
-valid when v(i) is nonzero.
+level ceil(log2(N) / 2) (level 3 at 64 ports, level 2 at 16). The request of
+input i is its winning output r(i) and weight v(i), valid when v(i) is
+nonzero.
 
 Every output has a grant tree of the same shape over the 64 inputs. Leaf i of
 output j holds v(i) when input i requests j and 0 otherwise, so the leaves are
@@ -299,7 +306,9 @@ The completion pairs the inputs left unmatched with the outputs left
 ungranted in index order. Input i is matched when the winner of output r(i) is
 i and that output is granted, which takes a 64-to-1 multiplexer of the winner
 indices and a 6-bit compare. Prefix counts over the 64 unmatched-input flags
-and the 64 ungranted-output flags give every such port its rank. Every unmatched input compares its rank with the rank of every
+and the 64 ungranted-output flags give every such port its rank. Each prefix
+count is a parallel prefix of log2 N levels of adds (Sklansky form), not a
+chain along the ports. Every unmatched input compares its rank with the rank of every
 ungranted output (64 equality compares of 6 bits) and encodes the one match.
 Matched inputs take their granted output, and the result is registered as G(k)
 on ``greedy_perm``.
@@ -459,8 +468,30 @@ random cycles, including the last of a slot. One run resets the design in the
 middle of a slot. The test fails when a build checks fewer results than slots,
 never swaps or never reloads its seed.
 
+The unit testbench of the greedy candidate runs the 4-, 16- and 64-port
+builds against a model of the Interface Specification (section 7.6) written
+in the testbench. It drives a new snapshot in every slot, in turn and at
+random one of these kinds: all zero, wide random weights, sparse weights,
+weights of 0 to 2 (ties in requests and grants), a single heavy column, full
+rows, one weight everywhere, one nonzero row, a diagonal and shifted diagonal,
+and a heavy permutation (a full match without completion). G(k) is compared
+in phase 7 of every slot and must hold in every other cycle until the next
+result. Two runs reset the unit in the middle of a slot. A run fails when it
+has not reached ties in requests and in grants, an output with several
+requests, a completion and a full match.
+
+The greedy checker is bound into the scheduler, where the selector's sums
+are visible. In phase 7 it asserts that every request is its row's maximum at
+the lowest output, that every granted edge is a nonzero request and the
+heaviest on its output, that an output without a grant has no request, that
+G(k) keeps every granted edge and gives the unmatched inputs ascending
+outputs, and in every cycle that G(k) is a permutation. It covers the greedy
+candidate winning the argmax, tying the held matching on a nonzero sum, and a
+completion beside granted edges.
+
 The formal proof of the selector runs at four ports with two searchers and a
-free snapshot, searcher results, random candidate and grants. It proves without a bound (PDR) that the chosen
+free snapshot, searcher results, random candidate, greedy candidate and
+grants. It proves without a bound (PDR) that the chosen
 sum is never below the held candidate's sum, that the choice is the candidate
 with the largest sum and the lowest index among ties, and that the chosen
 matching is that candidate. A second harness option adds a reference of the

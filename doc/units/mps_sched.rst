@@ -32,7 +32,7 @@ Interface         Type           Driver                  Readers
 ``search_start``  mps_match_if   mps_sel                 mps_srch
 ``search_perm``,  logic arrays   mps_srch                mps_sel
 ``search_weight``
-``greedy_perm``   logic array    mps_grd                 mps_sel
+``greedy_perm``   mps_match_if   mps_grd                 mps_sel
 ================= ============== ======================= ==================================
 
 The wrapper ports are those of the Interface Specification (section 12). The
