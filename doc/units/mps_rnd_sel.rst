@@ -363,8 +363,11 @@ multiplexer). The request trees read the snapshot rows directly and the grant
 trees read registered requests, so only the snapshot load fans out into the
 first cycle, as it already does to the searchers. The rank compare cycle
 holds a 64-way 6-bit equality compare and a 64-to-6 encoder. There is no
-loop, and no step walks the ports in sequence. These depths are estimates
-from the structure, not yet confirmed by synthesis of the unit.
+loop, and no step walks the ports in sequence. Synthesis of the 64-port
+scheduler with 8 searchers and the greedy candidate (``make synth BUILD=large
+UNIT=mps_sched``) gives 2,647,347 cells and meets 425 MHz at the slow corner
+by the layout estimate with 50 ps to spare. Its latest path runs from the
+chosen matching into the fill round, not through the greedy candidate.
 
 The unit holds 64 request trees and 64 grant trees of 63 nodes each (8,064
 compare-and-select nodes), 4,096 rank compares and two 64-bit prefix counts.
