@@ -29,7 +29,7 @@ COV_OPTIONS   = --coverage-flags "--coverage-line --coverage-user" \
                 --coverage-skip dv/coverage/skipped.txt
 SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-list rtl/mps_sva.f
 
-TESTS ?= top sched fill vbm egr ing srch rnd wgt csr xbar ram
+TESTS ?= top sched fill vbm egr ing srch rnd grd wgt csr xbar ram
 
 .PHONY: lint elab model-test test test-alt coverage formal quality quality-study mutants synth gls format clean
 
