@@ -168,3 +168,88 @@ plan.
      - A multicast cell whose cont bit is set closes at its first packet end.
      - ``ing`` multicast runs, ``top/group_write`` and the model test of the
        close rule
+
+4. Review of the Greedy Candidate
+=================================
+
+The greedy candidate (specification 7.6) was added to the candidate set after
+a study in the model. Its sections of the specification and of the unit note
+of the selector were then reviewed by a reviewer who had no part in them and
+had only the requirements and those sections. The cases asked for were a tie
+between the greedy candidate and the held matching, a disabled or creditless
+edge placed by the completion, an all-zero snapshot and the first computation
+after reset. None of them gave a wrong matching or broke the rule that the
+chosen weight is never below the held matching's. The held matching wins every
+tie by its index, every invalid edge that the completion places is dropped by
+the fill, an all-zero snapshot gives the identity, and G(0) is the identity.
+The following table lists the faults found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The cycle of the grant trees also decodes the requests, and every bit
+       of a request drives 64 leaves across all grant trees, so that cycle is
+       deeper than the timing section of the unit note claimed, and the plan
+       has no spare cycle.
+     - medium
+     - The built trees are cut after level ceil(log2 N / 2) and the ranks
+       take cycles 4 to 6. The 64-port scheduler with the greedy candidate
+       meets 425 MHz by the synthesis estimate with 50 ps to spare, and its
+       latest path runs from the chosen matching into the fill, not through
+       the greedy unit. No layout of the 64-port scheduler has been run.
+     - ``make synth BUILD=large UNIT=mps_sched``
+   * - G2
+     - At N = 4, credit(2) = 0 in ledger k - 1 gives a zero row for output 2,
+       the completion places (3, 2), and a credit return in slot k makes it
+       valid in ledger k, so the fill grants it, where section 7.6 said that
+       the fill drops such an edge.
+     - low
+     - Section 7.6 now says that a completion edge is treated as an edge of
+       any candidate, dropped unless ledger k makes it valid.
+     - The model tests of zero edges in the completion, and every ``sched``
+       run bit for bit against the model (``sched/creditless16_s6``)
+   * - G3
+     - Row 25 of the study (two rounds, second choice) was marked as fitting
+       the cycle plan, but it leaves the completion one cycle where the built
+       completion needs three.
+     - low
+     - Row 25 is marked as not fitting, with the reason.
+     - Study table of the unit note of the selector (``make quality-study``)
+   * - G4
+     - The unit note called the greedy candidate built in one section and not
+       built in another.
+     - low
+     - The unit note describes the built design only.
+     - ``grd`` runs
+   * - G5
+     - The first study table gave figures of the design before the fill round
+       under the name of the current study target, and section 7.6 cited row
+       13 for figures at seeds that the row does not hold.
+     - low
+     - The first table names the design it was run on, and section 7.6 says
+       which runs gave its figures.
+     - ``make quality-study``, ``make quality BUILD=large``
+   * - G6
+     - Section 5.2 gave the sums and argmax in cycles 7 to 10 and the fill in
+       11 to 13, where the selector reads candidate weights in cycles 4 to 7,
+       sums in 8 to 10 and takes the argmax in cycle 11.
+     - low
+     - The table of section 5.2 follows the built phases.
+     - Every ``sched`` run, which checks the grant phase and the crossbar
+       select of each computation
+   * - G7
+     - No check of G(k) against section 7.6, and the proof of the argmax did
+       not have the greedy candidate as an input.
+     - low
+     - A unit testbench of ``mps_grd`` with its own reading of section 7.6,
+       a bound checker, and the greedy candidate as a free input of the
+       selector proof.
+     - ``grd/ports4_s1`` to ``grd/ports64_s4``, ``mps_grd_chk``, ``make
+       formal`` (``sel`` tasks)

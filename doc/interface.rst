@@ -119,7 +119,8 @@ at the input, and the beats of one packet are never interleaved with beats of
 another packet of the same tid. Packets of different tids can interleave at cell
 boundaries, so a packet of one tid can be split by whole packets or packet
 fragments of other tids. The sink must therefore reassemble per tid. tvalid,
-once high, stays high with stable data until the beat is accepted.
+once high, stays high with stable data until the beat is accepted. tlast and
+tuser are 0 while tvalid is 0, and tdata, tkeep and tid are then undefined.
 
 2.4 APB
 -------
@@ -381,8 +382,9 @@ Cycle   Step                                                              Unit
 0-6     Greedy candidate k from snapshot k                                mps_grd
 6       Grants of computation k - 1 presented and applied to the ledger   mps_fill
 7       Weights of ledger k computed, loaded as snapshot k + 1            mps_wgt
-7-10    Candidate sums with corrected weights and argmax                  mps_sel
-11-13   Multicast residuals, edge drop, round, multicast fanout           mps_fill
+4-7     Candidate weights read from snapshot k                            mps_sel
+8-11    Corrections, candidate sums and argmax                            mps_sel
+9-13    Multicast heads and reservations, edge drop, round, fanout        mps_fill
 14      Grants of computation k presented and applied (slot k + 1)        mps_fill
 15-23   Class pick, head lookup, cell read                                mps_vbm
 22      Dequeue event of the grant (phase 6 of slot k + 2)                mps_vbm
@@ -591,8 +593,10 @@ computation (section 5.2). The steps are:
 G(k) holds no state, draws no random bits and depends on snapshot k alone.
 SEED_LOAD and the seed registers do not affect it. An edge of weight 0 (empty,
 disabled input or output, output without credit) is never requested, so it can
-enter G(k) only through the completion, where the fill drops it as it drops
-such an edge of any candidate (section 8.4). Outputs reserved by aged multicast
+enter G(k) only through the completion. The fill then treats it as an edge of
+any candidate (section 8.4): it is dropped unless ledger k makes it valid, for
+example after a credit return or an enqueue in slot k, in which case it is
+granted. Outputs reserved by aged multicast
 heads are not seen by any candidate and are taken out of C(k) by the fill. A
 snapshot that is all zero gives the identity. Snapshot 0 is all zero, so G(0)
 is the identity, and computation 0 keeps the held identity by the tie rule of
@@ -605,8 +609,9 @@ The greedy candidate is there because the swap search alone stays below 0.90
 of the maximum-weight matching on diagonal traffic. On the diagonal load every
 input's heaviest edge is on the diagonal or the shifted diagonal, and one
 round finds nearly all of them at once. The model gives the following figures
-at 64 ports, load 0.95 and 20,000 slots (``make quality-study``, row 13 of the
-study in the unit note of the selector).
+at 64 ports, load 0.95 and 20,000 slots. They are runs of row 13 of the study
+in the unit note of the selector at each seed (``make quality-study``), and
+the RTL gives the same figures at seed 7 (``make quality BUILD=large``).
 
 ========= ==== ================ =============== ================================
 Traffic   Seed Served / offered Occupancy trend Chosen / maximum matching weight

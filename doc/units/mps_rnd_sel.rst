@@ -143,9 +143,9 @@ pairing of the N inputs, and the neighbor pairings (2p, 2p + 1) and
 
 The following table gives the mean chosen weight over the mean maximum-weight
 matching weight at 64 ports with 8 searchers, load 0.95, 20,000 slots and
-seed 7. All figures come from the model (``make quality-study``). The last
-three rows exceed the budget of three iterations per slot and show how the
-figure scales.
+seed 7. All figures come from the model on the design without the fill round
+(``make quality-study`` of that design, before the round). The last three rows
+exceed the budget of three iterations per slot and show how the figure scales.
 
 ==== ================================================ ======== =======
 Row  Variant                                          Diagonal Uniform
@@ -207,7 +207,7 @@ Row  Variant                                      Diagonal Diagonal Diagonal Uni
 13   Greedy, 1 round (chosen)                     0.9968   1.0250   0.9305   0.9957   1.0171   0.6875   0.9302   0.9296   fits
 14   Greedy, 2 rounds, heaviest free output       0.9950   1.0232   0.9440   0.9978   1.0051   0.7812                     no (1)
 15   Greedy, 2 rounds, corrected weights          0.9944   1.0536   0.9440                                                no (2)
-25   Greedy, 2 rounds, second choice              0.9950   1.0232   0.9440   0.9952   0.9936   0.7610   0.9438   0.9441   fits (7)
+25   Greedy, 2 rounds, second choice              0.9950   1.0232   0.9440   0.9952   0.9936   0.7610   0.9438   0.9441   no (7)
 16   Merge of held and random                     0.9936   1.0191   0.8545   0.9972   1.0052   0.4974                     no (3)
 17   Merge of the best two searchers              0.9945   1.0110   0.8552   0.9976   1.0094   0.5240                     no (3)
 18   Merge of winner and runner-up after argmax   0.9951   0.9301   0.8559   0.9976   1.0094   0.5240                     no (3)
@@ -242,8 +242,10 @@ The notes of the timing column are these:
 6. The lookup and the decision in one cycle exceed the cycle time (section
    2.3).
 7. The request trees keep the two heaviest edges of every row, with three
-   compares per node. The two grant trees take cycles 2 to 5, the completion
-   cycle 6 and the weight read cycle 7.
+   compares per node. The two grant trees take cycles 2 to 5, which leaves the
+   completion cycle 6 alone and the weight read cycle 7. The second grant tree
+   first needs the matched flags of the first round, and the completion of
+   section 3.2 takes cycles 4 to 6, so this plan does not fit as it stands.
 
 The greedy candidate with one round (row 13, section 3) is the smallest
 variant that reaches 0.90 on the diagonal run, and it is built. It reaches it
@@ -256,8 +258,8 @@ the swaps move the end of a run by one port per improving pair.
 
 A second round adds 0.0135 (rows 14 and 25). On the diagonal load an input has
 two nonzero edges, so its second choice is its heaviest free output and the
-two forms give the same figure. The form of row 25 fits the cycle plan, but
-it needs request trees that keep two edges per row (three compares per node)
+two forms give the same figure. The form of row 25 would need a cycle plan
+of its own, and it needs request trees that keep two edges per row (three compares per node)
 and a second grant tree, 2.5 times the compare nodes of row 13, and it is not
 needed for the target.
 
@@ -514,9 +516,5 @@ The lookahead form of the searcher loop, which carries only swap decisions
 and selects among precomputed lookups, is not built. Carry-save adders are not
 used in the selector, because the adds of the tree are at most 14 bits wide.
 
-The RTL of the greedy candidate (``mps_grd``) and the selector's fourth read
-and eleventh candidate are specified and modeled but not yet built. Until they
-are, the scheduler testbench and the quality harness run the design without
-the greedy candidate, and the scheduler vectors of the model hold one
-candidate more than the design. The greedy variants with two rounds, the
-merges of section 2.4 and the union of searcher swaps are not built.
+The greedy variants with two rounds, the merges of section 2.4 and the union
+of searcher swaps are not built.
