@@ -709,31 +709,28 @@ A 20,000-slot model run at 64 ports takes about two minutes.
 4.2 Results
 -----------
 
-The following table gives the figures of the large build (eight searchers) over
-20,000 slots at a load of 0.95 and seed 7, measured with ``make quality
-BUILD=large TRAFFIC=diagonal LOAD=0.95 SLOTS=20000 SEED=7`` and the same target
-with ``TRAFFIC=uniform``.
+The following table gives the figures of the large build (eight searchers and
+the greedy candidate) over 20,000 slots at a load of 0.95 and seed 7, measured
+with ``make quality BUILD=large TRAFFIC=diagonal LOAD=0.95 SLOTS=20000
+SEED=7`` and the same target with ``TRAFFIC=uniform``. The harness was built
+from the greedy unit one register stage before its final pipeline, which
+gives the same matchings, and the model gives the same figures.
 
 =============================================== ========== ========== ==============
 Figure                                          Diagonal   Uniform    Target
 =============================================== ========== ========== ==============
-Served over offered cells                       0.9938     0.9972     At least 0.99
-Occupancy growth, last 5,000 over 10,000-15,000 1.0031     1.0052     At most 1.10
-Mean chosen over maximum matching weight        0.8572     0.4974     At least 0.90
-Cells refused at full buffers                   0          0          None
-Computations won by the held matching           7,553      1          None
-Computations won by a searcher                  12,446     19,998     None
-Computations won by the random candidate        0          0          None
+Served over offered cells                       0.9968     0.9957     At least 0.99
+Occupancy growth, last 5,000 over 10,000-15,000 1.0250     1.0171     At most 1.10
+Mean chosen over maximum matching weight        0.9305     0.6875     At least 0.90
+Computations won by the held matching           7,985      1          None
+Computations won by a searcher                  6,837      8,288      None
+Computations won by the greedy candidate        5,177      11,710     None
 =============================================== ========== ========== ==============
 
-Both throughput targets are met on both traffic patterns. The matching quality
-target, which is set for diagonal traffic, is missed there at 0.857, because
-three swap iterations of eight searchers stay below nine tenths of the maximum
-weight. The model run of the same stimulus (section 4.1) gives files
-identical to both runs over all 20,000 slots, so these figures follow from the
-scheduler as specified rather than from a fault of the design. Without the
-searchers, diagonal traffic filled every input buffer and served 0.120 of the
-offered cells at a weight ratio of 0.104.
+All three targets are met. Before the greedy candidate the diagonal weight
+ratio was 0.8572, because three swap iterations of eight searchers stay below
+nine tenths of the maximum weight (the study in the unit note of the
+selector).
 
 5. Coverage
 ===========
@@ -820,9 +817,9 @@ reaches count as missed.
 5.3 Results
 -----------
 
-The following table gives the figures of the run of ``make coverage`` in CI
-on eight jobs after the exclusions, per directory of ``rtl/``. The interfaces
-and packages carry no point.
+The following table gives the figures of ``make coverage`` in the CI run of
+this release, taken from the runs of ``make test`` after the exclusions, per
+directory of ``rtl/``. The interfaces and packages carry no point.
 
 ========== ======= ======= ======= ========== ========== ==========
 Unit       Lines   Hit     Line %  Branches   Hit        Branch %
@@ -830,20 +827,19 @@ Unit       Lines   Hit     Line %  Branches   Hit        Branch %
 common     41      41      100.0   26         26         100.0
 csr        290     290     100.0   78         78         100.0
 egr        412     412     100.0   168        168        100.0
-ing        232     232     100.0   102        101        99.0
-sched      476     476     100.0   132        132        100.0
+ing        243     243     100.0   104        103        99.0
+sched      577     577     100.0   148        148        100.0
 top        8       8       100.0   4          4          100.0
-vbm        538     538     100.0   190        190        100.0
-xbar       34      34      100.0   10         10         100.0
-Total      2,031   2,031   100.0   710        709        99.9
+vbm        566     566     100.0   204        204        100.0
+xbar       40      40      100.0   12         12         100.0
+Total      2,177   2,177   100.0   744        743        99.9
 ========== ======= ======= ======= ========== ========== ==========
 
 The one branch never taken is the saturation of the cell timeout counter in
 the ingress (``elapsed_q`` held at its maximum), which no run holds a cell open
-long enough to reach. Without the exclusions the line figure is 93.5% of 2,167
-lines, and the branch figure 99.0% of 712 (measured on the first run of the
-target). One run of the list stops on a failed check and leaves no data:
-``top/dis_grant_out``, a known failure.
+long enough to reach. The same run hit 56 of the 56 cover points of the plan.
+Every run of the list left its data, including ``egr/terms_s43``, which fails
+in the instrumented build (a known failure).
 
 6. Proofs and Assertions
 ========================
