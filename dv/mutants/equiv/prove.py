@@ -5,8 +5,9 @@
 """Writes the design files named in dv/mutants/equiv/<ID>/files.txt to a work
 folder, applies row <ID> of the mutant table to its file, renames every module
 defined in the mutated copies with the suffix _mutant (instances too), copies
-the folder's harness and .sby there and runs the proof. Prints PROVED or
-FAILED with the sby status; anything but a passing proof is FAILED."""
+the folder's harness, scripts and lists there and runs each proof, an .sby
+job or a yosys script (.ys) that ends in equiv_status -assert. Prints PROVED
+or FAILED with the status; anything but a passing proof is FAILED."""
 
 import argparse
 import os
@@ -35,6 +36,40 @@ def apply_row(text, row):
     if lines is None:
         sys.exit("row %s: line gone" % row[0])
     return "\n".join(lines)
+
+
+def run_sby(job, work, timeout):
+    try:
+        result = subprocess.run(["sby", "-f", job], cwd=work, capture_output=True, text=True,
+                                timeout=timeout)
+        text = result.stdout
+    except subprocess.TimeoutExpired:
+        text = "time-out"
+    status = [line for line in text.splitlines() if "DONE (" in line]
+    ok = bool(status) and "DONE (PASS" in status[-1]
+    return ok, status[-1].strip() if status else text.strip()[-300:]
+
+
+def run_yosys(job, work, timeout):
+    """Passes when yosys exits 0 and its last equivalence count has every
+    cell proven."""
+    log = os.path.splitext(job)[0] + ".log"
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", log, "-s", job], cwd=work,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False, "time-out"
+    text = ""
+    if os.path.exists(os.path.join(work, log)):
+        with open(os.path.join(work, log), errors="replace") as handle:
+            text = handle.read()
+    counts = re.findall(r"Of those cells (\d+) are proven and (\d+) are unproven", text)
+    if result.returncode != 0 or not counts:
+        tail = (result.stderr or result.stdout or text).strip()[-300:]
+        return False, "exit %d: %s" % (result.returncode, tail)
+    proven, unproven = (int(number) for number in counts[-1])
+    status = "%d of %d equivalences proven" % (proven, proven + unproven)
+    return proven > 0 and unproven == 0, status
 
 
 def main():
@@ -77,23 +112,18 @@ def main():
     for path in gold:
         shutil.copy(path, os.path.join(work, os.path.basename(path)))
     for name in os.listdir(folder):
-        if name.endswith((".sv", ".sby")):
+        if name.endswith((".sv", ".sby", ".ys", ".txt")) and name != "files.txt":
             shutil.copy(os.path.join(folder, name), work)
 
-    jobs = sorted(name for name in os.listdir(folder) if name.endswith(".sby"))
+    jobs = sorted(name for name in os.listdir(folder) if name.endswith((".sby", ".ys")))
     failed = 0
     for job in jobs:
-        try:
-            result = subprocess.run(["sby", "-f", job], cwd=work, capture_output=True, text=True,
-                                    timeout=args.timeout)
-            text = result.stdout
-        except subprocess.TimeoutExpired:
-            text = "time-out"
-        status = [line for line in text.splitlines() if "DONE (" in line]
-        ok = bool(status) and "DONE (PASS" in status[-1]
+        if job.endswith(".ys"):
+            ok, status = run_yosys(job, work, args.timeout)
+        else:
+            ok, status = run_sby(job, work, args.timeout)
         failed += 0 if ok else 1
-        print("%s %s %s: %s" % (args.ident, job, "PROVED" if ok else "FAILED",
-                               status[-1].strip() if status else text.strip()[-300:]))
+        print("%s %s %s: %s" % (args.ident, job, "PROVED" if ok else "FAILED", status))
     return 1 if failed or not jobs else 0
 
 
