@@ -10,5 +10,6 @@ rtl/ing/mps_ing_chk.sv
 rtl/sched/mps_wgt_chk.sv
 rtl/sched/mps_fill_chk.sv
 rtl/vbm/mps_vbm_chk.sv
+rtl/vbm/mps_vbm_list_chk.sv
 rtl/sched/mps_srch_chk.sv
 rtl/sched/mps_grd_chk.sv

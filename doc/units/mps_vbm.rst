@@ -254,6 +254,13 @@ otherwise join them with the timer's registers. The enables and addresses of
 the two cell banks are decoded one cycle ahead, from the next phase and the
 next stream state, into flops that drive the macro pins directly.
 
+The update enable of phase 2 and the splice clear enable of phase 5, which
+load the flags, lengths and head stamps of every queue, are decoded in the
+same way from the next phase. They are held in one kept flop per group of
+four queues, which is reset to the decode of phase 0, so the cycle behaviour
+is that of a decode of the current phase. A bound checker asserts that every
+copy equals that decode.
+
 3.1 Head, tail and link RAMs
 ----------------------------
 

@@ -345,31 +345,60 @@ module mps_vbm_list
   // --------------------------------------------------------------------------
   // Queue flags and head stamps
   // --------------------------------------------------------------------------
+  // The update and splice-clear enables of the per-queue state are decoded
+  // from the next phase into one kept flop per group of queues, so no single
+  // decode fans out to the flags, lengths and stamps of every queue. Without
+  // the keep attribute synthesis would join the copies into one flop.
+  localparam int COPY_QUEUES = NUM_CLASSES;
+  localparam int NUM_COPIES = (NUM_QUEUES + COPY_QUEUES - 1) / COPY_QUEUES;
+  localparam logic [PHASE_W-1:0] PHASE_RESET = '0;
+
+  logic [PHASE_W-1:0] phase_next;
+  (* keep *)
+  logic [NUM_COPIES-1:0] update_copy;
+  (* keep *)
+  logic [NUM_COPIES-1:0] retire_copy;
+
+  assign phase_next = phase + 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nonempty     <= '0;
-      queue_length <= '0;
-    end else if (phase == PHASE_UPDATE) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (deq_valid && (deq_queue == QUEUE_W'(q)) && deq_single) begin
-          nonempty[q] <= 1'b0;
-        end
-        if (enq_active && (enq_queue == QUEUE_W'(q)) && enq_finds_empty) begin
-          nonempty[q] <= 1'b1;
-        end
-        queue_length[q] <= queue_length[q]
-                           + COUNT_W'(enq_active && (enq_queue == QUEUE_W'(q)))
-                           - COUNT_W'(deq_valid && (deq_queue == QUEUE_W'(q)));
-      end
-    end else if ((phase == PHASE_RETIRE) && splice_valid) begin
-      nonempty[splice_queue]     <= 1'b0;
-      queue_length[splice_queue] <= '0;
+      update_copy <= {NUM_COPIES{PHASE_RESET == PHASE_UPDATE}};
+      retire_copy <= {NUM_COPIES{PHASE_RESET == PHASE_RETIRE}};
+    end else begin
+      update_copy <= {NUM_COPIES{phase_next == PHASE_UPDATE}};
+      retire_copy <= {NUM_COPIES{phase_next == PHASE_RETIRE}};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (phase == PHASE_UPDATE) begin
+    if (!rst_n) begin
+      nonempty     <= '0;
+      queue_length <= '0;
+    end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (update_copy[q/COPY_QUEUES]) begin
+          if (deq_valid && (deq_queue == QUEUE_W'(q)) && deq_single) begin
+            nonempty[q] <= 1'b0;
+          end
+          if (enq_active && (enq_queue == QUEUE_W'(q)) && enq_finds_empty) begin
+            nonempty[q] <= 1'b1;
+          end
+          queue_length[q] <= queue_length[q]
+                             + COUNT_W'(enq_active && (enq_queue == QUEUE_W'(q)))
+                             - COUNT_W'(deq_valid && (deq_queue == QUEUE_W'(q)));
+        end else if (retire_copy[q/COPY_QUEUES] && splice_valid
+                     && (splice_queue == QUEUE_W'(q))) begin
+          nonempty[q]     <= 1'b0;
+          queue_length[q] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (update_copy[q/COPY_QUEUES]) begin
         if (deq_valid && (deq_queue == QUEUE_W'(q)) && !deq_single) begin
           head_ts[q] <= link_rdata.ts;
         end
