@@ -231,8 +231,6 @@ module tb_egr;
       ref_inpkt[key] = 1'b0;
       exp_terms++;
     end
-    if (!popped.exists(tid)) popped[tid] = 0;
-    must_pop[tid] = popped[tid] + (expected.exists(tid) ? expected[tid].size() : 0);
   endfunction
 
   function automatic void ref_terminate_source(int source);
@@ -724,46 +722,6 @@ module tb_egr;
 
   initial m_axis_tready = 1'b0;
 
-  always @(posedge clk) begin
-    beat_t b;
-    int    tid;
-    if (rst_n) begin
-      if (stat.tx_packet) got_packets++;
-      if (stat.tx_error)  got_errors++;
-      if (stat.tx_multicast) got_mcast++;
-      got_bytes += longint'(stat.tx_bytes);
-      if (!output_on && m_axis_tvalid && (pending_beats() == 0)) begin
-        $error("tvalid high after the terminations of an inactive output");
-        errors++;
-      end
-      if (m_axis_tvalid && m_axis_tready) begin
-        got_beats++;
-        tid = int'(m_axis_tid);
-        popped[tid] = popped.exists(tid) ? popped[tid] + 1 : 1;
-        if (!expected.exists(tid) || (expected[tid].size() == 0)) begin
-          $error("unexpected beat on tid %03h", tid);
-          errors++;
-        end else begin
-          b = expected[tid].pop_front();
-          if (m_axis_tkeep !== b.keep || m_axis_tlast !== b.last ||
-              m_axis_tuser[0] !== b.error) begin
-            $error("tid %03h beat: keep %08h last %0b user %0b, expected keep %08h last %0b user %0b",
-                   tid, m_axis_tkeep, m_axis_tlast, m_axis_tuser[0], b.keep, b.last, b.error);
-            errors++;
-          end
-          for (int i = 0; i < KEEP_W; i++) begin
-            if (b.keep[i] && (m_axis_tdata[8*i +: 8] !== b.data[8*i +: 8])) begin
-              $error("tid %03h byte %0d: %02h, expected %02h", tid, i,
-                     m_axis_tdata[8*i +: 8], b.data[8*i +: 8]);
-              errors++;
-              break;
-            end
-          end
-        end
-      end
-    end
-  end
-
   // Status checks. A source is pending from the cycle after its request
   // until every beat expected up to its termination has been taken, except
   // for a request to a quiet output, which completes at once.
@@ -771,32 +729,98 @@ module tb_egr;
   logic [NUM_PORTS-1:0] request_last = '0;
   longint               off_since = 0;
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (output_on && port_state.egr_quiet) begin
-        $error("egr_quiet high while the output is active");
+  function automatic int popped_count(int tid);
+    return popped.exists(tid) ? popped[tid] : 0;
+  endfunction
+
+  // The end of pending is checked against the beats taken before this edge,
+  // and a request sampled at this edge sets the new target only afterwards,
+  // because the driver may request a source again in the first cycle after
+  // its bit falls.
+  function automatic void check_status();
+    if (output_on && port_state.egr_quiet) begin
+      $error("egr_quiet high while the output is active");
+      errors++;
+    end
+    if ($countones(port_state.term_pending) > 1) multi_pending++;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (request_last[source] && !port_state.term_pending[source]) begin
+        $error("source %0d not pending after its request", source);
         errors++;
       end
-      if ($countones(port_state.term_pending) > 1) multi_pending++;
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        if (request_last[source] && !port_state.term_pending[source]) begin
-          $error("source %0d not pending after its request", source);
-          errors++;
-        end
-        if (pending_last[source] && !port_state.term_pending[source]) begin
-          for (int kind = 0; kind < 8; kind++) begin
-            int tid;
-            tid = key_tid((kind << 8) | source);
-            if (must_pop.exists(tid) && (popped.exists(tid) ? popped[tid] : 0) < must_pop[tid]) begin
-              $error("source %0d no longer pending with tid %03h at %0d of %0d beats", source, tid,
-                     popped.exists(tid) ? popped[tid] : 0, must_pop[tid]);
-              errors++;
-            end
+      if (pending_last[source] && !port_state.term_pending[source]) begin
+        for (int kind = 0; kind < 8; kind++) begin
+          int tid;
+          tid = key_tid((kind << 8) | source);
+          if (must_pop.exists(tid) && popped_count(tid) < must_pop[tid]) begin
+            $error("source %0d no longer pending with tid %03h at %0d of %0d beats", source, tid,
+                   popped_count(tid), must_pop[tid]);
+            errors++;
           end
         end
       end
-      pending_last = port_state.term_pending;
-      request_last = port_state.egr_quiet ? '0 : term_request;
+    end
+    pending_last = port_state.term_pending;
+    request_last = port_state.egr_quiet ? '0 : term_request;
+  endfunction
+
+  function automatic void check_beat();
+    beat_t b;
+    int    tid;
+    if (stat.tx_packet) got_packets++;
+    if (stat.tx_error)  got_errors++;
+    if (stat.tx_multicast) got_mcast++;
+    got_bytes += longint'(stat.tx_bytes);
+    if (!output_on && m_axis_tvalid && (pending_beats() == 0)) begin
+      $error("tvalid high after the terminations of an inactive output");
+      errors++;
+    end
+    if (m_axis_tvalid && m_axis_tready) begin
+      got_beats++;
+      tid = int'(m_axis_tid);
+      popped[tid] = popped_count(tid) + 1;
+      if (!expected.exists(tid) || (expected[tid].size() == 0)) begin
+        $error("unexpected beat on tid %03h", tid);
+        errors++;
+      end else begin
+        b = expected[tid].pop_front();
+        if (m_axis_tkeep !== b.keep || m_axis_tlast !== b.last ||
+            m_axis_tuser[0] !== b.error) begin
+          $error("tid %03h beat: keep %08h last %0b user %0b, expected keep %08h last %0b user %0b",
+                 tid, m_axis_tkeep, m_axis_tlast, m_axis_tuser[0], b.keep, b.last, b.error);
+          errors++;
+        end
+        for (int i = 0; i < KEEP_W; i++) begin
+          if (b.keep[i] && (m_axis_tdata[8*i +: 8] !== b.data[8*i +: 8])) begin
+            $error("tid %03h byte %0d: %02h, expected %02h", tid, i,
+                   m_axis_tdata[8*i +: 8], b.data[8*i +: 8]);
+            errors++;
+            break;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Every beat of a source's contexts expected when its request is sampled
+  // must leave before its bit falls
+  function automatic void take_targets();
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (term_request[source]) begin
+        for (int kind = 0; kind < 8; kind++) begin
+          int tid;
+          tid = key_tid((kind << 8) | source);
+          must_pop[tid] = popped_count(tid) + (expected.exists(tid) ? expected[tid].size() : 0);
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_status();
+      check_beat();
+      take_targets();
     end
   end
 
