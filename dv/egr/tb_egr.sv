@@ -250,8 +250,19 @@ module tb_egr;
   // --------------------------------------------------------------------------
   ctx_t pool[];
 
+  // Every draw goes through draw(), one call per value, and the summary
+  // prints their number. Verilator was seen to take different numbers of
+  // values from inline $urandom calls in the instrumented and the plain build
+  // of this testbench, so the two builds ran different stimulus.
+  longint draws = 0;
+
+  function automatic int unsigned draw();
+    draws++;
+    return $urandom;
+  endfunction
+
   function automatic bit pct(int p);
-    return (($urandom % 100) < p);
+    return ((draw() % 100) < p);
   endfunction
 
   // Error end cell of one context
@@ -275,7 +286,7 @@ module tb_egr;
                                      output cell_header_t h, output byte payload[]);
     h = '0;
     payload = new[PAYLOAD_BYTES];
-    foreach (payload[i]) payload[i] = (i < bc) ? 8'($urandom) : 8'h00;
+    foreach (payload[i]) payload[i] = (i < bc) ? 8'(draw()) : 8'h00;
     h.cell_type  = cell_type_e'(c.cell_type);
     h.cls        = c.cls;
     h.source     = c.source;
@@ -297,7 +308,7 @@ module tb_egr;
     foreach (payload[i]) payload[i] = 8'h00;
     if (pct(null_pct)) return;
 
-    c   = pool[$urandom % pool.size()];
+    c   = pool[draw() % pool.size()];
     if (pct(errend_pct)) begin
       make_error_end(c, h, payload);
       return;
@@ -310,13 +321,13 @@ module tb_egr;
     h.source     = c.source;
     h.dest       = 8'd0;
     h.cont       = open ? pct(90) : pct(8);
-    bc           = pct(short_pct) ? (1 + ($urandom % PAYLOAD_BYTES)) : PAYLOAD_BYTES;
+    bc           = pct(short_pct) ? (1 + (draw() % PAYLOAD_BYTES)) : PAYLOAD_BYTES;
     h.byte_count = 8'(bc);
 
-    ec = pct(ends_pct) ? (1 + ($urandom % MAX_ENDS)) : 0;
+    ec = pct(ends_pct) ? (1 + (draw() % MAX_ENDS)) : 0;
     if (ec > bc) ec = bc;
     while (offsets.size() < ec) begin
-      pick = pct(15) ? (bc - 1) : int'($urandom % bc);
+      pick = pct(15) ? (bc - 1) : int'(draw() % bc);
       if (!(pick inside {offsets})) offsets.push_back(pick);
     end
     offsets.sort();
@@ -326,7 +337,7 @@ module tb_egr;
       h.end_error[i]  = pct(15);
     end
 
-    for (int i = 0; i < bc; i++) payload[i] = 8'($urandom);
+    for (int i = 0; i < bc; i++) payload[i] = 8'(draw());
   endfunction
 
   // --------------------------------------------------------------------------
@@ -360,16 +371,16 @@ module tb_egr;
   int took    = 0;
 
   // A run with a floor checks that the egress keeps up with one cell a slot
-  always @(posedge clk) begin
+  function automatic void check_floor();
     if (credits < lowest) lowest = credits;
     if (rst_n && (credits < min_credit)) begin
       $error("credits fell to %0d, below the floor of %0d", credits, min_credit);
       errors++;
       min_credit = 0;
     end
-  end
+  endfunction
 
-  always @(posedge clk) begin
+  function automatic void count_credit();
     if (rst_n && (sent - took > outstanding_max)) outstanding_max = sent - took;
     if (rst_n && credit.ret) begin
       credits++;
@@ -379,7 +390,7 @@ module tb_egr;
         errors++;
       end
     end
-  end
+  endfunction
 
   // --------------------------------------------------------------------------
   // Lane driver
@@ -470,8 +481,8 @@ module tb_egr;
         pool[i].cell_type = (pool[i-1].cell_type == 2'd1) ? 2'd2 : 2'd1;
       end else begin
         pool[i].cell_type = pct(30) ? 2'd2 : 2'd1;
-        pool[i].cls       = 2'($urandom);
-        pool[i].source    = 8'($urandom % NUM_PORTS);
+        pool[i].cls       = 2'(draw());
+        pool[i].source    = 8'(draw() % NUM_PORTS);
       end
     end
     build_directed();
@@ -479,6 +490,10 @@ module tb_egr;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+
+    // The driver draws random numbers only at falling edges, because the sink
+    // draws tready at rising edges from the same generator in some simulators
+    @(negedge clk);
 
     for (int n = 0; n < num_cells; n++) begin
       if ((directed.size() == 0) && pct(disable_pct)) begin
@@ -507,7 +522,7 @@ module tb_egr;
   task automatic send_cell(cell_header_t h, byte payload[], bit modelled);
     int gap;
     int waited;
-    gap    = $urandom % 4;
+    gap    = draw() % 4;
     waited = 0;
     forever begin
       @(negedge clk);
@@ -531,7 +546,7 @@ module tb_egr;
   task automatic idle_lane();
     lane.valid = 1'b0;
     lane.sop   = 1'b0;
-    lane.data  = {8{$urandom}};
+    for (int word = 0; word < BEAT_W / 32; word++) lane.data[32*word +: 32] = draw();
     lane_last  = 1'b0;
   endtask
 
@@ -574,11 +589,11 @@ module tb_egr;
     wait_processed();
     if (with_fifo) begin
       hold_low = 1'b1;
-      c   = pool[$urandom % pool.size()];
+      c   = pool[draw() % pool.size()];
       key = ctx_key(c);
       make_plain(c, ref_inpkt.exists(key) && ref_inpkt[key], PAYLOAD_BYTES, h, payload);
       send_cell(h, payload, 1'b1);
-      for (int k = 0; k < 3 + $urandom % 8; k++) begin
+      for (int k = 0; k < 3 + draw() % 8; k++) begin
         make_cell(h, payload);
         send_cell(h, payload, 1'b0);
         removed_cells++;
@@ -597,7 +612,7 @@ module tb_egr;
     ref_terminate_all();
 
     // Cells arriving while inactive, first with tready still as it is
-    for (int k = 0; k < $urandom % 12; k++) begin
+    for (int k = 0; k < draw() % 12; k++) begin
       make_cell(h, payload);
       send_cell(h, payload, 1'b0);
       removed_cells++;
@@ -625,12 +640,12 @@ module tb_egr;
       errors++;
     end
     if (pct(50) && (port_state.term_pending == '0)) begin
-      request_one(int'(pool[$urandom % pool.size()].source));
+      request_one(int'(pool[draw() % pool.size()].source));
       requests_off++;
       @(negedge clk);
       term_request = '0;
     end
-    repeat ($urandom % 8) begin
+    repeat (draw() % 8) begin
       @(negedge clk);
       idle_lane();
     end
@@ -650,11 +665,11 @@ module tb_egr;
   task automatic request_terms();
     int count;
     int source;
-    count = 1 + $urandom % 3;
+    count = 1 + draw() % 3;
     @(negedge clk);
     idle_lane();
     for (int k = 0; k < count; k++) begin
-      source = int'(pool[$urandom % pool.size()].source);
+      source = int'(pool[draw() % pool.size()].source);
       if (port_state.term_pending[source] || term_request[source] || request_last[source]) continue;
       request_one(source);
       if (pct(50)) begin
@@ -683,11 +698,9 @@ module tb_egr;
 
   // FIFO level: every cell whose last beat is in counts until its credit
   // returns, and no cell counts before its first beat
-  always @(posedge clk) begin
+  function automatic void check_level();
     int level;
-    if (!rst_n) begin
-      // Levels are checked once reset has ended
-    end else begin
+    if (rst_n) begin
       level = int'(stat.fifo_level);
       if (level > sops - took || level < complete - took - 1 || level > EGR_FIFO_CELLS) begin
         $error("fifo_level %0d outside %0d to %0d", level, complete - took - 1, sops - took);
@@ -704,6 +717,14 @@ module tb_egr;
       if (lane.valid && lane.sop) sops++;
       if (lane.valid && lane_last) complete++;
     end
+  endfunction
+
+  // The credit and level checks read the counts before this edge's credit
+  // return, so they share one process
+  always @(posedge clk) begin
+    check_floor();
+    check_level();
+    count_credit();
   end
 
   always @(posedge clk) begin
@@ -713,7 +734,7 @@ module tb_egr;
       stall_left--;
       m_axis_tready <= 1'b0;
     end else if (pct(stall_pct) && pct(2)) begin
-      stall_left = 20 + ($urandom % 300);
+      stall_left = 20 + (draw() % 300);
       m_axis_tready <= 1'b0;
     end else begin
       m_axis_tready <= pct(ready_pct);
@@ -902,6 +923,7 @@ module tb_egr;
              sent, got_beats, got_packets, got_errors, cycle, lowest);
     $display("tb_egr: %0d multicast packets, %0d bytes, %0d null cells, highest fifo_level %0d",
              got_mcast, got_bytes, got_nulls, level_max);
+    $display("tb_egr: %0d random draws", draws);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
