@@ -2,8 +2,11 @@
 # tools.mk : commands of the team's simulator and synthesis tools
 # ============================================================================
 
-# Second simulator, builds and runs in one step
-ALT_SIM_RUN  = poppy sim
+# Second simulator, builds and runs in one step. The top starts from random
+# state in two-state form, as in the first simulator, because the top-level
+# testbench checks that its output flops start randomized. Unit testbenches
+# start from X.
+ALT_SIM_RUN  = poppy sim --two-state=random:1 --two-state-module mps_top
 
 # Design read for latches, loops and undriven or multiply driven nets
 ELAB_LINT    = gatesyn lint --rules chip --no-latches
