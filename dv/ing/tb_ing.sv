@@ -26,6 +26,7 @@ module tb_ing
   int          long_percent;
   int          error_percent;
   int          reset_at;
+  bit          reset_due = 1'b0;
   int          mcast_percent;
   int          error_gap_percent;
   int          group_write_percent;
@@ -703,11 +704,24 @@ module tb_ing
   // its acceptance, feeding the reference with it.
   task automatic send_beat(input logic [BEAT_W-1:0] data, input logic [KEEP_W-1:0] keep,
                            input logic last, input logic [TUSER_IN_W-1:0] user);
+    // A reset that is due starts a cycle ahead of this beat, which is then
+    // offered while tready is low and in the first cycle after the reset,
+    // whatever the random sequence of the simulator
+    if (reset_due) begin
+      rst_n = 1'b0;
+      @(negedge clk);
+    end
+
     s_axis_tvalid = 1'b1;
     s_axis_tdata  = data;
     s_axis_tkeep  = keep;
     s_axis_tlast  = last;
     s_axis_tuser  = user;
+    if (reset_due) begin
+      apply_reset();
+      reset_due = 1'b0;
+    end
+
     while (!s_axis_tready) begin
       @(negedge clk);
     end
@@ -913,7 +927,9 @@ module tb_ing
       begin
         if (reset_at >= 0) begin
           repeat (reset_at) @(negedge clk);
-          apply_reset();
+          @(posedge clk);
+          reset_due = 1'b1;
+          wait (!reset_due);
         end
       end
     join
