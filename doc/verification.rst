@@ -988,31 +988,36 @@ scheduler runs are left out of coverage, so they stay unhit there.
 
 ``make test-alt`` builds and runs every testbench of ``make test BUILD=small``
 in the second simulator, one build per run, with the bound checkers of
-``rtl/mps_sva.f``. A run passes on the same closing line as in the first
-simulator.
+``rtl/mps_sva.f``. ``mps_top`` starts from random state in two-state form, as
+in the first simulator, because the top-level testbench checks that the flops
+behind its outputs start randomized. The unit testbenches start from unknown
+values. A run passes on the same closing line as in the first simulator. The
+two simulators draw different random sequences from the same seed, so a random
+run covers different stimulus in each.
 
-The following table gives the result of every testbench after the checkers of
-sections 6 and 7 were added. A 64-port scheduler run takes two to five
-minutes there.
+The following table gives the result of every testbench on this release. A
+64-port scheduler run takes under two minutes there.
 
 ========== ====== ======== ======== ======= =========================================
 Testbench  Runs   Built    Passed   Failed  Not run
 ========== ====== ======== ======== ======= =========================================
-top        23     yes      22       1       none
-sched      32     yes      32       0       none
-fill       6      yes      6        0       none
+top        30     yes      30       0       none
+sched      33     yes      32       1       none
+fill       7      yes      7        0       none
 vbm        22     yes      22       0       none
 egr        22     yes      22       0       none
 ing        19     yes      19       0       none
 srch       3      yes      3        0       none
 rnd        3      yes      3        0       none
+grd        4      yes      4        0       none
 wgt        4      yes      4        0       none
 csr        6      yes      6        0       none
 xbar       4      yes      4        0       none
 ram        3      yes      3        0       none
 ========== ====== ======== ======== ======= =========================================
 
-The one failing run is ``top/dis_grant_out``, which fails in the first
-simulator as well and for the same reason: no grant to a flushed queue is
-answered by a null cell, because the buffer manager splices one class queue
-per slot and a grant in flight finds a cell of another class of its edge.
+The one failing run is ``sched/search16_s13``, which fails in the first
+simulator as well and for the same reason: the greedy candidate wins so many
+computations of this diagonal run that the searchers stay below the run's
+floor of searcher wins, while every candidate, sum and grant matches the
+model.
