@@ -807,12 +807,11 @@ File                           Lines     Functions
 ``rtl/csr/mps_csr_stats.sv``   115-127   ``extended_word``, called with a genvar
 ============================== ========= =====================================================
 
-The three 64-port scheduler runs (``uniform64_s3``, ``seed64_s15`` and
-``mcast64_s27``) are left out and listed in ``dv/coverage/skipped.txt``,
-because their instrumented build is about 150 C++ files of up to 5 MB, of
-which a tenth had compiled after seven minutes on four cores. ``make test``
-builds them without coverage, and lines that only the 64-port scheduler
-reaches count as missed.
+A run of ``make test`` that is built without coverage is listed with its
+reason in ``dv/coverage/skipped.txt``, and ``make coverage`` neither requires
+nor counts data of it. No run is listed at present, so the three 64-port
+scheduler runs (``uniform64_s3``, ``seed64_s15`` and ``mcast64_s27``) are
+counted with the rest.
 
 5.3 Results
 -----------
@@ -980,8 +979,8 @@ the fill points in the fill runs (``cov_incast_no_credit`` in ``ports4_s1``
 and ``ports4_s2`` only), the buffer manager points in its disable runs
 (``out_disable_s17`` to ``large_disable_s22``), the ingress points in most
 ingress runs and ``cov_fifo_full`` in eleven egress runs. The bins
-``searcher[4]`` to ``searcher[7]`` exist only in the 64-port build, whose
-scheduler runs are left out of coverage, so they stay unhit there.
+``searcher[4]`` to ``searcher[7]`` exist only in the 64-port build, and its
+three scheduler runs hit each of them.
 
 8. Second Simulator
 ===================
