@@ -749,7 +749,12 @@ failing run adds nothing.
 Line and branch figures are taken over the sources of ``rtl/mps_rtl.f`` only,
 so the bound checkers, the macro models and the testbenches do not count. A
 point counts once for its source line, summed over every instance and every
-parameter set of its module. A line is hit when any statement on it ran. The
+parameter set of its module. The runs at 64 ports (the three scheduler runs
+of the large build and the unit runs at 64 ports) are counted together with
+the others, so a point is hit when a run of either size hit it. ``make
+coverage`` also prints the line and branch totals of the runs at 64 ports
+alone and of the other runs alone. Each of these counts only the points that
+its own builds hold. A line is hit when any statement on it ran. The
 branches are the two arms of every if and of every conditional operator, and
 case items count as lines. Continuous assignments without a conditional
 operator carry no point. The target passes when at least 90% of the lines

@@ -107,7 +107,11 @@ def read_exclusions(path):
 # Checks
 # ----------------------------------------------------------------------------
 
-def check_code(points, sources, exclusions, build_dir):
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def code_totals(points, sources, exclusions):
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])
     missed = []
     for (kind, name, line, _, comment), count in sorted(points.items()):
@@ -122,10 +126,14 @@ def check_code(points, sources, exclusions, build_dir):
             totals[key][column + 1] += count > 0
         if count == 0:
             missed.append("%s:%d %s %s" % (name, line, kind, comment))
+    return totals, missed
+
+
+def check_code(points, sources, exclusions, build_dir):
+    totals, missed = code_totals(points, sources, exclusions)
     with open(os.path.join(build_dir, "missed.txt"), "w") as handle:
         handle.write("\n".join(missed) + "\n")
 
-    percent = lambda hit, total: 100.0 * hit / total if total else 0.0
     print("%-8s %8s %8s %8s %8s %8s %8s" % ("unit", "lines", "hit", "line %", "branches", "hit",
                                             "branch %"))
     for unit in sorted(totals, key=lambda key: (key == "total", key)):
@@ -137,6 +145,22 @@ def check_code(points, sources, exclusions, build_dir):
              "%.1f%% of %d lines" % (percent(total[1], total[0]), total[0])),
             ("coverage/branch", total[2] > 0 and percent(total[3], total[2]) >= GOAL,
              "%.1f%% of %d branches" % (percent(total[3], total[2]), total[2]))]
+
+
+def print_groups(groups, sources, exclusions):
+    # A group counts only the points of its own builds, so code that only
+    # one size elaborates is missing from the other group's totals
+    print("%-22s %8s %8s %8s %8s %8s %8s" % ("runs", "lines", "hit", "line %", "branches", "hit",
+                                             "branch %"))
+    for label, paths in groups:
+        points = collections.Counter()
+        for path in paths:
+            for key, count in code_points(read_records(path)).items():
+                points[key] = max(points[key], count) if key[0] == "line" else points[key] + count
+        lines, lines_hit, branches, hit = code_totals(points, sources, exclusions)[0]["total"]
+        print("%-22s %8d %8d %8.1f %8d %8d %8.1f" % (label, lines, lines_hit,
+                                                   percent(lines_hit, lines), branches, hit,
+                                                   percent(hit, branches)))
 
 
 def check_cover(points, unnamed, plan, problems):
@@ -212,8 +236,10 @@ def main():
     # data; failing runs stop before writing it
     checks = []
     data = []
-    listed = {test + "/" + line.split()[0] for test in args.tests
-              for line in read_lines(os.path.join("dv", test, "runs.txt"))}
+    at_64_ports = {test + "/" + line.split()[0]: "-GNUM_PORTS=64" in line.split()
+                   for test in args.tests
+                   for line in read_lines(os.path.join("dv", test, "runs.txt"))}
+    listed = set(at_64_ports)
     missing = sorted(listed - skipped - {line.split()[0] for line in results})
     for line in results:
         words = line.split()
@@ -243,6 +269,15 @@ def main():
     # Figures per unit over the RTL list only, then the cover plan
     sources = [name for name in read_lines(args.rtl_list) if name.endswith(".sv")]
     checks += check_code(code_points(records), sources, exclusions, build_dir)
+
+    # The checks take every run together, so a point is hit when a run of
+    # either size hit it. Each size is also given alone.
+    large = [path for path in data
+             if at_64_ports.get(os.path.basename(path)[:-4].replace("__", "/"), False)]
+    if large and len(large) < len(data):
+        print_groups([("runs at 64 ports", large),
+                      ("runs below 64 ports", [path for path in data if path not in large]),
+                      ("all runs", data)], sources, exclusions)
     plan, problems = read_plan(args.plan)
     points, unnamed = cover_points(records)
     checks += check_cover(points, unnamed, plan, problems)
