@@ -185,9 +185,12 @@ formal:
 # ----------------------------------------------------------------------------
 # Every mutant builds its testbench anew for one short run, so its C++ is
 # compiled without optimization, which took a third of the time
+# MUTANT_PROOFS=only runs the rows proved by a miter, none the others
+MUTANT_PROOFS ?= all
+
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS) --sim-build "$(VERILATOR) $(SIM_FLAGS) -CFLAGS -O0" \
-	  $(SIM_LISTS)
+	  $(SIM_LISTS) --proofs $(MUTANT_PROOFS)
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing at the slow corner (outside CI), of the whole build or

@@ -105,6 +105,8 @@ def main():
     parser.add_argument("--run-timeout", type=int, default=900)
     parser.add_argument("--all", action="store_true", help="run every row, not only active units")
     parser.add_argument("--only", nargs="*", default=[], help="run only these rows")
+    parser.add_argument("--proofs", choices=("all", "only", "none"), default="all",
+                        help="rows with an equivalence proof: run them too, alone or not")
     args = parser.parse_args()
 
     with open(TABLE) as handle:
@@ -117,8 +119,18 @@ def main():
     if args.only:
         selected = [row for row in selected if row[0] in args.only]
 
+    def has_proof(row):
+        return os.path.isdir(os.path.join("dv", "mutants", "equiv", row[0]))
+
+    # Proofs first, because the longest of them outlasts the simulations
+    if args.proofs == "only":
+        selected = [row for row in selected if has_proof(row)]
+    elif args.proofs == "none":
+        selected = [row for row in selected if not has_proof(row)]
+    selected.sort(key=lambda row: not has_proof(row))
+
     def one_row(row):
-        if os.path.isdir(os.path.join("dv", "mutants", "equiv", row[0])):
+        if has_proof(row):
             return prove_row(row[0])
         return run_row(row, args)
 
