@@ -7,7 +7,9 @@
 # that they belong to while under about 40,000 cells. The buffer manager of
 # the large build (77,545 cells) runs at the small build's size, and the
 # shared units at reduced port counts.
-PNR_BLOCKS ?= ing vbm egr xbar sched csr
+# Each shared unit runs once small and once at the most ports that stay
+# under about 60,000 cells in synthesis.
+PNR_BLOCKS ?= ing vbm egr xbar xbar12 sched csr csr16
 
 #                  wrapper            parameters
 PNR_TOP_ing      = mps_syn_ing
@@ -18,10 +20,14 @@ PNR_TOP_egr      = mps_syn_egr
 PNR_PARAMS_egr   = NUM_PORTS=64
 PNR_TOP_xbar     = mps_syn_xbar
 PNR_PARAMS_xbar  = NUM_PORTS=8
+PNR_TOP_xbar12   = mps_syn_xbar
+PNR_PARAMS_xbar12 = NUM_PORTS=12
 PNR_TOP_sched    = mps_syn_sched
 PNR_PARAMS_sched = NUM_PORTS=4 NUM_SEARCHERS=4
 PNR_TOP_csr      = mps_syn_csr
 PNR_PARAMS_csr   = NUM_PORTS=4 NUM_SEARCHERS=4 NUM_CELLS=512
+PNR_TOP_csr16    = mps_syn_csr
+PNR_PARAMS_csr16 = NUM_PORTS=16 NUM_SEARCHERS=4 NUM_CELLS=512
 
 # Core utilization and placement density in percent and as a fraction
 PNR_UTIL_DEFAULT    = 40
