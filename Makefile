@@ -226,8 +226,10 @@ GLS_DIR      = build/gls_$(GLS_BUILD)
 GLS_NETLIST  = build/synth_$(GLS_BUILD)/mps_top/mps_top.v
 RTL_SOURCES  = $(shell grep -v '^\s*//' rtl/mps_rtl.f)
 
+# A netlist that misses the clock is removed, so that a later call does not
+# take it as up to date
 $(GLS_NETLIST): $(RTL_SOURCES) syn/mps_top.sdc
-	$(MAKE) synth BUILD=$(GLS_BUILD) UNIT=mps_top
+	$(MAKE) synth BUILD=$(GLS_BUILD) UNIT=mps_top || { rm -f $@; exit 1; }
 
 # The netlist keeps the name mps_top_netlist, and dv/gls/mps_top.sv gives the
 # testbenches the parameterized top that they instantiate.
