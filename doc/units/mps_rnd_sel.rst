@@ -88,8 +88,11 @@ slot before reset. Snapshot 0 is zero, so computation 0 never swaps and
 returns the identity whatever its pairings.
 
 The lookup, decision and first-cycle flags are registers decoded one phase
-ahead, which keeps the phase decode out of the paths that fan out to every
-searcher register.
+ahead, one set per searcher, which keeps the phase decode out of the paths
+that fan out to every searcher register. The slot end strobe of the searchers
+and of the random candidate, the random candidate's valid, the greedy result
+strobe and the phase strobes of the selector are registered the same way, the
+selector's once per input (once per candidate for the partial sums).
 
 2.2 Cycle plan
 --------------
@@ -507,7 +510,9 @@ asserted in simulation by the bound checker, together with the permutation
 checks of the chosen matching, the candidates and the random candidate. The
 searcher checker asserts that every result is a permutation, that its weights
 are those of snapshot k on its edges, that its sum is not below that of the
-start matching and that the decoded flags follow the phase.
+start matching and that the decoded flags follow the phase. The checkers of
+the selector, the random candidate and the greedy candidate assert likewise
+that every registered phase strobe equals the decode of ``slot.phase``.
 
 6. Not Built
 ============

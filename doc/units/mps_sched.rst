@@ -64,6 +64,20 @@ Cycle  Slot and phase           Step
 Ledger k and the multicast heads after update k hold from the end of cycle 6
 to the end of cycle 14, so every fill step reads them without a copy.
 
+1.3 Slot phase copies
+---------------------
+
+The scheduler units do not decode the broadcast phase into their loads. Every
+phase strobe is decoded from the next phase (``slot.phase`` + 1) into flops of
+the unit that uses it, which reset to the decode of phase 0. Where a strobe
+enables a whole row of edges or a column of outputs, the flop is replicated
+once per input or output, and the searchers' flags once per searcher.
+``mps_wgt`` and ``mps_fill`` also keep their own copy of the slot counter for
+the head ages, as the buffer manager keeps its stamp. Each copy equals its
+decode of the broadcast in every cycle after the shared reset, so the cycle
+plan above holds unchanged, and the checkers assert this equality. The copies
+carry the keep attribute, because synthesis would otherwise merge them.
+
 2. Weight Unit
 ==============
 
@@ -254,9 +268,11 @@ counter of 64 then means no grant or cell of output j is in flight.
 In phase 5 every output encodes the input that it is granted to, as a kept
 edge, an accepted round grant or a multicast copy. The result loads into a
 register with the grants, moves into the first of two select stages at the end
-of phase 6, and the stages shift at each such edge. ``xsel.valid`` is the
-second stage gated with phase 0, so the grants of slot k + 1 steer the lanes
-in slot k + 3. One input can feed several outputs.
+of phase 6, and the stages shift at each such edge. ``xsel.valid`` is a
+register that takes the second stage at the end of phase 7 and is cleared at
+the end of phase 0, so it carries the second stage in phase 0 only, and the
+grants of slot k + 1 steer the lanes in slot k + 3. One input can feed several
+outputs.
 
 4. Storage
 ==========
@@ -309,6 +325,11 @@ credit_range               the counter stays within 0 and 64
 credit_flag                ``credit_nonzero`` matches the counter
 no_credit_event            ``stat.no_credit`` pulses in phase 7 exactly when the counter is 0
 select_phase, select_match selects in phase 0 only, equal to the grants two slots back
+ledger_copy, snapshot_copy the phase strobe copies of ``mps_wgt`` equal the decode of
+                           ``slot.phase``
+phase_copies               the phase strobe copies of ``mps_fill`` equal the decode of
+                           ``slot.phase``
+stamp_copy                 the slot counter copy of each unit equals ``slot.slot``
 full_no_grant              a full output has no grant and a counter of 64
 full_holds                 a full output stays full while it is inactive
 inactive_cleared           an update that samples an input inactive clears its residual

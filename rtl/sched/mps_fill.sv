@@ -25,7 +25,12 @@ module mps_fill
   localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int RETURN_W = 3;
 
+  localparam logic [PHASE_W-1:0] PHASE_LOAD = 3'd1;
+  localparam logic [PHASE_W-1:0] PHASE_RESERVE = 3'd2;
+  localparam logic [PHASE_W-1:0] PHASE_REQUEST = 3'd3;
+  localparam logic [PHASE_W-1:0] PHASE_ROUND = 3'd4;
   localparam logic [PHASE_W-1:0] PHASE_ACCEPT = PHASE_EVENT - 1'b1;
+  localparam logic [PHASE_W-1:0] PHASE_RESET = '0;
   localparam logic [CREDIT_W-1:0] CREDIT_RESET = CREDIT_W'(EGR_FIFO_CELLS);
 
   typedef logic [NUM_PORTS-1:0] port_set_t;
@@ -42,14 +47,61 @@ module mps_fill
   endfunction
 
   // --------------------------------------------------------------------------
+  // Slot phase and count
+  // --------------------------------------------------------------------------
+  // Every phase strobe is decoded from the next phase into one flop per port,
+  // which enables that input's row or that output's column, and the slot
+  // count is copied for the multicast ages. Each copy equals its decode of
+  // slot.phase, or slot.slot, in every cycle once both have restarted with
+  // the shared reset. The copies are kept, or synthesis would join them.
+  logic [  PHASE_W-1:0] phase_next;
+  (* keep *)
+  logic                 ledger_update;
+  (* keep *)
+  logic [NUM_PORTS-1:0] load_row_q;
+  (* keep *)
+  logic [NUM_PORTS-1:0] reserve_row_q;
+  (* keep *)
+  logic [NUM_PORTS-1:0] request_row_q;
+  (* keep *)
+  logic [NUM_PORTS-1:0] round_row_q;
+  (* keep *)
+  logic [NUM_PORTS-1:0] accept_row_q;
+  (* keep *)
+  logic [NUM_PORTS-1:0] ledger_row_q;
+  (* keep *)
+  logic [     TS_W-1:0] stamp;
+
+  assign phase_next = slot.phase + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ledger_update <= (PHASE_RESET == PHASE_EVENT);
+      load_row_q    <= {NUM_PORTS{PHASE_RESET == PHASE_LOAD}};
+      reserve_row_q <= {NUM_PORTS{PHASE_RESET == PHASE_RESERVE}};
+      request_row_q <= {NUM_PORTS{PHASE_RESET == PHASE_REQUEST}};
+      round_row_q   <= {NUM_PORTS{PHASE_RESET == PHASE_ROUND}};
+      accept_row_q  <= {NUM_PORTS{PHASE_RESET == PHASE_ACCEPT}};
+      ledger_row_q  <= {NUM_PORTS{PHASE_RESET == PHASE_EVENT}};
+      stamp         <= '0;
+    end else begin
+      ledger_update <= (phase_next == PHASE_EVENT);
+      load_row_q    <= {NUM_PORTS{phase_next == PHASE_LOAD}};
+      reserve_row_q <= {NUM_PORTS{phase_next == PHASE_RESERVE}};
+      request_row_q <= {NUM_PORTS{phase_next == PHASE_REQUEST}};
+      round_row_q   <= {NUM_PORTS{phase_next == PHASE_ROUND}};
+      accept_row_q  <= {NUM_PORTS{phase_next == PHASE_ACCEPT}};
+      ledger_row_q  <= {NUM_PORTS{phase_next == PHASE_EVENT}};
+      stamp         <= slot.slot + TS_W'(slot.phase == PHASE_W'(SLOT_CYCLES - 1));
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Configuration sampled with the ledger
   // --------------------------------------------------------------------------
-  logic                 ledger_update;
   logic [NUM_PORTS-1:0] input_enable_q;
   logic [NUM_PORTS-1:0] output_enable_q;
   logic [     TS_W-1:0] mc_age_threshold_q;
-
-  assign ledger_update = (slot.phase == PHASE_EVENT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,12 +163,14 @@ module mps_fill
   ) u_mcast (
     .clk            (clk),
     .rst_n          (rst_n),
-    .phase          (slot.phase),
-    .slot_count     (slot.slot),
+    .load_row       (load_row_q),
+    .reserve_row    (reserve_row_q),
+    .accept_row     (accept_row_q),
+    .ledger_row     (ledger_row_q),
+    .slot_count     (stamp),
     .input_enable   (input_enable_q),
     .output_enable  (output_enable_q),
     .credit_nonzero (credit_nonzero),
-    .ledger_update  (ledger_update),
     .input_inactive (~cfg.input_enable),
     .age_threshold  (mc_age_threshold_q),
     .head_valid     (head_valid),
@@ -143,7 +197,9 @@ module mps_fill
   ) u_round (
     .clk            (clk),
     .rst_n          (rst_n),
-    .phase          (slot.phase),
+    .request_row    (request_row_q),
+    .round_row      (round_row_q),
+    .accept_row     (accept_row_q),
     .input_enable   (input_enable_q),
     .output_enable  (output_enable_q),
     .credit_nonzero (credit_nonzero),
@@ -204,32 +260,32 @@ module mps_fill
   logic        [NUM_PORTS-1:0][PORT_W-1:0] output_source_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grant_kind_q     <= {NUM_PORTS{GRANT_NONE}};
-      grant_unicast_q  <= '0;
-      grant_free_q     <= '0;
-      output_granted_q <= '0;
-    end else if ((slot.phase == PHASE_ACCEPT) && round_valid_q) begin
-      grant_kind_q     <= grant_kind;
-      grant_free_q     <= free;
-      output_granted_q <= output_granted;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        grant_unicast_q[i] <= (grant_kind[i] == GRANT_UNICAST);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!rst_n) begin
+        grant_kind_q[i]     <= GRANT_NONE;
+        grant_unicast_q[i]  <= 1'b0;
+        grant_free_q[i]     <= 1'b0;
+        output_granted_q[i] <= 1'b0;
+      end else if (accept_row_q[i] && round_valid_q) begin
+        grant_kind_q[i]     <= grant_kind[i];
+        grant_unicast_q[i]  <= (grant_kind[i] == GRANT_UNICAST);
+        grant_free_q[i]     <= free[i];
+        output_granted_q[i] <= output_granted[i];
+      end else begin
+        grant_kind_q[i]     <= GRANT_NONE;
+        grant_unicast_q[i]  <= 1'b0;
+        grant_free_q[i]     <= 1'b0;
+        output_granted_q[i] <= 1'b0;
       end
-    end else begin
-      grant_kind_q     <= {NUM_PORTS{GRANT_NONE}};
-      grant_unicast_q  <= '0;
-      grant_free_q     <= '0;
-      output_granted_q <= '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (slot.phase == PHASE_ACCEPT) begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        grant_output_q[i] <= (grant_kind[i] == GRANT_UNICAST) ? grant_output[i] : '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (accept_row_q[i]) begin
+        grant_output_q[i]  <= (grant_kind[i] == GRANT_UNICAST) ? grant_output[i] : '0;
+        output_source_q[i] <= output_source[i];
       end
-      output_source_q <= output_source;
     end
   end
 
@@ -274,7 +330,7 @@ module mps_fill
         credit_q[j]       <= CREDIT_RESET;
         return_count_q[j] <= '0;
         no_credit_q[j]    <= 1'b0;
-      end else if (ledger_update) begin
+      end else if (ledger_row_q[j]) begin
         credit_q[j]       <= credit_next[j];
         return_count_q[j] <= '0;
         no_credit_q[j]    <= (credit_next[j] == '0);
@@ -290,24 +346,43 @@ module mps_fill
   // --------------------------------------------------------------------------
   // Two slots of selects are in flight: the grants of slot s steer the cells
   // of slot s + 2.
-  logic [NUM_PORTS-1:0]             select_valid_q [2];
-  logic [NUM_PORTS-1:0][PORT_W-1:0] select_source_q[2];
+  logic [NUM_PORTS-1:0]             select_valid_q    [2];
+  logic [NUM_PORTS-1:0][PORT_W-1:0] select_source_q   [2];
+  logic [NUM_PORTS-1:0]             select_valid_next;
+  logic [NUM_PORTS-1:0]             xsel_valid_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      select_valid_q[0]  <= '0;
-      select_valid_q[1]  <= '0;
-      select_source_q[0] <= '0;
-      select_source_q[1] <= '0;
-    end else if (ledger_update) begin
-      select_valid_q[0]  <= output_granted_q;
-      select_valid_q[1]  <= select_valid_q[0];
-      select_source_q[0] <= output_source_q;
-      select_source_q[1] <= select_source_q[0];
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (!rst_n) begin
+        select_valid_q[0][j]  <= 1'b0;
+        select_valid_q[1][j]  <= 1'b0;
+        select_source_q[0][j] <= '0;
+        select_source_q[1][j] <= '0;
+      end else if (ledger_row_q[j]) begin
+        select_valid_q[0][j]  <= output_granted_q[j];
+        select_valid_q[1][j]  <= select_valid_q[0][j];
+        select_source_q[0][j] <= output_source_q[j];
+        select_source_q[1][j] <= select_source_q[0][j];
+      end
     end
   end
 
-  assign xsel.valid      = (slot.phase == PHASE_SELECT) ? select_valid_q[1] : '0;
+  // The select valid leaves the unit from a flop. It loads the value that
+  // select_valid_q[1] takes at the same edge, so it carries that stage in
+  // phase 0 and is 0 in every other phase.
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_select
+    assign select_valid_next[j] = ledger_row_q[j] ? select_valid_q[0][j] : select_valid_q[1][j];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xsel_valid_q <= '0;
+    end else begin
+      xsel_valid_q <= (phase_next == PHASE_SELECT) ? select_valid_next : '0;
+    end
+  end
+
+  assign xsel.valid      = xsel_valid_q;
   assign xsel.input_port = select_source_q[1];
 
   // Output j is full once the ledger has sampled it inactive, so every grant

@@ -12,7 +12,15 @@ module mps_fill_chk
   input logic                                       clk,
   input logic                                       rst_n,
   input logic        [  PHASE_W-1:0]                phase,
+  input logic        [     TS_W-1:0]                slot_count,
   input logic                                       ledger_update,
+  input logic        [NUM_PORTS-1:0]                load_row,
+  input logic        [NUM_PORTS-1:0]                reserve_row,
+  input logic        [NUM_PORTS-1:0]                request_row,
+  input logic        [NUM_PORTS-1:0]                round_row,
+  input logic        [NUM_PORTS-1:0]                accept_row,
+  input logic        [NUM_PORTS-1:0]                ledger_row,
+  input logic        [     TS_W-1:0]                stamp,
   input logic        [NUM_PORTS-1:0]                input_enable,
   input logic        [NUM_PORTS-1:0]                output_enable,
   input logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] avail_nonzero,
@@ -42,7 +50,35 @@ module mps_fill_chk
 );
 
   localparam int CREDIT_MAX = EGR_FIFO_CELLS;
+  localparam logic [PHASE_W-1:0] PHASE_LOAD = 3'd1;
+  localparam logic [PHASE_W-1:0] PHASE_RESERVE = 3'd2;
+  localparam logic [PHASE_W-1:0] PHASE_REQUEST = 3'd3;
+  localparam logic [PHASE_W-1:0] PHASE_ROUND = 3'd4;
   localparam logic [PHASE_W-1:0] PHASE_ACCEPT = PHASE_EVENT - 1'b1;
+
+  // --------------------------------------------------------------------------
+  // Local copies of the slot timer
+  // --------------------------------------------------------------------------
+  logic event_phase;
+
+  assign event_phase = (phase == PHASE_EVENT);
+
+  phase_copies :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (ledger_update == event_phase)
+    && (load_row == {NUM_PORTS{phase == PHASE_LOAD}})
+    && (reserve_row == {NUM_PORTS{phase == PHASE_RESERVE}})
+    && (request_row == {NUM_PORTS{phase == PHASE_REQUEST}})
+    && (round_row == {NUM_PORTS{phase == PHASE_ROUND}})
+    && (accept_row == {NUM_PORTS{phase == PHASE_ACCEPT}})
+    && (ledger_row == {NUM_PORTS{event_phase}})
+  )
+  else $error("phase strobe copy differs from slot phase %0d", phase);
+
+  stamp_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp == slot_count)
+  else $error("slot count copy %0d differs from the slot timer's %0d", stamp, slot_count);
 
   // --------------------------------------------------------------------------
   // Reference state of the checker
@@ -61,7 +97,7 @@ module mps_fill_chk
       select_valid_s[1]  <= '0;
       select_source_s[0] <= '0;
       select_source_s[1] <= '0;
-    end else if (ledger_update) begin
+    end else if (event_phase) begin
       input_enable_s     <= input_enable;
       output_enable_s    <= output_enable;
       select_valid_s[0]  <= output_granted;
@@ -235,7 +271,7 @@ module mps_fill_chk
     assert property (
       @(posedge clk) disable iff (!rst_n)
       (int'(credit_q[j]) <= CREDIT_MAX)
-      && (!ledger_update || ((credit_after >= 0) && (credit_after <= CREDIT_MAX)))
+      && (!event_phase || ((credit_after >= 0) && (credit_after <= CREDIT_MAX)))
     )
     else $error("credit of output %0d leaves 0 to 64", j);
 
@@ -285,7 +321,7 @@ module mps_fill_chk
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_inactive
     inactive_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n) ledger_update && !input_enable[i] |=>
+    assert property (@(posedge clk) disable iff (!rst_n) event_phase && !input_enable[i] |=>
       !loaded[i] && held_residual[i] == '0)
     else $error("inactive input %0d kept its residual past a ledger update", i);
   end
@@ -370,7 +406,15 @@ bind mps_fill mps_fill_chk #(
   .clk           (clk),
   .rst_n         (rst_n),
   .phase         (slot.phase),
+  .slot_count    (slot.slot),
   .ledger_update (ledger_update),
+  .load_row      (load_row_q),
+  .reserve_row   (reserve_row_q),
+  .request_row   (request_row_q),
+  .round_row     (round_row_q),
+  .accept_row    (accept_row_q),
+  .ledger_row    (ledger_row_q),
+  .stamp         (stamp),
   .input_enable  (cfg.input_enable),
   .output_enable (cfg.output_enable),
   .avail_nonzero (snap.avail_nonzero),

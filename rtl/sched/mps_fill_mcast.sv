@@ -10,12 +10,14 @@ module mps_fill_mcast
 ) (
   input  logic                                clk,
   input  logic                                rst_n,
-  input  logic [  PHASE_W-1:0]                phase,
+  input  logic [NUM_PORTS-1:0]                load_row,
+  input  logic [NUM_PORTS-1:0]                reserve_row,
+  input  logic [NUM_PORTS-1:0]                accept_row,
+  input  logic [NUM_PORTS-1:0]                ledger_row,
   input  logic [     TS_W-1:0]                slot_count,
   input  logic [NUM_PORTS-1:0]                input_enable,
   input  logic [NUM_PORTS-1:0]                output_enable,
   input  logic [NUM_PORTS-1:0]                credit_nonzero,
-  input  logic                                ledger_update,
   input  logic [NUM_PORTS-1:0]                input_inactive,
   input  logic [     TS_W-1:0]                age_threshold,
   input  logic [NUM_PORTS-1:0]                head_valid,
@@ -37,9 +39,6 @@ module mps_fill_mcast
   output logic [NUM_PORTS-1:0]                free
 );
 
-  localparam logic [PHASE_W-1:0] PHASE_LOAD = 3'd1;
-  localparam logic [PHASE_W-1:0] PHASE_RESERVE = 3'd2;
-  localparam logic [PHASE_W-1:0] PHASE_ACCEPT = 3'd5;
   localparam logic [TS_W-1:0] AGE_MAX = '1;
 
   // --------------------------------------------------------------------------
@@ -68,11 +67,11 @@ module mps_fill_mcast
   end
 
   always_ff @(posedge clk) begin
-    if (phase == PHASE_LOAD) begin
-      residual_q <= residual;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        release_q[i] <= input_enable[i] && head_valid[i] && (residual[i] == '0);
-        aged_q[i]    <= input_enable[i] && head_valid[i] && (residual[i] != '0) && age_reached[i];
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (load_row[i]) begin
+        residual_q[i] <= residual[i];
+        release_q[i]  <= input_enable[i] && head_valid[i] && (residual[i] == '0);
+        aged_q[i]     <= input_enable[i] && head_valid[i] && (residual[i] != '0) && age_reached[i];
       end
     end
   end
@@ -92,10 +91,10 @@ module mps_fill_mcast
   end
 
   always_ff @(posedge clk) begin
-    if (phase == PHASE_RESERVE) begin
-      reserved_q <= reserved;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        reserving_q[i] <= (reserve[i] != '0);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (reserve_row[port]) begin
+        reserved_q[port]  <= reserved[port];
+        reserving_q[port] <= (reserve[port] != '0);
       end
     end
   end
@@ -167,27 +166,21 @@ module mps_fill_mcast
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_residual_q <= '0;
-      loaded_q        <= '0;
-      pointer_q       <= '0;
-    end else if ((phase == PHASE_ACCEPT) && round_valid) begin
-      held_residual_q <= residual_next;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        loaded_q[i] <= (loaded_q[i] || head_valid[i]) && !head_leaves[i];
-      end
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        if (copy_output[j]) begin
-          pointer_q[j] <= winner[j] + 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!rst_n) begin
+        held_residual_q[port] <= '0;
+        loaded_q[port]        <= 1'b0;
+        pointer_q[port]       <= '0;
+      end else if (accept_row[port] && round_valid) begin
+        held_residual_q[port] <= residual_next[port];
+        loaded_q[port]        <= (loaded_q[port] || head_valid[port]) && !head_leaves[port];
+        if (copy_output[port]) begin
+          pointer_q[port] <= winner[port] + 1'b1;
         end
-      end
-    end else if (ledger_update) begin
-      // An inactive input's queues are being flushed, so its head is dropped
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        if (input_inactive[i]) begin
-          held_residual_q[i] <= '0;
-          loaded_q[i]        <= 1'b0;
-        end
+      end else if (ledger_row[port] && input_inactive[port]) begin
+        // An inactive input's queues are being flushed, so its head is dropped
+        held_residual_q[port] <= '0;
+        loaded_q[port]        <= 1'b0;
       end
     end
   end
@@ -197,14 +190,16 @@ module mps_fill_mcast
   // of an inactive input ends it too, so the first head after the enable
   // counts from its own stamp.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      saturated_q <= '0;
-    end else if (phase == PHASE_LOAD) begin
-      saturated_q <= head_valid & age_max;
-    end else if ((phase == PHASE_ACCEPT) && round_valid) begin
-      saturated_q <= saturated_q & ~head_leaves;
-    end else if (ledger_update) begin
-      saturated_q <= saturated_q & ~input_inactive;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!rst_n) begin
+        saturated_q[i] <= 1'b0;
+      end else if (load_row[i]) begin
+        saturated_q[i] <= head_valid[i] && age_max[i];
+      end else if (accept_row[i] && round_valid) begin
+        saturated_q[i] <= saturated_q[i] && !head_leaves[i];
+      end else if (ledger_row[i]) begin
+        saturated_q[i] <= saturated_q[i] && !input_inactive[i];
+      end
     end
   end
 

@@ -10,7 +10,9 @@ module mps_fill_round
 ) (
   input  logic                                clk,
   input  logic                                rst_n,
-  input  logic [  PHASE_W-1:0]                phase,
+  input  logic [NUM_PORTS-1:0]                request_row,
+  input  logic [NUM_PORTS-1:0]                round_row,
+  input  logic [NUM_PORTS-1:0]                accept_row,
   input  logic [NUM_PORTS-1:0]                input_enable,
   input  logic [NUM_PORTS-1:0]                output_enable,
   input  logic [NUM_PORTS-1:0]                credit_nonzero,
@@ -31,10 +33,6 @@ module mps_fill_round
   output logic [NUM_PORTS-1:0]                accepted_output
 );
 
-  localparam logic [PHASE_W-1:0] PHASE_REQUEST = 3'd3;
-  localparam logic [PHASE_W-1:0] PHASE_ROUND = 3'd4;
-  localparam logic [PHASE_W-1:0] PHASE_ACCEPT = 3'd5;
-
   // --------------------------------------------------------------------------
   // Base requests of ledger k, phase 3
   // --------------------------------------------------------------------------
@@ -48,10 +46,10 @@ module mps_fill_round
   assign output_open = output_enable & credit_nonzero & ~reserved;
 
   always_ff @(posedge clk) begin
-    if (phase == PHASE_REQUEST) begin
-      input_open_q  <= input_open;
-      output_open_q <= output_open;
-      for (int i = 0; i < NUM_PORTS; i++) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (request_row[i]) begin
+        input_open_q[i]   <= input_open[i];
+        output_open_q[i]  <= output_open[i];
         base_request_q[i] <= input_open[i] ? (avail_nonzero[i] & output_open) : '0;
       end
     end
@@ -128,20 +126,20 @@ module mps_fill_round
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       round_valid_q <= 1'b0;
-    end else if (phase == PHASE_ROUND) begin
+    end else if (round_row[0]) begin
       round_valid_q <= chosen_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (phase == PHASE_ROUND) begin
-      chosen_q        <= chosen_perm;
-      kept_q          <= kept;
-      kept_output_q   <= kept_output;
-      offer_q         <= offer;
-      granted_input_q <= granted_input;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        offered_q[i] <= (offer[i] != '0);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (round_row[i]) begin
+        chosen_q[i]        <= chosen_perm[i];
+        kept_q[i]          <= kept[i];
+        kept_output_q[i]   <= kept_output[i];
+        offer_q[i]         <= offer[i];
+        granted_input_q[i] <= granted_input[i];
+        offered_q[i]       <= (offer[i] != '0);
       end
     end
   end
@@ -174,18 +172,16 @@ module mps_fill_round
   // Pointers
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grant_pointer_q  <= '0;
-      accept_pointer_q <= '0;
-    end else if ((phase == PHASE_ACCEPT) && round_valid_q) begin
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        if (accepted_output[j]) begin
-          grant_pointer_q[j] <= granted_input_q[j] + 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!rst_n) begin
+        grant_pointer_q[port]  <= '0;
+        accept_pointer_q[port] <= '0;
+      end else if (accept_row[port] && round_valid_q) begin
+        if (accepted_output[port]) begin
+          grant_pointer_q[port] <= granted_input_q[port] + 1'b1;
         end
-      end
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        if (offered_q[i]) begin
-          accept_pointer_q[i] <= accept_output[i] + 1'b1;
+        if (offered_q[port]) begin
+          accept_pointer_q[port] <= accept_output[port] + 1'b1;
         end
       end
     end

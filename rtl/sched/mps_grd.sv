@@ -18,6 +18,7 @@ module mps_grd #(
   localparam int NUM_NODES = NUM_PORTS >> LOW_LEVELS;
 
   localparam logic [PHASE_W-1:0] PHASE_RESULT = 3'd6;
+  localparam logic [PHASE_W-1:0] PHASE_RESET = '0;
 
   typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
   typedef logic [NUM_PORTS-1:0][WEIGHT_W-1:0] row_t;
@@ -211,6 +212,24 @@ module mps_grd #(
     end
   end
 
+  // The result strobe is decoded from the next phase into a flop of this
+  // unit, which equals (slot.phase == PHASE_RESULT) in every cycle once both
+  // have restarted with the shared reset. It is kept, or synthesis would join
+  // it with the other units' copies.
+  logic [PHASE_W-1:0] phase_next;
+  (* keep *)
+  logic               result_load_q;
+
+  assign phase_next = slot.phase + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_load_q <= (PHASE_RESET == PHASE_RESULT);
+    end else begin
+      result_load_q <= (phase_next == PHASE_RESULT);
+    end
+  end
+
   // G(0) is the identity, which is also the reset value
   perm_t greedy_q;
   logic  greedy_valid_q;
@@ -220,8 +239,8 @@ module mps_grd #(
       greedy_q       <= identity();
       greedy_valid_q <= 1'b0;
     end else begin
-      greedy_valid_q <= (slot.phase == PHASE_RESULT);
-      if (slot.phase == PHASE_RESULT) begin
+      greedy_valid_q <= result_load_q;
+      if (result_load_q) begin
         greedy_q <= greedy_d;
       end
     end

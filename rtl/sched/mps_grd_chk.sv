@@ -10,6 +10,7 @@ module mps_grd_chk #(
   input logic clk,
   input logic rst_n,
   input logic [mps_pkg::PHASE_W-1:0] phase,
+  input logic result_load,
   input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] weight,
   input logic greedy_valid,
   input logic [NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] greedy_perm,
@@ -125,6 +126,9 @@ module mps_grd_chk #(
   a_valid_phase :
   assert property (@(posedge clk) disable iff (!rst_n) greedy_valid == (phase == PHASE_CHECK));
 
+  a_result_load_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) result_load == (phase == PHASE_CHECK - 1'b1));
+
   a_request_row_maximum :
   assert property (@(posedge clk) disable iff (!rst_n) phase == PHASE_CHECK |-> requests_ok);
 
@@ -162,6 +166,7 @@ bind mps_sched mps_grd_chk #(
   .clk           (clk),
   .rst_n         (rst_n),
   .phase         (slot.phase),
+  .result_load   (u_grd.result_load_q),
   .weight        (snap.weight),
   .greedy_valid  (greedy_perm.valid),
   .greedy_perm   (greedy_perm.perm),

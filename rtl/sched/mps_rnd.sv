@@ -137,12 +137,12 @@ module mps_rnd #(
   // Slot end and seed load request
   // --------------------------------------------------------------------------
 
+  (* keep *)
   logic slot_end;
   logic seed_pending_q;
   logic reload;
 
-  assign slot_end = (slot.phase == PHASE_LAST);
-  assign reload   = seed_pending_q || cfg.seed_load;
+  assign reload = seed_pending_q || cfg.seed_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,6 +151,29 @@ module mps_rnd #(
       seed_pending_q <= 1'b0;
     end else if (cfg.seed_load) begin
       seed_pending_q <= 1'b1;
+    end
+  end
+
+  // The slot end and the candidate valid are decoded from the next phase
+  // into flops of this unit, so no path from the slot timer fans out to the
+  // stage LFSRs. Each equals its decode of slot.phase in every cycle once
+  // both have restarted with the shared reset. They are kept, or synthesis
+  // would join them with the other units' copies.
+  localparam logic [PHASE_W-1:0] PHASE_RESET = '0;
+
+  logic [PHASE_W-1:0] phase_next;
+  (* keep *)
+  logic               perm_valid_q;
+
+  assign phase_next = slot.phase + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_end     <= (PHASE_RESET == PHASE_LAST);
+      perm_valid_q <= (PHASE_RESET == PHASE_CELL_START);
+    end else begin
+      slot_end     <= (phase_next == PHASE_LAST);
+      perm_valid_q <= (phase_next == PHASE_CELL_START);
     end
   end
 
@@ -274,6 +297,6 @@ module mps_rnd #(
   end
 
   assign perm.perm  = perm_q;
-  assign perm.valid = (slot.phase == PHASE_CELL_START);
+  assign perm.valid = perm_valid_q;
 
 endmodule

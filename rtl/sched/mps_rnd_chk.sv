@@ -8,6 +8,7 @@ module mps_rnd_chk #(
   input logic                                               clk,
   input logic                                               rst_n,
   input logic [mps_pkg::PHASE_W-1:0]                        phase,
+  input logic                                               slot_end,
   input logic                                               valid,
   input logic [       NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] perm
 );
@@ -42,6 +43,9 @@ module mps_rnd_chk #(
   a_valid_phase :
   assert property (@(posedge clk) disable iff (!rst_n) valid == (phase == PHASE_CELL_START));
 
+  a_slot_end_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_end == (phase == PHASE_W'(SLOT_CYCLES - 1)));
+
   a_holds_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) phase != PHASE_CELL_START |-> $stable(perm));
 
@@ -53,9 +57,10 @@ endmodule
 bind mps_rnd mps_rnd_chk #(
   .NUM_PORTS(NUM_PORTS)
 ) u_rnd_chk (
-  .clk  (clk),
-  .rst_n(rst_n),
-  .phase(slot.phase),
-  .valid(perm.valid),
-  .perm (perm_q)
+  .clk     (clk),
+  .rst_n   (rst_n),
+  .phase   (slot.phase),
+  .slot_end(slot_end),
+  .valid   (perm.valid),
+  .perm    (perm_q)
 );

@@ -42,6 +42,7 @@ module mps_sel #(
   localparam logic [PHASE_W-1:0] PHASE_RANDOM = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_SEARCH = 3'd6;
   localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(SLOT_CYCLES - 1);
+  localparam logic [PHASE_W-1:0] PHASE_RESET = '0;
 
   typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
   typedef logic [NUM_PORTS-1:0][WEIGHT_W-1:0] row_t;
@@ -54,6 +55,73 @@ module mps_sel #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // Slot phase
+  // --------------------------------------------------------------------------
+
+  // Each phase strobe is decoded from the next phase into flops of this
+  // unit, one per input where it selects or loads that input's lanes and one
+  // per candidate for the partial sums. Each copy equals its decode of
+  // slot.phase in every cycle once both have restarted with the shared
+  // reset. The copies are kept, or synthesis would join them.
+  logic [       PHASE_W-1:0] phase_next;
+  (* keep *)
+  logic                      last_q;
+  (* keep *)
+  logic                      argmax_q;
+  (* keep *)
+  logic                      sum_load_q;
+  (* keep *)
+  logic                      start_valid_q;
+  (* keep *)
+  logic [NUM_CANDIDATES-1:0] sum_low_q;
+  (* keep *)
+  logic [     NUM_PORTS-1:0] correct_row_q;
+  (* keep *)
+  logic [     NUM_PORTS-1:0] held_row_q;
+  (* keep *)
+  logic [     NUM_PORTS-1:0] random_row_q;
+  (* keep *)
+  logic [     NUM_PORTS-1:0] search_row_q;
+  (* keep *)
+  logic [     NUM_PORTS-1:0] last_row_q;
+  (* keep *)
+  logic [     NUM_PORTS-1:0] event_row_q;
+  (* keep *)
+  logic [     NUM_PORTS-1:0] argmax_row_q;
+
+  assign phase_next = slot.phase + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_q        <= (PHASE_RESET == PHASE_LAST);
+      argmax_q      <= (PHASE_RESET == PHASE_ARGMAX);
+      sum_load_q    <= (PHASE_RESET == PHASE_SUM);
+      start_valid_q <= (PHASE_RESET == PHASE_CELL_START);
+      sum_low_q     <= {NUM_CANDIDATES{PHASE_RESET == PHASE_SUM_LOW}};
+      correct_row_q <= {NUM_PORTS{PHASE_RESET == PHASE_CORRECT}};
+      held_row_q    <= {NUM_PORTS{PHASE_RESET == PHASE_HELD}};
+      random_row_q  <= {NUM_PORTS{PHASE_RESET == PHASE_RANDOM}};
+      search_row_q  <= {NUM_PORTS{PHASE_RESET == PHASE_SEARCH}};
+      last_row_q    <= {NUM_PORTS{PHASE_RESET == PHASE_LAST}};
+      event_row_q   <= {NUM_PORTS{PHASE_RESET == PHASE_EVENT}};
+      argmax_row_q  <= {NUM_PORTS{PHASE_RESET == PHASE_ARGMAX}};
+    end else begin
+      last_q        <= (phase_next == PHASE_LAST);
+      argmax_q      <= (phase_next == PHASE_ARGMAX);
+      sum_load_q    <= (phase_next == PHASE_SUM);
+      start_valid_q <= (phase_next == PHASE_CELL_START);
+      sum_low_q     <= {NUM_CANDIDATES{phase_next == PHASE_SUM_LOW}};
+      correct_row_q <= {NUM_PORTS{phase_next == PHASE_CORRECT}};
+      held_row_q    <= {NUM_PORTS{phase_next == PHASE_HELD}};
+      random_row_q  <= {NUM_PORTS{phase_next == PHASE_RANDOM}};
+      search_row_q  <= {NUM_PORTS{phase_next == PHASE_SEARCH}};
+      last_row_q    <= {NUM_PORTS{phase_next == PHASE_LAST}};
+      event_row_q   <= {NUM_PORTS{phase_next == PHASE_EVENT}};
+      argmax_row_q  <= {NUM_PORTS{phase_next == PHASE_ARGMAX}};
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Computation tracking
   // --------------------------------------------------------------------------
 
@@ -64,7 +132,7 @@ module mps_sel #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       running_q <= 1'b0;
-    end else if (slot.phase == PHASE_LAST) begin
+    end else if (last_q) begin
       running_q <= 1'b1;
     end
   end
@@ -77,11 +145,11 @@ module mps_sel #(
   perm_t                 grant_output_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grant_valid_q  <= '0;
-      grant_output_q <= '0;
-    end else if (slot.phase == PHASE_EVENT) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!rst_n) begin
+        grant_valid_q[port]  <= 1'b0;
+        grant_output_q[port] <= '0;
+      end else if (event_row_q[port]) begin
         grant_valid_q[port] <= issue.grant_valid[port] && running_q;
         grant_output_q[port] <= issue.grant_valid[port] && running_q
                               ? issue.grant_output[port] : '0;
@@ -102,14 +170,16 @@ module mps_sel #(
   row_t  gather_weight;
 
   always_comb begin
-    case (slot.phase)
-      PHASE_CORRECT: gather_index = grant_output_q;
-      PHASE_RANDOM:  gather_index = rnd.perm;
-      PHASE_LAST:    gather_index = greedy.perm;
-      default:       gather_index = chosen_q;
-    endcase
-
     for (int port = 0; port < NUM_PORTS; port++) begin
+      if (correct_row_q[port]) begin
+        gather_index[port] = grant_output_q[port];
+      end else if (random_row_q[port]) begin
+        gather_index[port] = rnd.perm[port];
+      end else if (last_row_q[port]) begin
+        gather_index[port] = greedy.perm[port];
+      end else begin
+        gather_index[port] = chosen_q[port];
+      end
       gather_weight[port] = snap.weight[port][gather_index[port]];
     end
   end
@@ -119,35 +189,35 @@ module mps_sel #(
   row_t  [NUM_CANDIDATES-1:0] candidate_weight_q;
 
   always_ff @(posedge clk) begin
-    if (slot.phase == PHASE_CORRECT) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (correct_row_q[port]) begin
         corrected_weight_q[port] <= grant_valid_q[port] ? gather_weight[port] : '0;
       end
-    end
 
-    if (slot.phase == PHASE_HELD) begin
-      candidate_q[HELD]        <= chosen_q;
-      candidate_weight_q[HELD] <= gather_weight;
-    end
-
-    if (slot.phase == PHASE_RANDOM) begin
-      candidate_q[RANDOM]        <= rnd.perm;
-      candidate_weight_q[RANDOM] <= gather_weight;
-    end
-
-    // The searchers hand over their own weights under the same snapshot
-    if (slot.phase == PHASE_SEARCH) begin
-      for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
-        candidate_q[FIRST_SEARCHER+searcher]        <= search_perm[searcher];
-        candidate_weight_q[FIRST_SEARCHER+searcher] <= search_weight[searcher];
+      if (held_row_q[port]) begin
+        candidate_q[HELD][port]        <= chosen_q[port];
+        candidate_weight_q[HELD][port] <= gather_weight[port];
       end
-    end
 
-    // Phase 7 is the last cycle of the snapshot that the greedy candidate
-    // was formed from
-    if (slot.phase == PHASE_LAST) begin
-      candidate_q[GREEDY]        <= greedy.perm;
-      candidate_weight_q[GREEDY] <= gather_weight;
+      if (random_row_q[port]) begin
+        candidate_q[RANDOM][port]        <= rnd.perm[port];
+        candidate_weight_q[RANDOM][port] <= gather_weight[port];
+      end
+
+      // The searchers hand over their own weights under the same snapshot
+      if (search_row_q[port]) begin
+        for (int searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin
+          candidate_q[FIRST_SEARCHER+searcher][port]        <= search_perm[searcher][port];
+          candidate_weight_q[FIRST_SEARCHER+searcher][port] <= search_weight[searcher][port];
+        end
+      end
+
+      // Phase 7 is the last cycle of the snapshot that the greedy candidate
+      // was formed from
+      if (last_row_q[port]) begin
+        candidate_q[GREEDY][port]        <= greedy.perm[port];
+        candidate_weight_q[GREEDY][port] <= gather_weight[port];
+      end
     end
   end
 
@@ -182,8 +252,10 @@ module mps_sel #(
   end
 
   always_ff @(posedge clk) begin
-    if (slot.phase == PHASE_SUM_LOW) begin
-      partial_q <= partial_d;
+    for (int cand = 0; cand < NUM_CANDIDATES; cand++) begin
+      if (sum_low_q[cand]) begin
+        partial_q[cand] <= partial_d[cand];
+      end
     end
   end
 
@@ -208,7 +280,7 @@ module mps_sel #(
   end
 
   always_ff @(posedge clk) begin
-    if (slot.phase == PHASE_SUM) begin
+    if (sum_load_q) begin
       sum_q <= sum_d;
     end
   end
@@ -251,14 +323,24 @@ module mps_sel #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      chosen_q       <= identity();
       chosen_index_q <= '0;
       chosen_valid_q <= 1'b0;
     end else begin
-      chosen_valid_q <= (slot.phase == PHASE_ARGMAX) && running_q;
-      if (slot.phase == PHASE_ARGMAX && running_q) begin
-        chosen_q       <= chosen_d;
+      chosen_valid_q <= argmax_q && running_q;
+      if (argmax_q && running_q) begin
         chosen_index_q <= chosen_index_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chosen_q <= identity();
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (argmax_row_q[port] && running_q) begin
+          chosen_q[port] <= chosen_d[port];
+        end
       end
     end
   end
@@ -270,7 +352,7 @@ module mps_sel #(
   assign chosen.valid         = chosen_valid_q;
   assign chosen.perm          = chosen_q;
 
-  assign start.valid          = (slot.phase == PHASE_CELL_START);
+  assign start.valid          = start_valid_q;
   assign start.perm           = chosen_q;
 
   assign obs.snapshot         = snap.weight;

@@ -14,6 +14,18 @@ module mps_sel_chk #(
   input logic clk,
   input logic rst_n,
   input logic [mps_pkg::PHASE_W-1:0] phase,
+  input logic last,
+  input logic argmax,
+  input logic sum_load,
+  input logic start_valid,
+  input logic [NUM_CANDIDATES-1:0] sum_low,
+  input logic [NUM_PORTS-1:0] correct_row,
+  input logic [NUM_PORTS-1:0] held_row,
+  input logic [NUM_PORTS-1:0] random_row,
+  input logic [NUM_PORTS-1:0] search_row,
+  input logic [NUM_PORTS-1:0] last_row,
+  input logic [NUM_PORTS-1:0] event_row,
+  input logic [NUM_PORTS-1:0] argmax_row,
   input logic result_valid,
   input logic [NUM_CANDIDATES-1:0][NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] candidate,
   input logic [NUM_CANDIDATES-1:0][mps_pkg::WEIGHT_W+$clog2(NUM_PORTS)-1:0] candidate_sum,
@@ -38,6 +50,37 @@ module mps_sel_chk #(
   localparam logic [PHASE_W-1:0] PHASE_RESULT = 3'd4;
 
   typedef logic [NUM_PORTS-1:0][PORT_W-1:0] perm_t;
+
+  // --------------------------------------------------------------------------
+  // Local copies of the slot timer
+  // --------------------------------------------------------------------------
+
+  // Decode of every phase, then each copy against its own phase
+  logic [SLOT_CYCLES-1:0] in_phase;
+
+  always_comb begin
+    for (int index = 0; index < SLOT_CYCLES; index++) begin
+      in_phase[index] = (phase == PHASE_W'(index));
+    end
+  end
+
+  a_phase_copies :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (start_valid == in_phase[0])
+    && (correct_row == {NUM_PORTS{in_phase[0]}})
+    && (sum_low == {NUM_CANDIDATES{in_phase[1]}})
+    && (sum_load == in_phase[2])
+    && (argmax == in_phase[3])
+    && (argmax_row == {NUM_PORTS{in_phase[3]}})
+    && (held_row == {NUM_PORTS{in_phase[4]}})
+    && (random_row == {NUM_PORTS{in_phase[5]}})
+    && (search_row == {NUM_PORTS{in_phase[6]}})
+    && (event_row == {NUM_PORTS{in_phase[6]}})
+    && (last == in_phase[7])
+    && (last_row == {NUM_PORTS{in_phase[7]}})
+  )
+  else $error("phase strobe copy differs from slot phase %0d", phase);
   typedef logic [NUM_CANDIDATES-1:0][SUM_W-1:0] sums_t;
   typedef logic [NUM_PORTS-1:0][WEIGHT_W-1:0] row_t;
   typedef logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] matrix_t;
@@ -291,13 +334,25 @@ bind mps_sel mps_sel_chk #(
   .RANDOM        (RANDOM),
   .GREEDY        (GREEDY)
 ) u_sel_chk (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .phase        (slot.phase),
-  .result_valid (chosen_valid_q),
-  .candidate    (candidate_q),
-  .candidate_sum(sum_q),
-  .chosen_index (chosen_index_q),
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .phase           (slot.phase),
+  .last            (last_q),
+  .argmax          (argmax_q),
+  .sum_load        (sum_load_q),
+  .start_valid     (start_valid_q),
+  .sum_low         (sum_low_q),
+  .correct_row     (correct_row_q),
+  .held_row        (held_row_q),
+  .random_row      (random_row_q),
+  .search_row      (search_row_q),
+  .last_row        (last_row_q),
+  .event_row       (event_row_q),
+  .argmax_row      (argmax_row_q),
+  .result_valid    (chosen_valid_q),
+  .candidate       (candidate_q),
+  .candidate_sum   (sum_q),
+  .chosen_index    (chosen_index_q),
   .chosen          (chosen_q),
   .weight          (snap.weight),
   .random_perm     (rnd.perm),

@@ -21,8 +21,10 @@ module mps_srch #(
   localparam int LFSR_W = 31;
   localparam int NUM_DRAWS = 3;
 
+  localparam logic [PHASE_W-1:0] PHASE_FIRST = 3'd0;
   localparam logic [PHASE_W-1:0] PHASE_LAST_STEP = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(SLOT_CYCLES - 1);
+  localparam logic [PHASE_W-1:0] PHASE_RESET = '0;
 
   localparam logic [SEED_W-1:0] SEARCH_SEED_RESET = 32'h9E37_79B9;
   localparam logic [SEED_W-1:0] SEED_SPREAD = 32'h9E37_79B9;
@@ -67,15 +69,49 @@ module mps_srch #(
   end
 
   // --------------------------------------------------------------------------
-  // Slot end and seed load request
+  // Slot phase
   // --------------------------------------------------------------------------
 
-  logic slot_end;
+  // Cycles 0, 2 and 4 look up the swapped edges, cycles 1, 3 and 5 decide.
+  // The flags are decoded from the next phase into flops of this unit, one
+  // set per searcher, so no phase decode fans out to the searcher registers.
+  // Each flag equals its decode of slot.phase in every cycle once both have
+  // restarted with the shared reset. The copies are kept, or synthesis would
+  // join them.
+  logic [      PHASE_W-1:0] phase_next;
+  (* keep *)
+  logic                     slot_end;
+  (* keep *)
+  logic [NUM_SEARCHERS-1:0] first;
+  (* keep *)
+  logic [NUM_SEARCHERS-1:0] lookup;
+  (* keep *)
+  logic [NUM_SEARCHERS-1:0] decide;
+
+  assign phase_next = slot.phase + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_end <= (PHASE_RESET == PHASE_LAST);
+      first    <= {NUM_SEARCHERS{PHASE_RESET == PHASE_FIRST}};
+      lookup   <= {NUM_SEARCHERS{(PHASE_RESET <= PHASE_LAST_STEP) && !PHASE_RESET[0]}};
+      decide   <= {NUM_SEARCHERS{(PHASE_RESET <= PHASE_LAST_STEP) && PHASE_RESET[0]}};
+    end else begin
+      slot_end <= (phase_next == PHASE_LAST);
+      first    <= {NUM_SEARCHERS{phase_next == PHASE_FIRST}};
+      lookup   <= {NUM_SEARCHERS{(phase_next <= PHASE_LAST_STEP) && !phase_next[0]}};
+      decide   <= {NUM_SEARCHERS{(phase_next <= PHASE_LAST_STEP) && phase_next[0]}};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Seed load request
+  // --------------------------------------------------------------------------
+
   logic seed_pending_q;
   logic reload;
 
-  assign slot_end = (slot.phase == PHASE_LAST);
-  assign reload   = seed_pending_q || cfg.seed_load;
+  assign reload = seed_pending_q || cfg.seed_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,29 +120,6 @@ module mps_srch #(
       seed_pending_q <= 1'b0;
     end else if (cfg.seed_load) begin
       seed_pending_q <= 1'b1;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Iteration control
-  // --------------------------------------------------------------------------
-
-  // Cycles 0, 2 and 4 look up the swapped edges, cycles 1, 3 and 5 decide.
-  // The flags are registers decoded a phase ahead, which keeps the phase
-  // decode out of the paths that fan out to every searcher register.
-  logic first;
-  logic lookup;
-  logic decide;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      first  <= 1'b1;
-      lookup <= 1'b1;
-      decide <= 1'b0;
-    end else begin
-      first  <= (slot.phase == PHASE_LAST);
-      lookup <= (slot.phase == PHASE_LAST) || (slot.phase < PHASE_LAST_STEP && slot.phase[0]);
-      decide <= (slot.phase < PHASE_LAST_STEP) && !slot.phase[0];
     end
   end
 
@@ -155,7 +168,7 @@ module mps_srch #(
           state_q, NUM_DRAWS * PORT_W
         );
         draws_q <= draws_of(state_q);
-      end else if (decide) begin
+      end else if (decide[searcher]) begin
         draws_q <= {draws_q[NUM_DRAWS-1], draws_q[NUM_DRAWS-1:1]};
       end
     end
@@ -170,7 +183,7 @@ module mps_srch #(
     row_t  swap_weight;
 
     always_comb begin
-      source_perm = first ? start.perm : perm_q;
+      source_perm = first[searcher] ? start.perm : perm_q;
       for (int port = 0; port < NUM_PORTS; port++) begin
         partner_output[port] = source_perm[PORT_W'(port) ^ pairing];
         swap_weight[port]    = snap.weight[port][partner_output[port]];
@@ -190,15 +203,15 @@ module mps_srch #(
     end
 
     always_ff @(posedge clk) begin
-      if (lookup) begin
+      if (lookup[searcher]) begin
         partner_output_q <= partner_output;
         swap_weight_q    <= swap_weight;
       end
 
-      if (first) begin
+      if (first[searcher]) begin
         perm_q   <= start.perm;
         weight_q <= start_weight;
-      end else if (decide) begin
+      end else if (decide[searcher]) begin
         for (int port = 0; port < NUM_PORTS; port++) begin
           if (exchange[port]) begin
             perm_q[port]   <= partner_output_q[port];

@@ -9,9 +9,10 @@ module mps_srch_chk #(
   input logic                                                                      clk,
   input logic                                                                      rst_n,
   input logic [mps_pkg::PHASE_W-1:0]                                               phase,
-  input logic                                                                      first,
-  input logic                                                                      lookup,
-  input logic                                                                      decide,
+  input logic                                                                      slot_end,
+  input logic [   NUM_SEARCHERS-1:0]                                               first,
+  input logic [   NUM_SEARCHERS-1:0]                                               lookup,
+  input logic [   NUM_SEARCHERS-1:0]                                               decide,
   input logic [       NUM_PORTS-1:0][        NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] weight,
   input logic [       NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0]                        start_perm,
   input logic [   NUM_SEARCHERS-1:0][        NUM_PORTS-1:0][$clog2(NUM_PORTS)-1:0] result_perm,
@@ -72,9 +73,10 @@ module mps_srch_chk #(
   // Control flags decoded ahead
   a_flags_follow_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-    first == (phase == PHASE_FIRST)
-    && lookup == (phase < PHASE_RESULT && !phase[0])
-    && decide == (phase < PHASE_RESULT && phase[0]));
+    slot_end == (phase == PHASE_W'(SLOT_CYCLES - 1))
+    && first == {NUM_SEARCHERS{phase == PHASE_FIRST}}
+    && lookup == {NUM_SEARCHERS{phase < PHASE_RESULT && !phase[0]}}
+    && decide == {NUM_SEARCHERS{phase < PHASE_RESULT && phase[0]}});
 
   for (genvar searcher = 0; searcher < NUM_SEARCHERS; searcher++) begin : g_searcher
     a_result_permutation :
@@ -105,6 +107,7 @@ bind mps_srch mps_srch_chk #(
   .clk          (clk),
   .rst_n        (rst_n),
   .phase        (slot.phase),
+  .slot_end     (slot_end),
   .first        (first),
   .lookup       (lookup),
   .decide       (decide),

@@ -23,6 +23,44 @@ module mps_wgt
   localparam int SURPLUS_W = AVAIL_W + 1;
 
   // --------------------------------------------------------------------------
+  // Slot phase and count
+  // --------------------------------------------------------------------------
+  // The phase strobes are decoded from the next phase into flops of this
+  // unit, one per input row where they enable a whole row of edges, and the
+  // slot count is copied as the buffer manager's stamp is. Each copy equals
+  // its decode of slot.phase, or slot.slot, in every cycle once both have
+  // restarted with the shared reset, so no path from the slot timer reaches
+  // the ledger or the snapshot. The copies are kept, or synthesis would join
+  // them into one.
+  localparam logic [PHASE_W-1:0] PHASE_RESET = '0;
+
+  logic [  PHASE_W-1:0] phase_next;
+  (* keep *)
+  logic                 ledger_update;
+  (* keep *)
+  logic [NUM_PORTS-1:0] ledger_row_q;
+  (* keep *)
+  logic [NUM_PORTS-1:0] snapshot_row_q;
+  (* keep *)
+  logic [     TS_W-1:0] stamp;
+
+  assign phase_next = slot.phase + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ledger_update  <= (PHASE_RESET == PHASE_EVENT);
+      ledger_row_q   <= {NUM_PORTS{PHASE_RESET == PHASE_EVENT}};
+      snapshot_row_q <= {NUM_PORTS{PHASE_RESET == PHASE_SNAPSHOT}};
+      stamp          <= '0;
+    end else begin
+      ledger_update  <= (phase_next == PHASE_EVENT);
+      ledger_row_q   <= {NUM_PORTS{phase_next == PHASE_EVENT}};
+      snapshot_row_q <= {NUM_PORTS{phase_next == PHASE_SNAPSHOT}};
+      stamp          <= slot.slot + TS_W'(slot.phase == PHASE_W'(SLOT_CYCLES - 1));
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Queue events per input
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0]             enq_valid;
@@ -40,11 +78,11 @@ module mps_wgt
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_event
     assign enq_valid[i]  = qevt[i].enq_valid;
     assign enq_output[i] = qevt[i].enq_output;
-    assign enq_age[i]    = slot.slot - qevt[i].enq_head_ts;
+    assign enq_age[i]    = stamp - qevt[i].enq_head_ts;
     assign deq_valid[i]  = qevt[i].deq_valid;
     assign deq_null[i]   = qevt[i].deq_null;
     assign deq_output[i] = qevt[i].deq_output;
-    assign deq_age[i]    = slot.slot - qevt[i].deq_head_ts;
+    assign deq_age[i]    = stamp - qevt[i].deq_head_ts;
     assign flush_valid[i]  = qevt[i].flush_valid;
     assign flush_output[i] = qevt[i].flush_output;
   end
@@ -59,7 +97,6 @@ module mps_wgt
   // avail is the surplus when it is positive. The age keeps wrapping under
   // the saturation flag, so that an event that loads the same head timestamp
   // is still seen as age_q + 1 and leaves the flag set.
-  logic                                               ledger_update;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                enq_hit;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                deq_hit;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                grant_hit;
@@ -74,8 +111,6 @@ module mps_wgt
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   TS_W-1:0] age_next;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              age_saturated_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              age_saturated_next;
-
-  assign ledger_update = (slot.phase == PHASE_EVENT);
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -120,7 +155,7 @@ module mps_wgt
         surplus_q[i]       <= '0;
         gif_q[i]           <= '0;
         age_saturated_q[i] <= '0;
-      end else if (ledger_update) begin
+      end else if (ledger_row_q[i]) begin
         surplus_q[i]       <= surplus_next[i];
         gif_q[i]           <= gif_next[i];
         age_saturated_q[i] <= age_saturated_next[i];
@@ -131,8 +166,10 @@ module mps_wgt
   // Ages are not reset. Every edge with avail > 0 has had a queue event since
   // reset, which loaded its age, and a weight reads the age only then.
   always_ff @(posedge clk) begin
-    if (ledger_update) begin
-      age_q <= age_next;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (ledger_row_q[i]) begin
+        age_q[i] <= age_next[i];
+      end
     end
   end
 
@@ -164,7 +201,6 @@ module mps_wgt
   // --------------------------------------------------------------------------
   // Weights under the ledger
   // --------------------------------------------------------------------------
-  logic                                              snapshot_load;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_next;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_q;
@@ -196,13 +232,11 @@ module mps_wgt
   end
 
   // Snapshot
-  assign snapshot_load = (slot.phase == PHASE_SNAPSHOT);
-
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (!rst_n) begin
         weight_q[i] <= '0;
-      end else if (snapshot_load) begin
+      end else if (snapshot_row_q[i]) begin
         weight_q[i] <= weight_next[i];
       end
     end

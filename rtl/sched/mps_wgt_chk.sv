@@ -8,26 +8,54 @@ module mps_wgt_chk #(
   parameter int GIF_W     = 2,
   parameter int WEIGHT_W  = 8
 ) (
-  input logic                                              clk,
-  input logic                                              rst_n,
-  input logic                                              ledger_update,
-  input logic                                              snapshot_load,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               enq_hit,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               deq_hit,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               grant_hit,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               flush_hit,
-  input logic [NUM_PORTS-1:0]                              deq_null,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   AVAIL_W:0] surplus_q,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   AVAIL_W:0] surplus_next,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ AVAIL_W-1:0] avail_q,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   GIF_W-1:0] gif_q,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               age_saturated_q,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_q,
-  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero
+  input logic                                                     clk,
+  input logic                                                     rst_n,
+  input logic [mps_pkg::PHASE_W-1:0]                              slot_phase,
+  input logic [   mps_pkg::TS_W-1:0]                              slot_count,
+  input logic                                                     ledger_update,
+  input logic [       NUM_PORTS-1:0]                              ledger_row,
+  input logic [       NUM_PORTS-1:0]                              snapshot_row,
+  input logic [   mps_pkg::TS_W-1:0]                              stamp,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0]               enq_hit,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0]               deq_hit,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0]               grant_hit,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0]               flush_hit,
+  input logic [       NUM_PORTS-1:0]                              deq_null,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0][   AVAIL_W:0] surplus_q,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0][   AVAIL_W:0] surplus_next,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0][ AVAIL_W-1:0] avail_q,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0][   GIF_W-1:0] gif_q,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0]               age_saturated_q,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_q,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero
 );
+
+  import mps_pkg::*;
 
   localparam int AVAIL_MAX = (1 << AVAIL_W) - 1;
   localparam int GIF_MAX = (1 << GIF_W) - 1;
+
+  // --------------------------------------------------------------------------
+  // Local copies of the slot timer
+  // --------------------------------------------------------------------------
+  logic event_phase;
+  logic snapshot_phase;
+
+  assign event_phase    = (slot_phase == PHASE_EVENT);
+  assign snapshot_phase = (slot_phase == PHASE_SNAPSHOT);
+
+  ledger_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ledger_update == event_phase && ledger_row == {NUM_PORTS{event_phase}})
+  else $error("ledger strobe differs from the slot phase");
+
+  snapshot_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_row == {NUM_PORTS{snapshot_phase}})
+  else $error("snapshot strobe differs from the slot phase");
+
+  stamp_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp == slot_count)
+  else $error("slot count copy %0d differs from the slot timer's %0d", stamp, slot_count);
 
   // --------------------------------------------------------------------------
   // Counts after each ledger update
@@ -78,7 +106,7 @@ module mps_wgt_chk #(
   end
 
   always_ff @(posedge clk) begin
-    saturation_kept_q <= (ledger_update && rst_n) ? saturation_kept : '0;
+    saturation_kept_q <= (event_phase && rst_n) ? saturation_kept : '0;
   end
 
   // First edge of a violation matrix, as input * NUM_PORTS + output
@@ -90,23 +118,23 @@ module mps_wgt_chk #(
   endfunction
 
   occ_before_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> negative_before == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) event_phase |-> negative_before == '0)
   else $error("occ of edge %0d (input * N + output) is negative", first_edge(negative_before));
 
   flush_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> flush_left == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) event_phase |-> flush_left == '0)
   else $error("flush of edge %0d (input * N + output) left cells", first_edge(flush_left));
 
   gif_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> gif_outside == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) event_phase |-> gif_outside == '0)
   else $error("gif of edge %0d (input * N + output) leaves its range", first_edge(gif_outside));
 
   occ_nonnegative :
-  assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> occ_underflow == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) event_phase |-> occ_underflow == '0)
   else $error("occ of edge %0d (input * N + output) underflows", first_edge(occ_underflow));
 
   avail_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ledger_update |-> surplus_outside == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) event_phase |-> surplus_outside == '0)
   else
     $error(
       "occ - gif of edge %0d (input * N + output) leaves its range", first_edge(surplus_outside)
@@ -140,11 +168,11 @@ module mps_wgt_chk #(
   // Snapshot and availability timing
   // --------------------------------------------------------------------------
   snapshot_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !snapshot_load |=> $stable(weight_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !snapshot_phase |=> $stable(weight_q))
   else $error("snapshot changed outside the end of phase 7");
 
   avail_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !ledger_update |=> $stable(avail_nonzero))
+  assert property (@(posedge clk) disable iff (!rst_n) !event_phase |=> $stable(avail_nonzero))
   else $error("avail_nonzero changed outside the end of phase 6");
 
 endmodule
@@ -157,8 +185,12 @@ bind mps_wgt mps_wgt_chk #(
 ) u_wgt_chk (
   .clk            (clk),
   .rst_n          (rst_n),
+  .slot_phase     (slot.phase),
+  .slot_count     (slot.slot),
   .ledger_update  (ledger_update),
-  .snapshot_load  (snapshot_load),
+  .ledger_row     (ledger_row_q),
+  .snapshot_row   (snapshot_row_q),
+  .stamp          (stamp),
   .enq_hit        (enq_hit),
   .deq_hit        (deq_hit),
   .grant_hit      (grant_hit),
