@@ -285,7 +285,8 @@ Storage                                      N = 16      N = 64
 Ledger (surplus, gif, age), 30 bits per edge 7,680       122,880
 Snapshot, 8 bits per edge                    2,048       32,768
 Sampled configuration in mps_wgt             57          153
-Fill (state, stages, grants, credits)        2,113       21,841
+Fill (state, stages, grants, credits)        2,129       21,905
+Phase strobe and slot counter copies         162         546
 ============================================ =========== ===========
 
 5. Assertions and Proof
