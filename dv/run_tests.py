@@ -142,7 +142,7 @@ def main():
     parser.add_argument("--top-params", default="", help="-G words for tb_top")
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=1800)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--only", nargs="*", default=[], help="run only these test/run names")
