@@ -4,18 +4,20 @@
 
 # The whole chip is far past the size that one layout run takes, so each
 # unit goes through its wrapper. Per-port units run at the size of the build
-# that they belong to while under about 40,000 cells. The buffer manager of
-# the large build (77,545 cells) runs at the small build's size, and the
-# shared units at reduced port counts.
+# that they belong to while under about 40,000 cells. The buffer manager
+# runs at the small build's size and, as vbm64, at the large build's (81,079
+# cells in synthesis), and the shared units at reduced port counts.
 # Each shared unit runs once small and once at the most ports that stay
 # under about 60,000 cells in synthesis.
-PNR_BLOCKS ?= ing vbm egr xbar xbar12 sched csr csr16
+PNR_BLOCKS ?= ing vbm vbm64 egr xbar xbar12 sched csr csr16
 
 #                  wrapper            parameters
 PNR_TOP_ing      = mps_syn_ing
 PNR_PARAMS_ing   = NUM_PORTS=64
 PNR_TOP_vbm      = mps_syn_vbm
 PNR_PARAMS_vbm   = NUM_PORTS=16 NUM_CELLS=512
+PNR_TOP_vbm64    = mps_syn_vbm
+PNR_PARAMS_vbm64 = NUM_PORTS=64 NUM_CELLS=1024
 PNR_TOP_egr      = mps_syn_egr
 PNR_PARAMS_egr   = NUM_PORTS=64
 PNR_TOP_xbar     = mps_syn_xbar
@@ -33,3 +35,4 @@ PNR_PARAMS_csr16 = NUM_PORTS=16 NUM_SEARCHERS=4 NUM_CELLS=512
 PNR_UTIL_DEFAULT    = 40
 PNR_DENSITY_DEFAULT = 0.60
 PNR_UTIL_vbm        = 30
+PNR_UTIL_vbm64      = 30

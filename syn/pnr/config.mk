@@ -43,8 +43,11 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 # Timing repair
 # ----------------------------------------------------------------------------
 # Hold is repaired to 20 ps over the requirement, because the extraction after
-# routing moves early paths by a few picoseconds.
-export HOLD_SLACK_MARGIN = 20
+# routing moves early paths by a few picoseconds. The large buffer manager's
+# write data nets to the bank macros lose more than that after routing, so
+# its margin is 40 ps.
+HOLD_SLACK_MARGIN_vbm64  = 40
+export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(PNR_BLOCK)),20)
 
 # ----------------------------------------------------------------------------
 # Hooks
