@@ -833,18 +833,19 @@ common     41      41      100.0   26         26         100.0
 csr        290     290     100.0   78         78         100.0
 egr        412     412     100.0   168        168        100.0
 ing        243     243     100.0   104        103        99.0
-sched      577     577     100.0   148        148        100.0
+sched      662     662     100.0   164        164        100.0
 top        8       8       100.0   4          4          100.0
-vbm        566     566     100.0   204        204        100.0
+vbm        575     575     100.0   208        208        100.0
 xbar       40      40      100.0   12         12         100.0
-Total      2,177   2,177   100.0   744        743        99.9
+Total      2,271   2,271   100.0   764        763        99.9
 ========== ======= ======= ======= ========== ========== ==========
 
 The one branch never taken is the saturation of the cell timeout counter in
 the ingress (``elapsed_q`` held at its maximum), which no run holds a cell open
-long enough to reach. The same run hit 56 of the 56 cover points of the plan.
-Every run of the list left its data, including ``egr/terms_s43``, which fails
-in the instrumented build (a known failure).
+long enough to reach. The runs at 64 ports alone hit 99.6% of their 1,683
+lines and 98.7% of their 550 branches, and the runs below 64 ports alone the
+figures of the table. The same CI run hit 60 of the 60 cover points of the
+plan, the bins of searchers 4 to 7 included, and every run left its data.
 
 6. Proofs and Assertions
 ========================
