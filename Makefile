@@ -242,7 +242,7 @@ gls: $(GLS_NETLIST) | build
 	   $(MACRO_MODELS); do test -f $$f || { echo "gls FAIL: $$f missing"; exit 1; }; echo $$f; \
 	 done > $(GLS_DIR)/netlist.f
 	python3 dv/run_tests.py --tests top gls --only top/$(GLS_TEST) gls/reset_x --jobs 1 \
-	  --sim-run "$(GLS_SIM_RUN)" --file-list $(GLS_DIR)/netlist.f \
+	  --sim-run "$(GLS_SIM_RUN)" --file-list $(GLS_DIR)/netlist.f --plusargs +unknown_start \
 	  --top-params "$(PARAMS_$(GLS_BUILD))" --build-dir $(GLS_DIR)/test
 
 # ----------------------------------------------------------------------------

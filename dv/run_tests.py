@@ -111,6 +111,7 @@ def simulate(args, test, name, command, plusargs, build_dir):
     """Runs one simulation and judges it by its exit code and closing line."""
     vec_root = os.path.join(build_dir, "vec", test)
     command = command + [word.replace("@vec/", vec_root + "/") for word in plusargs]
+    command = command + args.plusargs
     log_path = os.path.join(build_dir, "logs", test, name + ".log")
     code, seconds = run(command, log_path, args.run_timeout)
     with open(log_path) as log:
@@ -145,6 +146,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=1800)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--plusargs", nargs="*", default=[], help="added to every run")
     parser.add_argument("--only", nargs="*", default=[], help="run only these test/run names")
     parser.add_argument("--coverage-dir", help="coverage data folder of an instrumented build")
     parser.add_argument("--coverage-flags", default="", help="simulator build options that "

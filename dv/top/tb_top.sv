@@ -1803,7 +1803,9 @@ module tb_top
   // The simulator randomizes every variable at time zero, so before the first
   // clock edge the flops behind the output ports must hold a mix of ones and
   // zeros. All zeros or all ones means the run did not start from random
-  // state. The signature tells the seeds apart in the logs.
+  // state. The signature tells the seeds apart in the logs. A netlist run
+  // starts from unknown state instead (+unknown_start), and then the same
+  // outputs must be unknown.
   initial begin
     int unsigned ones;
     int unsigned total;
@@ -1824,8 +1826,13 @@ module tb_top
     end
     $display("initial state: %0d of %0d output data bits set before the first edge, signature %h",
              ones, total, signature);
-    check(!$isunknown(m_axis_tdata) && ones != 0 && ones != total,
-          "output data bits are all equal before the first edge, so the state was not randomized");
+    if ($test$plusargs("unknown_start")) begin
+      check($isunknown(m_axis_tdata),
+            "output data known before the first edge, so the run did not start from unknown state");
+    end else begin
+      check(!$isunknown(m_axis_tdata) && ones != 0 && ones != total,
+            "output data bits are all equal before the first edge, so the state was not randomized");
+    end
   end
 
   // --------------------------------------------------------------------------
