@@ -15,13 +15,14 @@
 # The ready register differs only in the cycle after a reset, when the input
 # slice's output entry is empty, so the beat strobe is low in both copies and
 # the slice ignores the ready. Two ports are enough, because the port count
-# sizes only the port and mask fields.
+# sizes only the port and mask fields. Both copies go through the ingress
+# wrapper of synthesis, which takes the configuration as one flat vector.
 
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
-read_slang --top ing_flat_m23 mps_pkg.sv mps_slot_if.sv mps_cell_if.sv mps_cfg_if.sv mps_stat_if.sv mps_port_if.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv mps_ram_1r1w.sv mps_axis_slice.sv mps_ing.sv ing_flat_m23.sv
-prep -flatten -top ing_flat_m23
+read_slang --top mps_syn_ing -G NUM_PORTS=2 mps_pkg.sv mps_slot_if.sv mps_cell_if.sv mps_cfg_if.sv mps_stat_if.sv mps_port_if.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv mps_ram_1r1w.sv mps_axis_slice.sv mps_syn_pkg.sv mps_syn_cfg.sv mps_ing.sv mps_syn_ing.sv
+prep -flatten -top mps_syn_ing
 memory_map
 opt_clean
 setundef -zero
@@ -30,8 +31,8 @@ design -stash gold
 # ----------------------------------------------------------------------------
 # Mutant
 # ----------------------------------------------------------------------------
-read_slang --top ing_flat_m23 -D M23_MUTANT mps_pkg.sv mps_slot_if.sv mps_cell_if.sv mps_cfg_if.sv mps_stat_if.sv mps_port_if.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv mps_ram_1r1w.sv mps_axis_slice.sv gate_mps_ing.sv ing_flat_m23.sv
-prep -flatten -top ing_flat_m23
+read_slang --top mps_syn_ing_mutant -G NUM_PORTS=2 mps_pkg.sv mps_slot_if.sv mps_cell_if.sv mps_cfg_if.sv mps_stat_if.sv mps_port_if.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv mps_ram_1r1w.sv mps_axis_slice.sv mps_syn_pkg.sv mps_syn_cfg.sv gate_mps_ing.sv gate_mps_syn_ing.sv
+prep -flatten -top mps_syn_ing_mutant
 memory_map
 opt_clean
 setundef -zero
@@ -40,8 +41,8 @@ design -stash gate
 # ----------------------------------------------------------------------------
 # Match and prove
 # ----------------------------------------------------------------------------
-design -copy-from gold -as gold ing_flat_m23
-design -copy-from gate -as gate ing_flat_m23
+design -copy-from gold -as gold mps_syn_ing
+design -copy-from gate -as gate mps_syn_ing_mutant
 equiv_make -blacklist unmatched.txt gold gate equiv
 hierarchy -top equiv
 equiv_simple -seq 1
