@@ -35,6 +35,13 @@ package mps_pkg;
   localparam int SEED_W = 32;
   localparam int NUM_GROUPS = 64;
 
+  // Priority flow control
+  localparam int ELIG_W = 2;  // eligible count e of one edge, 0 to ELIG_MAX
+  localparam int ELIG_MAX = 3;
+  localparam int CLASS_LIMIT_W = 7;  // egress cells of one class, 0 to 64
+  localparam int THRESHOLD_W = 11;  // buffer cells of one class, 0 to 1,024
+  localparam int WATCHDOG_W = 16;
+
   // Statistics event widths
   localparam int STAT_BYTES_W = 6;  // bytes of one beat, 0 to 32
   localparam int BUF_COUNT_W = 11;  // cells held by one buffer manager, 0 to 1,024
@@ -55,6 +62,7 @@ package mps_pkg;
   localparam logic [PHASE_W-1:0] PHASE_EVENT = 3'd6;  // queue events, grants, credit fold
   localparam logic [PHASE_W-1:0] PHASE_SNAPSHOT   = 3'd7;  // weights computed, snapshot loads at its end
   localparam logic [PHASE_W-1:0] PHASE_SELECT = 3'd0;  // crossbar select with the first beat
+  localparam logic [PHASE_W-1:0] PHASE_BLOCK = 3'd6;  // slot copy of the blocked matrix changes
 
   // Pipeline latency of mps_xbar from lane beat in to lane beat out
   localparam int XBAR_LATENCY = 2;

@@ -12,6 +12,8 @@ rtl/if/mps_credit_if.sv
 rtl/if/mps_cfg_if.sv
 rtl/if/mps_stat_if.sv
 rtl/if/mps_port_if.sv
+rtl/if/mps_pfc_if.sv
+rtl/if/mps_block_if.sv
 rtl/if/mps_sched_obs_if.sv
 rtl/if/mps_snap_if.sv
 rtl/if/mps_match_if.sv

@@ -134,6 +134,13 @@ module tb_csr #(
   mps_cfg_if #(.NUM_PORTS(NUM_PORTS)) cfg ();
   mps_stat_if                         stat [NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state [NUM_PORTS] ();
+  mps_pfc_if                          pfc [NUM_PORTS] ();
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pfc
+    assign pfc[p].paused   = '0;
+    assign pfc[p].watchdog = '0;
+    assign pfc[p].xoff     = '0;
+  end
 
   mps_csr #(
     .NUM_PORTS     (NUM_PORTS),
@@ -155,6 +162,7 @@ module tb_csr #(
     .cfg     (cfg),
     .stat    (stat),
     .port    (port_state),
+    .pfc     (pfc),
     .irq     (irq)
   );
 

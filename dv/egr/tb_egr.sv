@@ -39,6 +39,9 @@ module tb_egr;
   mps_credit_if                       credit ();
   mps_stat_if                         stat ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state ();
+  mps_pfc_if                          pfc ();
+
+  assign pfc.pause = '0;
 
   logic [NUM_PORTS-1:0]   term_request = '0;
 
@@ -62,6 +65,7 @@ module tb_egr;
     .credit        (credit),
     .stat          (stat),
     .port          (port_state),
+    .pfc           (pfc),
     .term_request  (term_request),
     .m_axis_tvalid (m_axis_tvalid),
     .m_axis_tready (m_axis_tready),

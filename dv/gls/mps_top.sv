@@ -30,6 +30,9 @@ module mps_top
   output logic [NUM_PORTS-1:0][      TID_W-1:0] m_axis_tid,
   output logic [NUM_PORTS-1:0][TUSER_OUT_W-1:0] m_axis_tuser,
 
+  input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pfc_pause,
+  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pfc_xoff,
+
   input  logic        psel,
   input  logic        penable,
   input  logic        pwrite,
@@ -59,6 +62,8 @@ module mps_top
     .m_axis_tlast (m_axis_tlast),
     .m_axis_tid   (m_axis_tid),
     .m_axis_tuser (m_axis_tuser),
+    .pfc_pause    (pfc_pause),
+    .pfc_xoff     (pfc_xoff),
     .psel         (psel),
     .penable      (penable),
     .pwrite       (pwrite),

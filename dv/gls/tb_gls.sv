@@ -34,6 +34,8 @@ module tb_gls
   logic        [NUM_PORTS-1:0]                  m_axis_tlast;
   logic        [NUM_PORTS-1:0][      TID_W-1:0] m_axis_tid;
   logic        [NUM_PORTS-1:0][TUSER_OUT_W-1:0] m_axis_tuser;
+  logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0] pfc_pause;
+  logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0] pfc_xoff;
   logic                                         psel;
   logic                                         penable;
   logic                                         pwrite;
@@ -66,6 +68,8 @@ module tb_gls
     .m_axis_tlast (m_axis_tlast),
     .m_axis_tid   (m_axis_tid),
     .m_axis_tuser (m_axis_tuser),
+    .pfc_pause    (pfc_pause),
+    .pfc_xoff     (pfc_xoff),
     .psel         (psel),
     .penable      (penable),
     .pwrite       (pwrite),
@@ -156,6 +160,7 @@ module tb_gls
     s_axis_tlast  = '0;
     s_axis_tuser  = '0;
     m_axis_tready = '1;
+    pfc_pause     = '0;
 
     // Every register and macro starts unknown. The asynchronous assertion
     // comes between edges, as an event after time zero.

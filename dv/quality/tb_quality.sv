@@ -28,6 +28,9 @@ module tb_quality #(
   mps_mchead_if    #(.NUM_PORTS(NUM_PORTS))                           mchead_if [NUM_PORTS] ();
   mps_stat_if                                                         stat_if [NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_if [NUM_PORTS] ();
+  mps_block_if     #(.NUM_PORTS(NUM_PORTS))                           block_if ();
+
+  assign block_if.blocked = '0;
   mps_xsel_if      #(.NUM_PORTS(NUM_PORTS))                           xsel_if ();
   mps_sched_obs_if #(.NUM_PORTS(NUM_PORTS), .NUM_CANDIDATES(NUM_CANDIDATES)) obs_if ();
 
@@ -43,6 +46,7 @@ module tb_quality #(
     .grant  (grant_if),
     .mchead (mchead_if),
     .credit (credit_if),
+    .block  (block_if),
     .stat   (stat_if),
     .port   (port_if),
     .xsel   (xsel_if),

@@ -34,6 +34,7 @@ module tb_sched #(
   mps_mchead_if    #(.NUM_PORTS(NUM_PORTS))                           mchead_if [NUM_PORTS] ();
   mps_stat_if                                                         stat_if [NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_if [NUM_PORTS] ();
+  mps_block_if     #(.NUM_PORTS(NUM_PORTS))                           block_if ();
   mps_xsel_if      #(.NUM_PORTS(NUM_PORTS))                           xsel_if ();
   mps_sched_obs_if #(.NUM_PORTS(NUM_PORTS), .NUM_CANDIDATES(NUM_CANDIDATES)) obs_if ();
 
@@ -49,11 +50,14 @@ module tb_sched #(
     .grant  (grant_if),
     .mchead (mchead_if),
     .credit (credit_if),
+    .block  (block_if),
     .stat   (stat_if),
     .port   (port_if),
     .xsel   (xsel_if),
     .obs    (obs_if)
   );
+
+  assign block_if.blocked = '0;
 
   // Multicast heads as the model's buffer managers present them
   logic [255:0] head_word [NUM_PORTS];

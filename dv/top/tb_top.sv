@@ -109,6 +109,10 @@ module tb_top
   logic [NUM_PORTS-1:0]        m_axis_tlast;
   logic [NUM_PORTS-1:0][8:0]   m_axis_tid;
   logic [NUM_PORTS-1:0][0:0]   m_axis_tuser;
+  logic [NUM_PORTS-1:0][3:0]   pfc_pause;
+  logic [NUM_PORTS-1:0][3:0]   pfc_xoff;
+
+  assign pfc_pause = '0;
   logic                        psel;
   logic                        penable;
   logic                        pwrite;
@@ -141,6 +145,8 @@ module tb_top
     .m_axis_tlast (m_axis_tlast),
     .m_axis_tid   (m_axis_tid),
     .m_axis_tuser (m_axis_tuser),
+    .pfc_pause    (pfc_pause),
+    .pfc_xoff     (pfc_xoff),
     .psel         (psel),
     .penable      (penable),
     .pwrite       (pwrite),

@@ -35,6 +35,10 @@ module tb_vbm_env
   mps_stat_if                          stat ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state ();
   mps_lane_if                          lane ();
+  mps_pfc_if                           pfc ();
+  mps_block_if #(.NUM_PORTS(NUM_PORTS)) block ();
+
+  assign block.blocked = '0;
 
   mps_vbm #(
     .NUM_PORTS (NUM_PORTS),
@@ -51,6 +55,8 @@ module tb_vbm_env
     .mchead  (mchead),
     .stat    (stat),
     .port    (port_state),
+    .pfc     (pfc),
+    .block   (block),
     .lane    (lane)
   );
 

@@ -25,6 +25,7 @@ module mps_csr #(
          mps_cfg_if.csr         cfg,
          mps_stat_if.csr        stat   [NUM_PORTS],
          mps_port_if.csr        port   [NUM_PORTS],
+         mps_pfc_if.csr         pfc    [NUM_PORTS],
   output logic                  irq
 );
 
@@ -594,5 +595,15 @@ module mps_csr #(
   assign cfg.search_seed      = search_seed_q;
   assign cfg.seed_load        = seed_load_q;
   assign cfg.group_mask       = group_q;
+
+  // --------------------------------------------------------------------------
+  // Priority flow control fields, at their reset values until the registers
+  // are built
+  // --------------------------------------------------------------------------
+  assign cfg.pause_enable   = '0;
+  assign cfg.class_limit    = CLASS_LIMIT_W'(EGR_FIFO_CELLS);
+  assign cfg.xoff_threshold = '{default: '1};
+  assign cfg.xon_threshold  = '{default: '1};
+  assign cfg.watchdog_slots = '0;
 
 endmodule

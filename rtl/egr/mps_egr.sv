@@ -18,6 +18,7 @@ module mps_egr
          mps_credit_if.egr                   credit,
          mps_stat_if.egr                     stat,
          mps_port_if.egr                     port,
+         mps_pfc_if.egr                      pfc,
   input  logic             [  NUM_PORTS-1:0] term_request,
   output logic                               m_axis_tvalid,
   input  logic                               m_axis_tready,
@@ -442,5 +443,13 @@ module mps_egr
   end
 
   assign port.egr_quiet = quiet_q && !out_active;
+
+  // --------------------------------------------------------------------------
+  // Priority flow control, inert until the class lists are built
+  // --------------------------------------------------------------------------
+  assign pfc.blocked      = '0;
+  assign pfc.paused       = '0;
+  assign pfc.watchdog     = '0;
+  assign stat.paused_slot = 1'b0;
 
 endmodule

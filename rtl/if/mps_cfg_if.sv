@@ -20,6 +20,13 @@ interface mps_cfg_if #(
   logic                                               seed_load;
   logic         [ NUM_GROUPS-1:0][     NUM_PORTS-1:0] group_mask;
 
+  // Priority flow control
+  logic         [  NUM_PORTS-1:0]                     pause_enable;
+  logic         [CLASS_LIMIT_W-1:0]                   class_limit;
+  logic         [NUM_CLASSES-1:0][   THRESHOLD_W-1:0] xoff_threshold;
+  logic         [NUM_CLASSES-1:0][   THRESHOLD_W-1:0] xon_threshold;
+  logic         [ WATCHDOG_W-1:0]                     watchdog_slots;
+
   modport csr(
     output input_enable,
     output output_enable,
@@ -32,7 +39,12 @@ interface mps_cfg_if #(
     output rnd_seed,
     output search_seed,
     output seed_load,
-    output group_mask
+    output group_mask,
+    output pause_enable,
+    output class_limit,
+    output xoff_threshold,
+    output xon_threshold,
+    output watchdog_slots
   );
   modport unit(
     input input_enable,
@@ -46,6 +58,11 @@ interface mps_cfg_if #(
     input rnd_seed,
     input search_seed,
     input seed_load,
-    input group_mask
+    input group_mask,
+    input pause_enable,
+    input class_limit,
+    input xoff_threshold,
+    input xon_threshold,
+    input watchdog_slots
   );
 endinterface

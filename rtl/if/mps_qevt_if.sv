@@ -6,7 +6,9 @@
 // oldest head cell over the four classes after the event. A flush event names
 // an edge whose four unicast queues have been spliced onto the free list. Reset clears every
 // field, and the fields change only at the start of phase 6, whether or not an
-// event is valid.
+// event is valid. elig holds the eligible count e of every edge of the input,
+// formed from the queues after the slot's events and the blocked matrix of the
+// same phase 6.
 interface mps_qevt_if #(
   parameter int NUM_PORTS = 16
 );
@@ -25,6 +27,8 @@ interface mps_qevt_if #(
   logic              flush_valid;
   logic [PORT_W-1:0] flush_output;
 
+  logic [NUM_PORTS-1:0][ELIG_W-1:0] elig;
+
   modport vbm(
     output enq_valid,
     output enq_output,
@@ -34,7 +38,8 @@ interface mps_qevt_if #(
     output deq_output,
     output deq_head_ts,
     output flush_valid,
-    output flush_output
+    output flush_output,
+    output elig
   );
   modport sched(
     input enq_valid,
@@ -45,6 +50,7 @@ interface mps_qevt_if #(
     input deq_output,
     input deq_head_ts,
     input flush_valid,
-    input flush_output
+    input flush_output,
+    input elig
   );
 endinterface

@@ -4,7 +4,8 @@
 
 // Single-bit signals are one-cycle pulses that count one event. The byte
 // fields add their value in every cycle. cells_held and fifo_level are levels
-// that the registers sample every cycle for the high-water marks.
+// that the registers sample every cycle for the high-water marks. paused_slot
+// and xoff_slot pulse in the phase-0 cycle of a slot that counts.
 interface mps_stat_if;
   import mps_pkg::*;
 
@@ -20,6 +21,7 @@ interface mps_stat_if;
   // Buffer manager
   logic                    cell_enqueued;
   logic [ BUF_COUNT_W-1:0] cells_held;
+  logic                    xoff_slot;
 
   // Fill
   logic                    no_credit;
@@ -31,6 +33,7 @@ interface mps_stat_if;
   logic [STAT_BYTES_W-1:0] tx_bytes;
   logic                    null_cell;
   logic [FIFO_COUNT_W-1:0] fifo_level;
+  logic                    paused_slot;
 
   modport ing(
     output rx_packet,
@@ -41,7 +44,7 @@ interface mps_stat_if;
     output drop_disabled,
     output drop_group
   );
-  modport vbm(output cell_enqueued, output cells_held);
+  modport vbm(output cell_enqueued, output cells_held, output xoff_slot);
   modport fill(output no_credit);
   modport egr(
     output tx_packet,
@@ -49,7 +52,8 @@ interface mps_stat_if;
     output tx_multicast,
     output tx_bytes,
     output null_cell,
-    output fifo_level
+    output fifo_level,
+    output paused_slot
   );
   modport csr(
     input rx_packet,
@@ -67,6 +71,8 @@ interface mps_stat_if;
     input tx_multicast,
     input tx_bytes,
     input null_cell,
-    input fifo_level
+    input fifo_level,
+    input xoff_slot,
+    input paused_slot
   );
 endinterface

@@ -16,6 +16,7 @@ module mps_sched #(
         mps_grant_if.sched     grant [NUM_PORTS],
         mps_mchead_if.sched    mchead[NUM_PORTS],
         mps_credit_if.sched    credit[NUM_PORTS],
+        mps_block_if.unit      block,
         mps_stat_if.fill       stat  [NUM_PORTS],
         mps_port_if.fill       port  [NUM_PORTS],
         mps_xsel_if.sched      xsel,

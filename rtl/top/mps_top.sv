@@ -34,6 +34,12 @@ module mps_top
   output logic [NUM_PORTS-1:0][TUSER_OUT_W-1:0] m_axis_tuser,
 
   // --------------------------------------------------------------------------
+  // Priority flow control
+  // --------------------------------------------------------------------------
+  input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pfc_pause,
+  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pfc_xoff,
+
+  // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
   input  logic        psel,
@@ -85,6 +91,8 @@ module mps_top
   mps_lane_if lane_in[NUM_PORTS] ();
   mps_lane_if lane_out[NUM_PORTS] ();
   mps_credit_if credit[NUM_PORTS] ();
+  mps_pfc_if pfc[NUM_PORTS] ();
+  mps_block_if #(.NUM_PORTS(NUM_PORTS)) block ();
   mps_xsel_if #(.NUM_PORTS(NUM_PORTS)) xsel ();
   mps_sched_obs_if #(
     .NUM_PORTS     (NUM_PORTS),
@@ -114,8 +122,52 @@ module mps_top
     .cfg    (cfg),
     .stat   (stat),
     .port   (port_state),
+    .pfc    (pfc),
     .irq    (irq)
   );
+
+  // --------------------------------------------------------------------------
+  // Priority flow control at the boundary
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] xoff_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_slot_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] xoff_level;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_level;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pfc
+    assign pfc[port].pause     = pause_q[port];
+    assign xoff_level[port]    = pfc[port].xoff;
+    assign blocked_level[port] = pfc[port].blocked;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_sync) begin
+      pause_q <= '0;
+      xoff_q  <= '0;
+    end else begin
+      pause_q <= pfc_pause;
+      xoff_q  <= xoff_level;
+    end
+  end
+
+  assign pfc_xoff = xoff_q;
+
+  // Blocked matrix: one register for the wires, then the slot copy taken at
+  // the end of phase 5 from the egress values of phase 4
+  always_ff @(posedge clk) begin
+    if (!rst_n_sync) begin
+      blocked_q      <= '0;
+      blocked_slot_q <= '0;
+    end else begin
+      blocked_q <= blocked_level;
+      if (slot.phase == PHASE_BLOCK - 3'd1) blocked_slot_q <= blocked_q;
+    end
+  end
+
+  assign block.blocked = blocked_slot_q;
+
 
   // --------------------------------------------------------------------------
   // Per-port ingress, buffer manager and egress
@@ -157,6 +209,8 @@ module mps_top
       .mchead (mchead[port]),
       .stat   (stat[port]),
       .port   (port_state[port]),
+      .pfc    (pfc[port]),
+      .block  (block),
       .lane   (lane_in[port])
     );
 
@@ -172,6 +226,7 @@ module mps_top
       .credit       (credit[port]),
       .stat         (stat[port]),
       .port         (port_state[port]),
+      .pfc          (pfc[port]),
       .term_request (term_request),
       .m_axis_tvalid(m_axis_tvalid[port]),
       .m_axis_tready(m_axis_tready[port]),
@@ -200,6 +255,7 @@ module mps_top
     .grant (grant),
     .mchead(mchead),
     .credit(credit),
+    .block (block),
     .stat  (stat),
     .port  (port_state),
     .xsel  (xsel),

@@ -19,6 +19,8 @@ module mps_vbm
         mps_mchead_if.vbm                         mchead,
         mps_stat_if.vbm                           stat,
         mps_port_if.vbm                           port,
+        mps_pfc_if.vbm                            pfc,
+        mps_block_if.unit                         block,
         mps_lane_if.src                           lane
 );
 
@@ -815,5 +817,12 @@ module mps_vbm
                             - (splice_land ? BUF_COUNT_W'(splice_length) : '0);
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Priority flow control, inert until the class pick takes the blocked matrix
+  // --------------------------------------------------------------------------
+  assign pfc.xoff       = '0;
+  assign qevt.elig      = '0;
+  assign stat.xoff_slot = 1'b0;
 
 endmodule

@@ -52,6 +52,13 @@ module mps_syn_csr
   mps_cfg_if #(.NUM_PORTS(NUM_PORTS)) cfg ();
   mps_stat_if stat[NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port[NUM_PORTS] ();
+  mps_pfc_if pfc[NUM_PORTS] ();
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pfc
+    assign pfc[p].paused   = '0;
+    assign pfc[p].watchdog = '0;
+    assign pfc[p].xoff     = '0;
+  end
 
   assign cfg_bits = {
     cfg.input_enable,
@@ -114,6 +121,7 @@ module mps_syn_csr
     .cfg    (cfg),
     .stat   (stat),
     .port   (port),
+    .pfc    (pfc),
     .irq    (irq)
   );
 

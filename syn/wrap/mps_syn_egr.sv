@@ -43,6 +43,9 @@ module mps_syn_egr
   mps_credit_if credit ();
   mps_stat_if stat ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port ();
+  mps_pfc_if pfc ();
+
+  assign pfc.pause = '0;
 
   assign slot.phase        = slot_phase;
   assign slot.slot         = slot_slot;
@@ -78,6 +81,7 @@ module mps_syn_egr
     .credit       (credit),
     .stat         (stat),
     .port         (port),
+    .pfc          (pfc),
     .term_request (term_request),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),

@@ -52,6 +52,9 @@ module mps_syn_sched
   mps_credit_if credit[NUM_PORTS] ();
   mps_stat_if stat[NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port[NUM_PORTS] ();
+  mps_block_if #(.NUM_PORTS(NUM_PORTS)) block ();
+
+  assign block.blocked = '0;
   mps_xsel_if #(.NUM_PORTS(NUM_PORTS)) xsel ();
   mps_sched_obs_if #(
     .NUM_PORTS     (NUM_PORTS),
@@ -109,6 +112,7 @@ module mps_syn_sched
     .grant (grant),
     .mchead(mchead),
     .credit(credit),
+    .block (block),
     .stat  (stat),
     .port  (port),
     .xsel  (xsel),

@@ -57,6 +57,10 @@ module mps_syn_vbm
   mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead ();
   mps_stat_if stat ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port ();
+  mps_pfc_if pfc ();
+  mps_block_if #(.NUM_PORTS(NUM_PORTS)) block ();
+
+  assign block.blocked = '0;
   mps_lane_if lane ();
 
   assign slot.phase         = slot_phase;
@@ -115,6 +119,8 @@ module mps_syn_vbm
     .mchead (mchead),
     .stat   (stat),
     .port   (port),
+    .pfc    (pfc),
+    .block  (block),
     .lane   (lane)
   );
 
