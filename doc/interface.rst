@@ -59,6 +59,8 @@ Signal                   Dir   Width                        Description
 ``m_axis_tlast``         out   [N-1:0]                      Last beat of a packet
 ``m_axis_tid``           out   [N-1:0][8:0]                 Stream identifier of the packet
 ``m_axis_tuser``         out   [N-1:0][0:0]                 Error flag, meaningful with tlast
+``pfc_pause``            in    [N-1:0][3:0]                 Class c of output o paused by the link partner, level
+``pfc_xoff``             out   [N-1:0][3:0]                 Request to pause class c of input i upstream, level
 ``psel``                 in    1                            APB select
 ``penable``              in    1                            APB enable
 ``pwrite``               in    1                            APB write
@@ -158,7 +160,7 @@ Offset     Name                 Access Reset        Fields
 0x0024     RND_SEED             RW     0x2545F491   Seed of the random-candidate LFSRs
 0x0028     SEARCH_SEED          RW     0x9E3779B9   Seed of the searcher LFSRs
 0x0030     INT_STATUS           W1C    0            [0] DEST, [1] FORMAT, [2] GROUP, [3] DISABLED,
-                                                    [4] INPUT_DONE, [5] OUTPUT_DONE
+                                                    [4] INPUT_DONE, [5] OUTPUT_DONE, [6] WATCHDOG
 0x0034     INT_ENABLE           RW     0            Same bits as INT_STATUS
 0x0040     INPUT_ENABLE_LO      RW     ones         [31:0] enable of inputs 0 to 31
 0x0044     INPUT_ENABLE_HI      RW     ones         [31:0] enable of inputs 32 to 63
@@ -172,21 +174,37 @@ Offset     Name                 Access Reset        Fields
 0x0064     INPUT_DONE_HI        RO     0            [31:0] disable of inputs 32 to 63 complete
 0x0068     OUTPUT_DONE_LO       RO     0            [31:0] disable of outputs 0 to 31 complete
 0x006C     OUTPUT_DONE_HI       RO     0            [31:0] disable of outputs 32 to 63 complete
+0x0070     PAUSE_ENABLE_LO      RW     0            [31:0] pause enable of outputs 0 to 31
+0x0074     PAUSE_ENABLE_HI      RW     0            [31:0] pause enable of outputs 32 to 63
+0x0078     CLASS_LIMIT          RW     0x10         [6:0] class limit L in cells, 1 to 16
+0x007C     WATCHDOG_SLOTS       RW     0            [15:0] pause watchdog time in slots, 0 off
+0x0080+8c  XOFF_THRESHOLD[c]    RW     0x0040       [10:0] cells of class c at an input that raise XOFF
+0x0084+8c  XON_THRESHOLD[c]     RW     0x0020       [10:0] cells of class c at an input that drop XOFF
 0x0100+16p RX_PACKETS[p]        RC     0            Packets accepted whole at input p
 0x0104+16p RX_DROPS[p]          RC     0            Packets dropped or truncated at input p
 0x0108+16p TX_PACKETS[p]        RC     0            Packets sent without error at output p
 0x010C+16p TX_ERRORS[p]         RC     0            Packets sent with the error flag at output p
+0x0600+4w  PAUSE_STATUS[w]      RO     0            Bit 4q+c: class c of output 8w+q paused
+0x0620+4w  XOFF_STATUS[w]       RO     0            Bit 4q+c: XOFF of class c of input 8w+q
+0x0640+4w  WATCHDOG_STATUS[w]   W1C    0            Bit 4q+c: watchdog of class c of output 8w+q fired
 0x0800+8g  GROUP_LO[g]          RW     0            [31:0] outputs 0 to 31 of multicast group g
 0x0804+8g  GROUP_HI[g]          RW     0            [31:0] outputs 32 to 63 of multicast group g
+0x2000+8p  TX_PAUSED_SLOTS[p]   RC     0            Slots in which a class of output p was paused
+0x2004+8p  RX_XOFF_SLOTS[p]     RC     0            Slots in which an XOFF of input p was high
 ========== ==================== ====== ============ ===================================================
 
-Enable, ACTIVE, DONE and group bits of ports that the build does not have read
-as zero and ignore writes, and their reset value is zero. The first statistics block spans
-N ports, so offsets from 0x0100 + 16N to 0x07FC are unmapped. The group table
-spans all 64 groups of both builds.
+Enable, ACTIVE, DONE, pause enable and group bits of ports that the build does
+not have read as zero and ignore writes, and their reset value is zero. The
+first statistics block spans N ports, so offsets from 0x0100 + 16N to 0x05FC
+are unmapped. The status words PAUSE_STATUS, XOFF_STATUS and WATCHDOG_STATUS
+have N/8 words each (w from 0 to N/8 - 1), and the words past them up to
+0x07FC are unmapped. The group table spans all 64 groups of both builds. The
+threshold registers exist for the four classes c = 0 to 3. In the large build
+XOFF_THRESHOLD resets to 0x0080 and XON_THRESHOLD to 0x0040 (section 13.9).
 
 The extended statistics of port p lie at 0x1000 + 64p, with the offsets within
-the block given below. Offsets at and above 0x1000 + 64N are unmapped. Input
+the block given below. Offsets from 0x1000 + 64N to 0x1FFC are unmapped, and so
+are offsets at and above 0x2000 + 8N, past the pause statistics. Input
 counters count at input p and output counters at output p.
 
 ====== ==================== ====== =====================================================================
@@ -208,7 +226,7 @@ Offset Name                 Access Counts
 0x34   EGR_FIFO_HWM         RC     Highest egress FIFO occupancy in cells since reset or the last write
 0x38   TX_NO_CREDIT_SLOTS   RC     Ledger updates that leave the output's credit counter at zero,
                                    counted in phase 7
-0x3C   TX_NULL_CELLS        RC     Null cells removed from the egress FIFO
+0x3C   TX_NULL_CELLS        RC     Null cells that reached the egress, flushed or blocked edges
 ====== ==================== ====== =====================================================================
 
 RX_DROPS is the sum of the four drop counters. A packet with several drop
@@ -230,7 +248,8 @@ destination port that the build does not have. FORMAT is a format error. GROUP
 is a multicast packet to a group whose mask holds no output of the build.
 DISABLED is a packet dropped for an inactive input or output (section 10.2).
 INPUT_DONE and OUTPUT_DONE are set when any bit of INPUT_DONE or OUTPUT_DONE
-rises. Writing 1 clears a bit. A set and a clear of one bit in the same cycle leave the
+rises. WATCHDOG is set when any bit of WATCHDOG_STATUS is set by a watchdog
+(section 13.10). Writing 1 clears a bit. A set and a clear of one bit in the same cycle leave the
 bit set. ``irq`` is the OR over the bits of INT_STATUS AND INT_ENABLE, taken from a register,
 so it follows a change of either register by one cycle.
 
@@ -273,6 +292,41 @@ cycles after the port became inactive, and within three cycles after the last
 condition of section 10.2 holds. Every buffer manager starts the flush of an
 inactive output within 16 cycles, so that the 16-cycle rule covers it. Reset leaves every port active and every
 DONE bit 0.
+
+**PAUSE_ENABLE_LO, PAUSE_ENABLE_HI.** Bit o lets ``pfc_pause`` pause the
+classes of output o. A class is paused only while both its pause input and
+this bit are set (section 13.2). Clearing the bit ends the pause of every class
+of the output at once, whatever the port shows.
+
+**CLASS_LIMIT.** The register holds the class limit L of every output. A write
+of a value from 1 to 16 stores it, a write above 16 stores 16, the largest
+limit that meets the rule of section 13.3, and a write of 0 stores 1, because a
+limit of 0 would block every class of every output. A read returns the stored
+value. The egresses compare their class counts with the stored value from the
+cycle after the write.
+
+**WATCHDOG_SLOTS.** The pause time in slots after which the watchdog of a
+class fires (section 13.10). The value 0 turns every watchdog off.
+
+**XOFF_THRESHOLD, XON_THRESHOLD.** Class c of every input uses
+XOFF_THRESHOLD[c] and XON_THRESHOLD[c] (section 13.9). Both read back what was
+written. An XOFF_THRESHOLD of 0 keeps XOFF of the class low at every input. An
+XON_THRESHOLD at or above XOFF_THRESHOLD is accepted, and XOFF then falls as
+soon as the count drops below XOFF_THRESHOLD, so the level never toggles while
+the count stays put.
+
+**PAUSE_STATUS, XOFF_STATUS.** Bit 4q + c of word w shows the paused bit
+P(o, c) of output o = 8w + q and the level XOFF(i, c) of input i = 8w + q in the
+cycle of the read.
+
+**WATCHDOG_STATUS.** A bit is set when the watchdog of its output and class
+fires and stays set until software writes 1 to it. A set and a clear of one bit
+in the same cycle leave the bit set. Writing 0 changes nothing.
+
+**TX_PAUSED_SLOTS, RX_XOFF_SLOTS.** Statistics counters with the rules above.
+TX_PAUSED_SLOTS[p] counts the slots whose phase-0 cycle sees any paused bit
+P(p, c) set, and RX_XOFF_SLOTS[p] the slots whose phase-0 cycle sees any level
+XOFF(p, c) high.
 
 4. Cells
 ========
@@ -406,8 +460,9 @@ four unicast queues of input i for output j that have been reported enqueued and
 not dequeued), the grants in flight gif (grants issued and not yet answered by a
 dequeue event) and the head timestamp ts (enqueue slot of the head cell with
 the largest age (T - ts) mod 2^16 among the four classes in the slot of the
-event, the lower class on a tie). It keeps a credit counter for every output and samples
-the configuration. Together these are the ledger. The available occupancy is
+event, the lower class on a tie). It also keeps the eligible count e of every
+edge (section 13.4), a credit counter for every output and the sampled
+configuration. Together these are the ledger. The available occupancy is
 avail = occ - gif when occ > gif and 0 otherwise. After a flush occ can be
 below gif until the null dequeue events of the grants in flight arrive.
 
@@ -428,6 +483,7 @@ every credit 64). The update applies, in any order because they commute:
   phase 7 of slot s - 1 to phase 6 of slot s: credit + 1 at its output,
 * every flush event of slot s: occ becomes 0 on its edge, after the other
   events of the slot on that edge,
+* the eligible counts presented in slot s: e takes them on every edge,
 * the configuration registers as they are in phase 6.
 
 When an enqueue and a dequeue event of one slot name the same edge, the dequeue
@@ -439,7 +495,8 @@ A cell is stamped with T of the slot in which its enqueue event is presented.
 -------------------
 
 The weight of edge (i, j) under ledger s is 8 bits. It is 0 when avail is 0,
-when input i or output j is disabled, or when output j has no credit.
+when the edge is not eligible (section 13.4), when input i or output j is
+disabled, or when output j has no credit.
 Otherwise, with T_s the slot counter of slot s and age the head age defined
 below:
 
@@ -657,8 +714,9 @@ sum is above that of every other candidate.
 --------
 
 Fill turns C(k) into the grants of computation k. It works on ledger k (avail,
-credit counters and enables as sampled at the update) and on the multicast
-heads as presented after the update of slot k (section 9.1). T is the slot
+eligibility, credit counters and enables as sampled at the update), on the
+multicast heads as presented after the update of slot k (section 9.1) and on
+the blocked copy B_k (section 13.2). T is the slot
 counter of slot k + 1, and MC_AGE_THRESHOLD is taken as sampled with ledger k.
 Below, input i and output j are enabled when their
 enable bits are set in ledger k, and output j has credit when its credit
@@ -678,15 +736,18 @@ order:
    leaves or a ledger update finds its input inactive (section 10.2). An
    enabled input with a valid head, a
    nonempty R(i) and an age of at least MC_AGE_THRESHOLD is aged. When R(i)
-   holds an output with credit, the input reserves those outputs of R(i) that
-   have credit. An aged head whose outputs all lack credit reserves nothing.
+   holds an output with credit that is not blocked for the head's class, the
+   input reserves those outputs of R(i) (section 13.6). An aged head whose
+   outputs all lack credit or are blocked reserves nothing.
 4. **Edge drop.** Input i keeps its edge to j = C(k)(i) when input i is enabled,
    is neither released nor reserving, output j is enabled, has credit and is
-   not reserved, and avail(i, j) > 0. A kept edge is a unicast grant.
+   not reserved, avail(i, j) > 0 and the edge is eligible (section 13.4). A
+   kept edge is a unicast grant.
 5. **Round.** An input is free when it is enabled, keeps no edge and is
    neither released nor reserving. An output is free when it is enabled, has
    credit, and is neither the output of a kept edge nor reserved. Every free
-   input i requests every free output j with avail(i, j) > 0. Every output
+   input i requests every free output j with avail(i, j) > 0 whose edge is
+   eligible. Every output
    with requests grants the first requesting input in the order g(j),
    g(j) + 1, ... modulo N, and every input with grants accepts the first
    granting output in the order a(i), a(i) + 1, ... modulo N. An accepted pair
@@ -696,8 +757,9 @@ order:
 6. **Multicast.** An output remains when it is enabled, has credit and has no
    unicast grant. An input is a multicast candidate when it is enabled, has a
    valid head and a nonempty R(i), is not released and has no unicast grant.
-   Every remaining output j with candidates that hold j in their residual
-   grants one of them: the first aged candidate in the order m(j), m(j) + 1,
+   Every remaining output j with candidates that hold j in their residual,
+   and whose head's class is not blocked at j in B_k (section 13.6), grants
+   one of them: the first aged candidate in the order m(j), m(j) + 1,
    ... modulo N, or, when none is aged, the first candidate in that order. The
    grant sets m(j) to the granted input plus 1 modulo N. m(j) is 0 after
    reset.
@@ -724,10 +786,11 @@ ledger's occupancy and grant counts.
 
 Every output has a credit counter set to 64 by reset and never loaded again.
 A unicast grant and every output of a multicast grant take one credit at that
-output when they are applied to the ledger. A release grant takes none. The egress returns one
-credit for every cell that it removes from its FIFO, null cells included. A
-granted cell therefore always finds FIFO space, and the counter equals the free
-FIFO space minus the grants whose cells have not yet arrived.
+output when they are applied to the ledger. A release grant takes none. The
+egress returns one credit for every cell that leaves its buffer, null and
+discarded cells included, through the pending count of section 13.7. A granted
+cell therefore always finds buffer space, and the counter obeys the credit
+invariant of section 13.7.
 
 9. Datapath
 ===========
@@ -742,16 +805,17 @@ cell, takes one cell per slot, and presents the enqueue event in phase 6 of the
 same slot.
 
 After a unicast grant to output j in phase 6 of slot g, it picks the class by
-weighted round robin, presents the dequeue event in phase 6 of slot g + 1 and
-drives the cell on its lane in phases 0 to 7 of slot g + 2. A grant that finds
-every class of the edge empty drives a null cell and presents a null dequeue
-event.
+weighted round robin among the classes that are not blocked (section 13.5),
+presents the dequeue event in phase 6 of slot g + 1 and drives the cell on its
+lane in phases 0 to 7 of slot g + 2. A grant that finds every class of the
+edge empty or blocked drives a null cell and presents a null dequeue event.
 
 The weighted round robin keeps, per edge, a class pointer c and a count n, both
-zero after reset. On a grant, when class c is nonempty and n is below its weight,
-class c is served and n increments. Otherwise the first nonempty class in the
-order c + 1, c + 2, c + 3, c (mod 4) is served, c becomes that class and n
-becomes 1.
+zero after reset. Below, a class is available when it is nonempty and not
+blocked in B_g. On a grant, when class c is available and n is below its
+weight, class c is served and n increments. Otherwise the first available class
+in the order c + 1, c + 2, c + 3, c (mod 4) is served, c becomes that class and
+n becomes 1.
 
 Multicast cells go to the multicast queue of their class and present no queue
 events to the scheduler. The buffer manager presents two multicast heads to the
@@ -793,12 +857,14 @@ latency of two cycles. Several outputs may select one input.
 9.3 Egress
 ----------
 
-The egress of output j writes every cell that reaches it, null cells included,
-into its 64-cell FIFO and processes cells in arrival order. Each context
+The egress of output j stores every cell that reaches it, except null cells,
+in its 64-cell buffer and processes the cells in the read order of section
+13.7, which is their arrival order while no class of the output is paused.
+Each context
 (source, class, cell type) has an in-packet flag and a residue of up to 31 bytes,
 both cleared by reset. For each cell:
 
-1. A null cell is removed and its credit returned.
+1. A null cell is removed on arrival and its credit returned.
 2. A cell with cont clear that finds its context in a packet first terminates the
    open packet (section 10.3).
 3. A cell with cont set that finds its context idle is an orphan. Its bytes up
@@ -809,9 +875,10 @@ both cleared by reset. For each cell:
    beat with tlast, and tuser[0] set to the end's error bit. At the end of the
    cell fewer than 32 bytes remain and stay as the residue.
 
-The cell's credit is returned when the cell leaves the FIFO. When
-``m_axis_tready`` is low the FIFO stops, fills and the credits stop the
-scheduler.
+The cell's credit is returned when the cell leaves the buffer (section 13.7).
+When ``m_axis_tready`` is low the buffer stops, fills and the credits stop the
+scheduler. The class limit of section 13.3 caps the cells of each class in
+the buffer.
 
 10. Errors and Mode Changes
 ===========================
@@ -889,8 +956,9 @@ bit, and the port becomes active again only after it (section 3.2).
    once per disable and after its last lane beat. Each egress shows the source
    as pending from the cycle after the request and then ends each
    packet of source i that is open in one of its contexts, after every cell
-   whose first beat reached the egress in or before the cycle of the request,
-   with a termination beat (section 10.3).
+   of source i that reached the egress in or before the cycle of the request
+   and is sent, with a termination beat (section 10.3). Cells of the source in
+   paused classes are discarded and not waited for (section 13.8).
 4. The fill clears the residual, the loaded flag and the held age of the
    input at every ledger update while it is inactive, so the first head after
    the enable is aged only once its own age, (T - ts) mod 2^16, reaches
@@ -915,7 +983,8 @@ packets of source i.
    whose bytes are all held in the residue, which its termination beat alone
    ends. It ends every
    packet open in its contexts with a termination beat, then removes every
-   cell in its FIFO and cell buffers and every cell that arrives while the
+   cell of every class, paused or not, in its buffer and cell buffers and
+   every cell that arrives while the
    output is inactive, returning one credit for each, null cells included. A
    termination request that reaches an inactive output completes once the
    termination beats already queued have been taken.
@@ -938,6 +1007,8 @@ sink holds tready low completes only when the sink takes the beats.
 A packet start into a context that is in a packet terminates the open packet
 with a beat carrying the residue, tlast and tuser[0] = 1. When the residue is
 empty the beat has tkeep all zero. The egress increments TX_ERRORS for it.
+Termination beats are sent whatever the pause state of their class (section
+13.8).
 
 10.4 Reset
 ----------
@@ -952,7 +1023,8 @@ at edge 3, and ``s_axis_tready`` and ``pready`` rise after edge 3. An APB
 access or input beat presented earlier waits, and the first transfer completes
 at edge 4 at the earliest. The first input beat accepted after reset starts a
 packet, because the logic attached to the ports shares the reset. The free
-list needs no sweep after reset.
+list needs no sweep after reset. Section 13.11 gives the reset of the pause
+state.
 
 11. Resource Conflicts
 ======================
@@ -974,6 +1046,13 @@ Group write and multicast first beat in one cycle          The ingress drop chec
 Group write and a cell becoming the current head           The head latches the old fanout.
 Flush and unicast grant of one edge in one slot             The class pick sees the queues of the edge after the splice of that slot, and the grant is answered by a null dequeue event only when all four are then empty.
 Counter LO read and increment in one cycle                 The read and the holding register see the old value.
+Paused bit rise and a cell load start in one cycle         The load sees the new paused bit and takes no cell of that class.
+B rise between an eligible count and the class pick        The grant drives a null cell (section 13.5).
+Null cell arrival and a cell read in one cycle             Both returns enter the pending count, pulses follow one per cycle.
+Termination request and a pause rise in one cycle          The class counts as paused, and the source's cells in it are discarded.
+CLASS_LIMIT write and a blocked bit update in one cycle    The update uses the old limit.
+WATCHDOG_STATUS set and clear of one bit in one cycle      Bit stays set.
+Threshold write and an XOFF update in one cycle            The update uses the old threshold.
 ========================================================== ===============================================================
 
 12. Scheduler Harness Ports
@@ -996,6 +1075,7 @@ Port                Interface and modport     Use
 ``stat[N]``         ``mps_stat_if.fill``      TX_NO_CREDIT_SLOTS events per output
 ``port[N]``         ``mps_port_if.fill``      credit_full per output
 ``obs``             ``mps_sched_obs_if``      Snapshot, candidates, sums, corrections, choice
+``block``           ``mps_block_if.unit``     Blocked copy B_s (section 13.2)
 =================== ========================= ================================================
 
 ``obs.snapshot`` holds snapshot k throughout slot k. ``obs.result_valid`` pulses
@@ -1005,3 +1085,390 @@ fields hold that computation's S + 3 candidates in the index order of section
 (per input: valid, output and weight of the edge granted by the previous
 computation, with output and weight zero for an input that it did not grant)
 and choice.
+
+13. Priority Flow Control
+=========================
+
+13.1 Operation
+--------------
+
+The MAC of output o reports on ``pfc_pause[o][c]`` that its link partner has
+paused class c, and the block asks the MAC of input i on ``pfc_xoff[i][c]`` to
+pause class c upstream when that class holds too many cells of the input's
+buffer. A paused class waits in the egress while the other classes of the
+output keep their rate.
+
+Each egress forms a blocked bit for each of its classes, which is set while the
+class is paused or holds the class limit of cells. A slot copy of the blocked
+bits of every output reaches every buffer manager and the fill. A blocked class
+is not served: its edges count as empty in the scheduler as far as their
+blocked cells go, the class pick after a unicast grant skips it, and no
+multicast copy of that class goes to the output. The egress keeps one list
+per class and always sends the oldest cell among the classes that are not
+paused, so with no pause the output order is the arrival order of section 9.3.
+
+Both ports are levels on ``clk``. ``pfc_pause`` is sampled into the pause
+register at every rising edge, and the egress of output o sees that register.
+``pfc_xoff[i]`` is driven from a register that takes the XOFF levels of the
+buffer manager of input i at every rising edge. Both registers are zero while
+the block is in reset. In this section t0 names the cycle at whose end
+``pfc_pause[o][c]`` is sampled high.
+
+13.2 Blocked bits
+-----------------
+
+The egress of output o keeps a class count n(o, c) for each class. A cell of
+class c counts from the cycle after its beat 0 is registered at the egress
+input, which is phase 4 of the slot in which the cell is on the crossbar lane,
+until its last operation has been issued and every beat that it issued has
+been accepted, or until it is discarded. Null cells are never counted.
+
+The egress forms in registers, for every class, the paused bit and the blocked
+bit:
+
+* P(o, c) = pause(o, c) AND PAUSE_ENABLE[o],
+* B(o, c) = P(o, c) OR n(o, c) >= L,
+
+where pause(o, c) is the pause register and L is CLASS_LIMIT. Both bits follow
+their inputs by one cycle, so with PAUSE_ENABLE[o] set, P(o, c) and B(o, c)
+are 1 from cycle t0 + 2. A write of PAUSE_ENABLE or CLASS_LIMIT acts in the
+same way, from the second cycle after the write.
+
+The top registers B of every output in every cycle and copies that register at
+the end of phase 5. The copy B_s, held from phase 6 of slot s through phase 5
+of slot s + 1, therefore holds the egress bits of phase 4 of slot s, and a
+pause sampled from phase 3 of slot s - 1 through phase 2 of slot s appears
+first in B_s. The copy is zero after reset. The following table lists its
+readers.
+
+=========================================================== ================= ============
+Reader                                                      Cycle             Copy
+=========================================================== ================= ============
+Eligible count e presented by a buffer manager              phase 6, slot s   B_s
+Class pick after a unicast grant presented in slot g        phase 7, slot g   B_g
+Multicast grants and reservations of fill computation k     phases 1-5,       B_k
+                                                            slot k + 1
+=========================================================== ================= ============
+
+Fill computation k thus works with the copy whose eligible counts its ledger
+holds (section 6.2).
+
+13.3 Class limit
+----------------
+
+When B(o, c) rises, cells of output o and class c can still be on their way
+from grants that were decided with an older copy. K is the largest number of
+such cells that are granted or in flight, and not yet counted in n(o, c), in
+the cycle t in which B(o, c) rises in the egress. A cell granted in slot g
+counts from phase 4 of slot g + 2. The following table takes a rise at any
+cycle from phase 5 of slot s - 1 through phase 4 of slot s, so that B_s is the
+first copy that holds it.
+
+========================== ======================================== ================
+Grant presented in slot    Class decided with                       Class c possible
+========================== ======================================== ================
+s - 2                      Class pick, B_(s-2)                      Yes
+s - 1                      Class pick, B_(s-1)                      Yes
+s, unicast                 Class pick, B_s                          No
+s, multicast               Fill computation s - 1, B_(s-1)          Yes
+s + 1 and later            Eligible count and fill, B_s or later    No
+========================== ======================================== ================
+
+An output takes at most one cell per slot, and the cell of slot s - 2 is not
+yet counted when t lies before phase 4 of slot s, so K = 3. A rise that the
+limit itself causes (n reaches L in phase 4 of slot x, B rises in phase 5 and
+B_(x+1) holds it) is followed by the cells of the grants of slots x - 1, x
+and x + 1 in the same way. While L does not change, every class count
+therefore stays at or below L + 3, and the class holds at most L + 3 credits,
+counting its cells in flight.
+
+R is the number of credits that one class needs for one cell per slot. A
+credit is found by the fill, taken when the grant enters the ledger, and back
+in the ledger after the cell has left the egress buffer. The following table
+gives the loop for the grant of computation k, in cycles from the first cycle
+of slot k as in section 5.2, with ``m_axis_tready`` high.
+
+====== ====================================================================
+Cycle  Step
+====== ====================================================================
+6      Ledger k, in which fill computation k finds the credit
+14     Grant presented, credit taken by ledger k + 1
+24-31  Cell on the lane
+27-34  Beats 0 to 7 in the egress input register, last word written in 34
+35-41  Four words read from the egress buffer in phases 3, 5, 7 and 1,
+       between the writes of the next cell
+42     ``credit.ret`` pulse
+46     Ledger k + 5 applies the return
+====== ====================================================================
+
+The loop takes 40 cycles, five slots, so R = 5. The egress must return the
+credit of a cell at most 12 cycles after its beat 7 is registered while the
+output sends one cell per slot, which the buffer read above meets with 4
+cycles to spare.
+
+The class limit must leave the fourth class its full rate while three classes
+hold their limit, which is the rule
+
+    3 (L + K) + R <= 64.
+
+With K = 3 and R = 5 this gives L <= 16. CLASS_LIMIT resets to 16 and stores
+16 for any larger write (section 3.2). At L = 16 three blocked classes hold at
+most 57 credits and the fourth keeps 7, two more than it needs. A class at one
+cell per slot holds up to four cells between arrival and its last beat, so a
+limit below 5 can lower the rate of a class that runs alone.
+
+13.4 Eligible count
+-------------------
+
+Each buffer manager presents with its queue events, in phase 6 of slot s, an
+eligible count for every output j:
+
+    e(i, j) = min(3, cells of the unicast queues (i, j, c) of every class c
+    with B_s(j, c) = 0).
+
+The queues are taken after the updates of slot s, that is with the enqueue of
+slot s, the dequeue whose event is presented in slot s and a flush of slot s.
+The cell that the grant presented in slot s will take is still counted. The
+ledger takes e at the update of slot s with the other events (section 6.2).
+
+The grants in flight of an edge are its gif in the ledger of section 6.1, the
+unicast grants applied to the ledger and not yet answered by a dequeue event.
+After the update of slot s this is the unicast grant presented in slot s, when
+there is one, so gif is 0 or 1. Edge (i, j) is eligible under ledger s when
+e(i, j) > gif(i, j). An edge that is not eligible has weight 0 (section 6.3)
+and is treated as empty by the edge drop and the round of fill computation s
+(section 8.4). The weight of an eligible edge still counts the cells of its
+blocked classes through avail.
+
+The class pick of the grant presented in slot s reads B_s, the copy of its own
+e, so it takes one of the cells that e counted. A grant issued by fill
+computation s in slot s + 1 therefore finds a cell of a class that is not
+blocked in B_s, unless its edge was flushed after the count. Multicast cells
+are not counted in e.
+
+13.5 Class pick and null cells
+------------------------------
+
+After a unicast grant presented in slot g to output j, the buffer manager runs
+the weighted round robin of section 9.1 over the classes of the edge that are
+nonempty and not blocked in B_g. When there is none, the grant drives a null
+cell and presents a null dequeue event, as for a flushed edge, and the class
+pointer and count of the edge do not change.
+
+A unicast grant presented in slot g was made eligible by e of ledger g - 1,
+formed with B_(g-1). It can meet only blocked classes when a class of its
+output that held its counted cells is 0 in B_(g-1) and 1 in B_g. A rise of B in
+the egress in cycle t is first seen by the pick in phase 7 of the first slot
+whose phase 4 is at or after t, 3 to 10 cycles later, and only the grant of
+that slot was made eligible with the older copy. One rise of B(j, c) in the copy
+can thus turn at most one grant into a null cell, and since an output takes at
+most one grant per slot, that is one null cell per edge and per output.
+
+Every null cell that reaches an egress is counted in TX_NULL_CELLS of that
+output, whether it stands for a flushed edge or for a blocked one. Without
+flushes, TX_NULL_CELLS of output j grows by at most one for each slot s in
+which some B(j, c) is 0 in B_(s-1) and 1 in B_s.
+
+13.6 Multicast
+--------------
+
+Each input keeps one current multicast head, as in section 9.1. Let c be the
+class of the current head of input i. In fill computation k, with the copy B_k:
+
+1. Output o is not granted to input i in step 6 of section 8.4 while
+   B_k(o, c) is set. Output o stays in the residual R(i).
+2. An aged head reserves in step 3 only the outputs of R(i) that have credit
+   and are not blocked for class c. A head whose outputs all lack credit or
+   are blocked reserves nothing.
+3. A release grant is issued only when R(i) is empty (step 2). An output that
+   is only blocked never empties the residual, so it never causes a release.
+
+A head of a paused class therefore waits at its input until every output left
+in its residual is unblocked or disabled. Because one current head serves all
+four multicast queues of the input, the multicast cells of the other classes
+of that input wait behind it, and their class counts can reach the XOFF
+threshold, so a pause of one class at one output can raise XOFF of other
+classes at that input. Unicast traffic of the input is not held. One current
+multicast head per class is not provided.
+
+13.7 Egress
+-----------
+
+The 64-cell buffer of each egress holds one list per class, in arrival order,
+and a free list of cell slots. A null cell is recognized by its beat 0,
+is not stored and returns its credit at once. The order of arrival is the order
+in which the beats 0 of the cells are registered at the egress input.
+
+A cell boundary is the start of a cell load from the buffer. At each cell
+boundary the egress takes, among the classes whose paused bit P is 0, the head
+cell that arrived first, once all its beats have been written. The class limit
+does not stop this read. A cell whose load started before P of its class rose
+completes, so a pause never splits a cell, and at most two cells of a class
+start sending after its pause has reached the egress: the cell being sent and
+the cell already loaded or being loaded. A packet of a paused class can stay
+open while other classes run, as the tid rules of section 2.3 allow.
+
+A load that starts in cycle t0 + 2 or later takes no cell of class c. The
+following table gives the bound from t0 to the last beat of class c accepted
+at output o, with ``m_axis_tready`` high from t0 on. A cell gives at most 12
+beats (a termination beat and four packet ends in 240 bytes), and the egress
+issues one operation per cycle.
+
+=============== ==================================================================
+Cycle           Step
+=============== ==================================================================
+t0              ``pfc_pause[o][c]`` sampled high
+t0 + 1          Pause register set, last cycle in which a class-c load can start
+t0 + 2          P(o, c) and B(o, c) set
+t0 + 2 to 13    Cell being sent, up to 12 operations
+t0 + 14 to 25   Cell already loaded, up to 12 operations
+t0 + 29         Last beat accepted, 4 cycles after its operation
+=============== ==================================================================
+
+No beat of class c is accepted at output o after cycle t0 + 29, except the
+termination beats of section 13.8. With ``m_axis_tready`` low the bound in
+cycles is open-ended: the two cells wait for the sink, and the rule is then
+only that no further cell of class c starts until P(o, c) falls.
+
+Credits are returned through a pending count of 0 to 64. A stored cell adds 1
+when its last word is read from the buffer, a null cell when its beat 0 is
+registered, and a discarded cell when it is discarded. Several can add in one
+cycle. ``credit.ret`` pulses in every cycle in which the count is above 0 at
+the start of the cycle, and the count then decreases by 1, so there is at most
+one pulse per cycle and no return is lost. At every rising edge of ``clk`` and
+for every output o:
+
+    credit(o) + collected(o) + in_flight(o) + held(o) = 64,
+
+where credit(o) is the credit counter of section 8.5, collected(o) the returns
+received by the fill and not yet applied at a ledger update, in_flight(o) the
+unicast grants and multicast copies to o applied to the ledger whose beat 0 has
+not yet been registered at the egress input, null cells included, and held(o)
+the cells whose beat 0 has been registered and whose ``credit.ret`` pulse has
+not yet been sent, stored, being written, discarded or null.
+
+13.8 Termination and disable under pause
+----------------------------------------
+
+The egress keeps the source of every stored cell. A termination request for
+source i (section 10.2, input disable step 3) marks every stored cell of
+source i, which is every cell of the source that will reach the output before
+the input is enabled again. While source i is pending:
+
+1. Every marked cell of source i in a class whose P is 1 is discarded and
+   returns its credit. This applies at the request and again whenever a class
+   becomes paused during the wait.
+2. Marked cells of source i in classes whose P is 0 are sent in the read order
+   of section 13.7. A cell already loaded when its class becomes paused is
+   sent.
+3. Once no marked cell of source i remains, the packets of source i open in
+   the contexts of the output are ended with termination beats (section 10.3).
+
+The termination waits only for the source's own cells in classes that are
+served, never for a link partner or for cells of other sources, and no cell of
+source i opens or continues a packet after its termination beats. A packet
+whose cells were discarded ends with the termination beat of its context, with
+tuser[0] set.
+
+Termination beats, whether of a source termination, an output disable or a
+packet start into an open context, are sent whatever the pause state of their
+class, and they need ``m_axis_tready`` like any beat. An output disable
+removes the cells of every class, paused or not, after the cell being sent and
+the termination beats, as section 10.2 states.
+
+13.9 Pause toward the sources
+-----------------------------
+
+Each buffer manager keeps a class count N(i, c) of the cells of class c that
+it holds. A cell counts from the update of the slot of its handshake. A unicast
+cell counts until its dequeue event, a multicast cell until the update of the
+slot in which it leaves as current head by a grant with free set or by a
+release grant, and a flushed cell until its flush. Cells that the buffer
+manager discards are never counted.
+
+At the end of phase 7 of slot s the level XOFF(i, c) is loaded with
+
+    XOFF(i, c) = A(i) AND T_off(c) != 0 AND
+                 (N(i, c) >= T_off(c) OR (XOFF(i, c) AND N(i, c) > T_on(c))),
+
+where N(i, c) is the count after the update of slot s, A(i) the ACTIVE bit of
+input i, T_off(c) = XOFF_THRESHOLD[c] and T_on(c) = XON_THRESHOLD[c], all as
+they are in phase 7. XOFF therefore rises when the count reaches T_off, falls
+when it drops to T_on, falls below T_off when T_on >= T_off, and is low while
+the input is inactive. ``pfc_xoff[i][c]`` follows XOFF(i, c) one cycle later,
+so the port changes only at the start of phase 1.
+
+The thresholds must leave headroom for the cells that a source still sends
+after XOFF rises. A source that honours XOFF, as the sources of the testbench
+do where a run says so, presents no first beat of a class-c packet 64 or more
+cycles after ``pfc_xoff[i][c]`` rises, and finishes the packet it has
+started. When N(i, c) reaches T_off at the update of slot s, the port rises
+in phase 1 of slot s + 1, and the last class-c packet of such a source begins
+by phase 0 of slot s + 9. The following table counts the class-c cells that
+can still join after the update of slot s.
+
+============================================================== =====
+Source of cells                                                Cells
+============================================================== =====
+Handshakes of slots s + 1 to s + 9, one per slot               9
+Closed cells in the ingress after the handshake of slot s + 9  4
+Open cell in the ingress                                       1
+Further cells of a 9,216-byte packet, ceil(9,216 / 240)        39
+============================================================== =====
+
+A class thus holds at most T_off(c) + 53 cells while its source honours XOFF,
+and the buffer of an input never fills when the sum over the four classes of
+T_off(c) + 53 is at most NUM_CELLS. XOFF_THRESHOLD resets to NUM_CELLS / 8 and
+XON_THRESHOLD to NUM_CELLS / 16 (64 and 32 cells in the small build, 128 and 64
+in the large), which meets the rule in both builds. A source that ignores XOFF
+is stopped by ``s_axis_tready`` as before, and nothing is dropped.
+
+13.10 Watchdog and statistics
+-----------------------------
+
+Each egress keeps a pause time W(o, c) for each class. W is cleared in every
+cycle in which P(o, c) is 0 and increases by 1, saturating at 65,536, in every
+phase-0 cycle in which P(o, c) is 1. In the first cycle of a pause in which
+WATCHDOG_SLOTS is not 0 and W(o, c) exceeds it, the watchdog of (o, c) fires
+once: WATCHDOG_STATUS bit 4q + c of word w = o div 8, q = o mod 8, is set, and
+so is INT_STATUS.WATCHDOG. A pause is a run of cycles in which P(o, c) is 1, so
+the watchdog fires again only after P(o, c) has been 0. The watchdog changes no
+traffic. Software can end a pause by clearing the enable of the output or
+disable the output, which removes its cells as usual.
+
+TX_PAUSED_SLOTS and RX_XOFF_SLOTS (section 3.2) count the slots of pause and of
+XOFF per port. TX_NULL_CELLS counts the null cells of section 13.5.
+
+13.11 Reset
+-----------
+
+A reset clears the pause register, the paused and blocked bits, the top's B
+register and the copy, every class count and pause time, the pending credit
+count and every list of the egress buffers, the XOFF levels and the
+``pfc_xoff`` register. ``pfc_xoff`` is low from the first rising edge at
+which ``rst_n`` is sampled low. PAUSE_ENABLE, WATCHDOG_STATUS and the pause
+statistics reset to 0, CLASS_LIMIT to 16 and the thresholds to the values of
+section 13.9.
+
+``pfc_pause`` is sampled like any input from the first edge after the units
+leave reset (section 10.4). A pause present in the first cycle after reset is
+therefore seen at once, but PAUSE_ENABLE is 0, so it pauses nothing and
+PAUSE_STATUS reads 0 until software sets the enable. The first write of
+PAUSE_ENABLE completes at edge 4 at the earliest, and P(o, c) is then 1 from
+the second cycle after that write. The first APB access after reset, to any
+register of this section, completes as section 10.4 states, and a read returns
+the reset value. XOFF can first rise at the end of phase 7 of slot 0.
+
+13.12 Operation without pause
+-----------------------------
+
+With PAUSE_ENABLE 0 for every output no class is paused, and the read order is
+the arrival order. The only change in behaviour from the block without priority
+flow control is the class limit. A class of output o whose count reaches L is
+blocked until a cell of it leaves, and its grants follow the rules of sections
+13.4 and 13.5, including the null cells of section 13.5. An output whose sink
+holds ``m_axis_tready`` low therefore fills its buffer with at most L + K = 19
+cells of each class, not 64, and the other cells of that output wait in the
+input queues. Termination beats of a source termination no longer wait for
+cells of other sources that arrived before the request, which changes only
+the order between tids that section 2.3 leaves free.
