@@ -253,3 +253,92 @@ The following table lists the faults found.
        selector proof.
      - ``grd/ports4_s1`` to ``grd/ports64_s4``, ``mps_grd_chk``, ``make
        formal`` (``sel`` tasks)
+
+5. Review of Priority Flow Control
+==================================
+
+Priority flow control (specification 13) was reviewed before its design work
+by a reviewer who had no part in the plan and had the requirements, the
+architecture and the specification of the built block. The following table
+lists the faults found. No run of the feature exists yet, and every covering
+run is marked as planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Class 1 is paused at output o, and input A holds 100 class-1 cells for o
+       and gets one class-0 cell every three slots. A one-bit eligibility is
+       still set when the next computation runs after the pick has taken the
+       class-0 cell, so A is granted again and drives a null cell. A spends two
+       thirds of the slots of o for one third of real traffic, and an input B
+       that offers 0.5 to o gets one third.
+     - high
+     - The buffer manager sends e = min(3, cells of unblocked classes) per
+       edge, and an edge is eligible only while e exceeds its grants in flight,
+       for its weight and in the fill (specification 13.4). A null cell is
+       left only for the one grant per output that a rise of B can meet
+       (specification 13.5).
+     - ``top/pfc_eligible`` (planned): the egress of B within 1% of its
+       offered load and TX_NULL_CELLS within the bound of specification 13.5
+   * - P2
+     - A null cell removed on arrival returns its credit in the cycle in which
+       the loader reads the last word of a real cell. Both returns land on one
+       pulse and one credit is lost. After 64 such meetings the output gets no
+       grants, and OUTPUT_DONE waits for a counter that cannot return to 64.
+     - high
+     - Returns go through a pending count with one ``credit.ret`` pulse per
+       cycle, and the credit invariant of specification 13.7 is an assertion.
+     - ``top/pfc_null_credit`` (planned), null cells meeting cell reads under
+       load with the invariant assertion on, and ``top/pfc_mixed_s1``,
+       ``top/pfc_mixed_s2`` and ``top/pfc_mixed_s3`` (planned), random pause
+       against the model
+   * - P3
+     - With a class limit of 32, classes 1 and 2 are paused at output o and
+       offered. Each holds 32 cells plus its cells in flight, the credits of o
+       reach 0, and classes 0 and 3 stop until a pause ends.
+     - medium
+     - The limit obeys 3(L + K) + R <= 64 with K = 3 and R = 5, which gives
+       L <= 16. CLASS_LIMIT resets to 16, a larger write stores 16 and a write
+       of 0 stores 1 (specification 3.2 and 13.3).
+     - ``top/pfc_three_paused`` (planned): three classes held at their limit
+       at one output, the fourth at full rate
+   * - P4
+     - Class 2 is paused at output o and holds X1, the middle of packet P from
+       input i, and X2, the end of P and the start of Q. Input i is disabled.
+       Newer class-0 cells start, the arrival mark is reached, P is terminated
+       and INPUT_DONE[i] rises. When the pause ends, X1 is an orphan and X2
+       opens Q, which nothing ends. With no other traffic the mark is never
+       reached, and INPUT_DONE waits on the link partner.
+     - medium
+     - The egress keeps the source of every cell. At a termination request
+       the cells of the source in paused classes are discarded with their
+       credits, so are those of a class paused during the wait, and the
+       termination waits only for the source's cells in served classes
+       (specification 13.8).
+     - ``top/pfc_disable_paused`` (planned), with other traffic, and
+       ``top/pfc_disable_paused_alone`` (planned), without
+   * - P5
+     - The current multicast head H of input i is of class 3 with fanout
+       {o1, o2}, and class 3 is paused at o1. H is sent to o2 and waits for
+       o1. The class-0 multicast queue of i waits behind H, its count reaches
+       the XOFF threshold, and XOFF(i, 0) stops class 0 of the source, unicast
+       included.
+     - medium
+     - Not built in this step. One current head per class, with a nomination
+       per input, changes the multicast head and grant interfaces and the
+       multicast state of the fill, which this step keeps as they are. This
+       step grants no copy to a blocked output, keeps it in the residual and
+       lets an aged head reserve no blocked output (specification 13.6), so H
+       completes once the pause ends. The other multicast classes of the input
+       still wait behind H, and their XOFF can rise. This remains a known
+       issue.
+     - ``top/pfc_mcast`` (planned), for the rule of this step: no copy of H to
+       o1 while it is blocked, H completes after the pause, and the XOFF of
+       the classes behind it may rise
