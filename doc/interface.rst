@@ -30,7 +30,9 @@ Egress contexts per output   128            512
 ============================ ============== ===========
 
 Unicast and multicast traffic pass through every unit, and every port can be
-disabled and enabled again under traffic.
+disabled and enabled again under traffic. Priority flow control pauses single
+classes of an output and asks the sources of an input to pause single classes
+(section 13).
 
 2. Top-Level Ports
 ==================
@@ -1101,27 +1103,27 @@ output keep their rate.
 Each egress forms a blocked bit for each of its classes, which is set while the
 class is paused or holds the class limit of cells. A slot copy of the blocked
 bits of every output reaches every buffer manager and the fill. A blocked class
-is not served: its edges count as empty in the scheduler as far as their
-blocked cells go, the class pick after a unicast grant skips it, and no
-multicast copy of that class goes to the output. The egress keeps one list
+is not served. Its cells do not make an edge eligible for a grant, the class
+pick after a unicast grant skips it, and no multicast copy of that class goes
+to the output. The egress keeps one list
 per class and always sends the oldest cell among the classes that are not
 paused, so with no pause the output order is the arrival order of section 9.3.
 
 Both ports are levels on ``clk``. ``pfc_pause`` is sampled into the pause
 register at every rising edge, and the egress of output o sees that register.
 ``pfc_xoff[i]`` is driven from a register that takes the XOFF levels of the
-buffer manager of input i at every rising edge. Both registers are zero while
-the block is in reset. In this section t0 names the cycle at whose end
-``pfc_pause[o][c]`` is sampled high.
+buffer manager of input i at every rising edge. In this section t0 names the
+cycle at whose end ``pfc_pause[o][c]`` is sampled high.
 
 13.2 Blocked bits
 -----------------
 
-The egress of output o keeps a class count n(o, c) for each class. A cell of
-class c counts from the cycle after its beat 0 is registered at the egress
-input, which is phase 4 of the slot in which the cell is on the crossbar lane,
-until its last operation has been issued and every beat that it issued has
-been accepted, or until it is discarded. Null cells are never counted.
+The egress of output o keeps a class count n(o, c) for each class. Beat 0 of a
+cell granted by computation k reaches the egress in phase 2 of slot k + 3
+(section 5.2) and is held in the egress input register in phase 3. A cell of
+class c counts from phase 4 of that slot until its last operation has been
+issued and every beat that it issued has been accepted, or until it is
+discarded. Null cells are never counted.
 
 The egress forms in registers, for every class, the paused bit and the blocked
 bit:
@@ -1158,8 +1160,9 @@ holds (section 6.2).
 
 When B(o, c) rises, cells of output o and class c can still be on their way
 from grants that were decided with an older copy. K is the largest number of
-such cells that are granted or in flight, and not yet counted in n(o, c), in
-the cycle t in which B(o, c) rises in the egress. A cell granted in slot g
+such cells that are not yet counted in n(o, c) in the cycle t in which B(o, c)
+rises in the egress, whether granted and in flight or still to be granted by
+a fill that read an older copy. A cell granted in slot g
 counts from phase 4 of slot g + 2. The following table takes a rise at any
 cycle from phase 5 of slot s - 1 through phase 4 of slot s, so that B_s is the
 first copy that holds it.
@@ -1256,8 +1259,8 @@ cell and presents a null dequeue event, as for a flushed edge, and the class
 pointer and count of the edge do not change.
 
 A unicast grant presented in slot g was made eligible by e of ledger g - 1,
-formed with B_(g-1). It can meet only blocked classes when a class of its
-output that held its counted cells is 0 in B_(g-1) and 1 in B_g. A rise of B in
+formed with B_(g-1). It can meet only blocked classes when B(j, c) is 0 in
+B_(g-1) and 1 in B_g for a class c whose cells that count held. A rise of B in
 the egress in cycle t is first seen by the pick in phase 7 of the first slot
 whose phase 4 is at or after t, 3 to 10 cycles later, and only the grant of
 that slot was made eligible with the older copy. One rise of B(j, c) in the copy
@@ -1288,8 +1291,8 @@ in its residual is unblocked or disabled. Because one current head serves all
 four multicast queues of the input, the multicast cells of the other classes
 of that input wait behind it, and their class counts can reach the XOFF
 threshold, so a pause of one class at one output can raise XOFF of other
-classes at that input. Unicast traffic of the input is not held. One current
-multicast head per class is not provided.
+classes at that input. Unicast traffic of the input is not held by the head.
+This build keeps one current multicast head per input, not one per class.
 
 13.7 Egress
 -----------
@@ -1308,22 +1311,25 @@ start sending after its pause has reached the egress: the cell being sent and
 the cell already loaded or being loaded. A packet of a paused class can stay
 open while other classes run, as the tid rules of section 2.3 allow.
 
-A load that starts in cycle t0 + 2 or later takes no cell of class c. The
-following table gives the bound from t0 to the last beat of class c accepted
-at output o, with ``m_axis_tready`` high from t0 on. A cell gives at most 12
+A load that starts in cycle t0 + 2 or later takes no cell of class c. When
+PAUSE_ENABLE[o] is set while the pause is already high, t0 is the cycle at
+whose end the write completes. The following table gives the bound from t0 to
+the last beat of class c accepted at output o, with ``m_axis_tready`` high
+from t0 on. A cell gives at most 12
 beats (a termination beat and four packet ends in 240 bytes), and the egress
 issues one operation per cycle.
 
-=============== ==================================================================
-Cycle           Step
-=============== ==================================================================
-t0              ``pfc_pause[o][c]`` sampled high
-t0 + 1          Pause register set, last cycle in which a class-c load can start
-t0 + 2          P(o, c) and B(o, c) set
-t0 + 2 to 13    Cell being sent, up to 12 operations
-t0 + 14 to 25   Cell already loaded, up to 12 operations
-t0 + 29         Last beat accepted, 4 cycles after its operation
-=============== ==================================================================
+===================== ==============================================================
+Cycle                 Step
+===================== ==============================================================
+t0                    ``pfc_pause[o][c]`` sampled high
+t0 + 1                Pause register set, last cycle in which a class-c load can
+                      start
+t0 + 2                P(o, c) and B(o, c) set
+t0 + 2 to t0 + 13     Cell being sent, up to 12 operations
+t0 + 14 to t0 + 25    Cell already loaded, up to 12 operations
+t0 + 29               Last beat accepted, 4 cycles after its operation
+===================== ==============================================================
 
 No beat of class c is accepted at output o after cycle t0 + 29, except the
 termination beats of section 13.8. With ``m_axis_tready`` low the bound in
@@ -1331,9 +1337,9 @@ cycles is open-ended: the two cells wait for the sink, and the rule is then
 only that no further cell of class c starts until P(o, c) falls.
 
 Credits are returned through a pending count of 0 to 64. A stored cell adds 1
-when its last word is read from the buffer, a null cell when its beat 0 is
-registered, and a discarded cell when it is discarded. Several can add in one
-cycle. ``credit.ret`` pulses in every cycle in which the count is above 0 at
+when its last word is read from the buffer, a null cell when its beat 0 is in
+the egress input register, and a discarded cell when it is discarded.
+Several can add in one cycle. ``credit.ret`` pulses in every cycle in which the count is above 0 at
 the start of the cycle, and the count then decreases by 1, so there is at most
 one pulse per cycle and no return is lost. At every rising edge of ``clk`` and
 for every output o:
@@ -1343,21 +1349,23 @@ for every output o:
 where credit(o) is the credit counter of section 8.5, collected(o) the returns
 received by the fill and not yet applied at a ledger update, in_flight(o) the
 unicast grants and multicast copies to o applied to the ledger whose beat 0 has
-not yet been registered at the egress input, null cells included, and held(o)
-the cells whose beat 0 has been registered and whose ``credit.ret`` pulse has
-not yet been sent, stored, being written, discarded or null.
+not yet been loaded into the egress input register, null cells included, and
+held(o) the cells whose beat 0 has been loaded there and whose ``credit.ret``
+pulse has not yet been sent, whether stored, being written, discarded or
+null.
 
 13.8 Termination and disable under pause
 ----------------------------------------
 
 The egress keeps the source of every stored cell. A termination request for
-source i (section 10.2, input disable step 3) marks every stored cell of
-source i, which is every cell of the source that will reach the output before
-the input is enabled again. While source i is pending:
+source i (section 10.2, input disable step 3) marks every cell of source i
+whose beat 0 reached the egress in or before the cycle of the request, which
+is every cell of the source that will reach the output before the input is
+enabled again. While source i is pending:
 
-1. Every marked cell of source i in a class whose P is 1 is discarded and
-   returns its credit. This applies at the request and again whenever a class
-   becomes paused during the wait.
+1. Every marked cell of source i that waits in the list of a class whose P is
+   1 is discarded and returns its credit. This applies at the request and
+   again whenever a class becomes paused during the wait.
 2. Marked cells of source i in classes whose P is 0 are sent in the read order
    of section 13.7. A cell already loaded when its class becomes paused is
    sent.
@@ -1394,8 +1402,8 @@ At the end of phase 7 of slot s the level XOFF(i, c) is loaded with
 where N(i, c) is the count after the update of slot s, A(i) the ACTIVE bit of
 input i, T_off(c) = XOFF_THRESHOLD[c] and T_on(c) = XON_THRESHOLD[c], all as
 they are in phase 7. XOFF therefore rises when the count reaches T_off, falls
-when it drops to T_on, falls below T_off when T_on >= T_off, and is low while
-the input is inactive. ``pfc_xoff[i][c]`` follows XOFF(i, c) one cycle later,
+when it drops to T_on, falls as soon as the count is below T_off when
+T_on >= T_off, and is low while the input is inactive. ``pfc_xoff[i][c]`` follows XOFF(i, c) one cycle later,
 so the port changes only at the start of phase 1.
 
 The thresholds must leave headroom for the cells that a source still sends
@@ -1432,7 +1440,8 @@ phase-0 cycle in which P(o, c) is 1. In the first cycle of a pause in which
 WATCHDOG_SLOTS is not 0 and W(o, c) exceeds it, the watchdog of (o, c) fires
 once: WATCHDOG_STATUS bit 4q + c of word w = o div 8, q = o mod 8, is set, and
 so is INT_STATUS.WATCHDOG. A pause is a run of cycles in which P(o, c) is 1, so
-the watchdog fires again only after P(o, c) has been 0. The watchdog changes no
+the watchdog fires again only after P(o, c) has been 0. W takes 17 bits, so a
+WATCHDOG_SLOTS of 65,535 can still be exceeded. The watchdog changes no
 traffic. Software can end a pause by clearing the enable of the output or
 disable the output, which removes its cells as usual.
 
@@ -1450,10 +1459,10 @@ which ``rst_n`` is sampled low. PAUSE_ENABLE, WATCHDOG_STATUS and the pause
 statistics reset to 0, CLASS_LIMIT to 16 and the thresholds to the values of
 section 13.9.
 
-``pfc_pause`` is sampled like any input from the first edge after the units
-leave reset (section 10.4). A pause present in the first cycle after reset is
-therefore seen at once, but PAUSE_ENABLE is 0, so it pauses nothing and
-PAUSE_STATUS reads 0 until software sets the enable. The first write of
+The pause register samples ``pfc_pause`` at every edge at which the units are
+out of reset, from edge 3 in the count of section 10.4. A pause present in the
+first cycle after reset is therefore seen at once, but PAUSE_ENABLE is 0, so
+it pauses nothing and PAUSE_STATUS reads 0 until software sets the enable. The first write of
 PAUSE_ENABLE completes at edge 4 at the earliest, and P(o, c) is then 1 from
 the second cycle after that write. The first APB access after reset, to any
 register of this section, completes as section 10.4 states, and a read returns
@@ -1463,12 +1472,14 @@ the reset value. XOFF can first rise at the end of phase 7 of slot 0.
 -----------------------------
 
 With PAUSE_ENABLE 0 for every output no class is paused, and the read order is
-the arrival order. The only change in behaviour from the block without priority
-flow control is the class limit. A class of output o whose count reaches L is
+the arrival order. Apart from an order between tids that section 2.3 leaves
+free, the only change in behaviour from the block without priority flow
+control is the class limit. A class of output o whose count reaches L is
 blocked until a cell of it leaves, and its grants follow the rules of sections
 13.4 and 13.5, including the null cells of section 13.5. An output whose sink
 holds ``m_axis_tready`` low therefore fills its buffer with at most L + K = 19
 cells of each class, not 64, and the other cells of that output wait in the
-input queues. Termination beats of a source termination no longer wait for
-cells of other sources that arrived before the request, which changes only
-the order between tids that section 2.3 leaves free.
+input queues. XOFF is still formed and shown on ``pfc_xoff``, and a source
+that ignores it is stopped by ``s_axis_tready`` as before. The order between
+tids that changes is that of termination beats, which no longer wait for cells
+of other sources that arrived before the termination request.
