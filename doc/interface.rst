@@ -1205,8 +1205,8 @@ Cycle  Step
 ====== ====================================================================
 
 The loop takes 40 cycles, five slots, so R = 5. The egress must return the
-credit of a cell at most 12 cycles after its beat 7 is registered while the
-output sends one cell per slot, which the buffer read above meets with 4
+credit of a cell at most 12 cycles after its beat 7 is held in the egress
+input register while the output sends one cell per slot, which the buffer read above meets with 4
 cycles to spare.
 
 The class limit must leave the fourth class its full rate while three classes
