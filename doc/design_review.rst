@@ -283,7 +283,7 @@ run is marked as planned.
      - The buffer manager sends e = min(3, cells of unblocked classes) per
        edge, and an edge is eligible only while e exceeds its grants in flight,
        for its weight and in the fill (specification 13.4). A null cell is
-       left only for the one grant per output that a rise of B can meet
+       left only for the two grants per output that a rise of B can meet
        (specification 13.5).
      - ``top/pfc_eligible`` (planned): the egress of B within 1% of its
        offered load and TX_NULL_CELLS within the bound of specification 13.5

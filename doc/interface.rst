@@ -1146,14 +1146,16 @@ readers.
 =========================================================== ================= ============
 Reader                                                      Cycle             Copy
 =========================================================== ================= ============
-Eligible count e presented by a buffer manager              phase 6, slot s   B_s
+Eligible count e presented by a buffer manager              phase 6, slot s   B_(s-1)
 Class pick after a unicast grant presented in slot g        phase 7, slot g   B_g
 Multicast grants and reservations of fill computation k     phases 1-5,       B_k
                                                             slot k + 1
 =========================================================== ================= ============
 
-Fill computation k thus works with the copy whose eligible counts its ledger
-holds (section 6.2).
+The buffer manager registers its eligible counts at the end of phase 5, while
+the copy of the previous slot still holds, so the counts of ledger s are formed
+with B_(s-1), one copy older than the one that fill computation s reads for
+multicast (section 6.2).
 
 13.3 Class limit
 ----------------
@@ -1174,7 +1176,7 @@ s - 2                      Class pick, B_(s-2)                      Yes
 s - 1                      Class pick, B_(s-1)                      Yes
 s, unicast                 Class pick, B_s                          No
 s, multicast               Fill computation s - 1, B_(s-1)          Yes
-s + 1 and later            Eligible count and fill, B_s or later    No
+s + 1 and later            Class pick or fill, B_s or later         No
 ========================== ======================================== ================
 
 An output takes at most one cell per slot, and the cell of slot s - 2 is not
@@ -1227,7 +1229,7 @@ Each buffer manager presents with its queue events, in phase 6 of slot s, an
 eligible count for every output j:
 
     e(i, j) = min(3, cells of the unicast queues (i, j, c) of every class c
-    with B_s(j, c) = 0).
+    with B_(s-1)(j, c) = 0).
 
 The queues are taken after the updates of slot s, that is with the enqueue of
 slot s, the dequeue whose event is presented in slot s and a flush of slot s.
@@ -1243,11 +1245,12 @@ and is treated as empty by the edge drop and the round of fill computation s
 (section 8.4). The weight of an eligible edge still counts the cells of its
 blocked classes through avail.
 
-The class pick of the grant presented in slot s reads B_s, the copy of its own
-e, so it takes one of the cells that e counted. A grant issued by fill
-computation s in slot s + 1 therefore finds a cell of a class that is not
-blocked in B_s, unless its edge was flushed after the count. Multicast cells
-are not counted in e.
+A grant issued by fill computation s is presented in slot s + 1, and its class
+pick reads B_(s+1), two copies newer than the B_(s-1) of the e that made the
+edge eligible. The grant therefore takes one of the cells that e counted
+unless a class of those cells became blocked in between or the edge was
+flushed after the count. In either case it drives a null cell (section 13.5).
+Multicast cells are not counted in e.
 
 13.5 Class pick and null cells
 ------------------------------
@@ -1259,18 +1262,20 @@ cell and presents a null dequeue event, as for a flushed edge, and the class
 pointer and count of the edge do not change.
 
 A unicast grant presented in slot g was made eligible by e of ledger g - 1,
-formed with B_(g-1). It can meet only blocked classes when B(j, c) is 0 in
-B_(g-1) and 1 in B_g for a class c whose cells that count held. A rise of B in
+formed with B_(g-2). It can meet only blocked classes when B(j, c) is 0 in
+B_(g-2) and 1 in B_g for a class c whose cells that count held. A rise of B in
 the egress in cycle t is first seen by the pick in phase 7 of the first slot
-whose phase 4 is at or after t, 3 to 10 cycles later, and only the grant of
-that slot was made eligible with the older copy. One rise of B(j, c) in the copy
-can thus turn at most one grant into a null cell, and since an output takes at
-most one grant per slot, that is one null cell per edge and per output.
+whose phase 4 is at or after t, 3 to 10 cycles later. When B_s is the first
+copy that holds the rise, the grants presented in slots s and s + 1 were made
+eligible with older copies. One rise of B(j, c) in the copy can thus turn at
+most two grants into null cells, and since an output takes at most one grant
+per slot, that is at most two null cells per rise at each output.
 
 Every null cell that reaches an egress is counted in TX_NULL_CELLS of that
 output, whether it stands for a flushed edge or for a blocked one. Without
-flushes, TX_NULL_CELLS of output j grows by at most one for each slot s in
-which some B(j, c) is 0 in B_(s-1) and 1 in B_s.
+flushes, output j receives a null cell from the grant presented in slot g
+only when some B(j, c) is 0 in B_(g-2) and 1 in B_g, and at most one in each
+such slot.
 
 13.6 Multicast
 --------------
