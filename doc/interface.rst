@@ -301,9 +301,10 @@ this bit are set (section 13.2). Clearing the bit ends the pause of every class
 of the output at once, whatever the port shows.
 
 **CLASS_LIMIT.** The register holds the class limit L of every output. A write
-of a value from 1 to 16 stores it, a write above 16 stores 16, the largest
-limit that meets the rule of section 13.3, and a write of 0 stores 1, because a
-limit of 0 would block every class of every output. A read returns the stored
+of a value from 1 to 16 in bits [6:0] stores it, a value above 16 stores 16,
+the largest limit that meets the rule of section 13.3, and a value of 0 stores
+1, because a limit of 0 would block every class of every output. Bits [31:7]
+of the write are ignored, so a write of 0x80 stores 1. A read returns the stored
 value. The egresses compare their class counts with the stored value from the
 cycle after the write.
 
@@ -980,8 +981,8 @@ packets of source i.
    unicast cell for output j that the ingress hands it while the output is
    inactive. The ingress drops new unicast packets to output j (section 10.1).
 3. The egress of output j completes the cell that it is sending, which takes
-   at most nine beats after the output becomes inactive because the residue of
-   the cell before joins it, and no packet starts after those beats except one
+   at most twelve beats after the output becomes inactive because the residue
+   of the cell before joins it (section 13.7), and no packet starts after those beats except one
    whose bytes are all held in the residue, which its termination beat alone
    ends. It ends every
    packet open in its contexts with a termination beat, then removes every
@@ -1408,14 +1409,16 @@ where N(i, c) is the count after the update of slot s, A(i) the ACTIVE bit of
 input i, T_off(c) = XOFF_THRESHOLD[c] and T_on(c) = XON_THRESHOLD[c], all as
 they are in phase 7. XOFF therefore rises when the count reaches T_off, falls
 when it drops to T_on, falls as soon as the count is below T_off when
-T_on >= T_off, and is low while the input is inactive. ``pfc_xoff[i][c]`` follows XOFF(i, c) one cycle later,
-so the port changes only at the start of phase 1.
+T_on >= T_off, and falls at the first phase-7 load after the input becomes
+inactive, at most eight cycles after ACTIVE falls. ``pfc_xoff[i][c]`` follows
+XOFF(i, c) one cycle later, so the port changes only at the start of phase 1.
 
 The thresholds must leave headroom for the cells that a source still sends
 after XOFF rises. A source that honours XOFF, as the sources of the testbench
 do where a run says so, presents no first beat of a class-c packet 64 or more
 cycles after ``pfc_xoff[i][c]`` rises, and finishes the packet it has
-started. When N(i, c) reaches T_off at the update of slot s, the port rises
+started, delivering every further 240 bytes of it within PACK_TIMEOUT cycles
+so that the packing timeout closes no cell early. When N(i, c) reaches T_off at the update of slot s, the port rises
 in phase 1 of slot s + 1, and the last class-c packet of such a source begins
 by phase 0 of slot s + 9. The following table counts the class-c cells that
 can still join after the update of slot s.
@@ -1429,8 +1432,12 @@ Open cell in the ingress                                       1
 Further cells of a 9,216-byte packet, ceil(9,216 / 240)        39
 ============================================================== =====
 
-A class thus holds at most T_off(c) + 53 cells while its source honours XOFF,
-and the buffer of an input never fills when the sum over the four classes of
+A class thus holds at most T_off(c) + 53 cells while its source honours XOFF
+at that rate. A source that finishes its last packet more slowly can have each
+of its beats closed into a cell of its own by the timeout, up to 288 cells for
+a 9,216-byte packet instead of 39, and software that sizes the thresholds for
+such sources must allow for it. With sources that honour XOFF at that rate,
+the buffer of an input never fills when the sum over the four classes of
 T_off(c) + 53 is at most NUM_CELLS. XOFF_THRESHOLD resets to NUM_CELLS / 8 and
 XON_THRESHOLD to NUM_CELLS / 16 (64 and 32 cells in the small build, 128 and 64
 in the large), which meets the rule in both builds. A source that ignores XOFF
@@ -1471,7 +1478,8 @@ it pauses nothing and PAUSE_STATUS reads 0 until software sets the enable. The f
 PAUSE_ENABLE completes at edge 4 at the earliest, and P(o, c) is then 1 from
 the second cycle after that write. The first APB access after reset, to any
 register of this section, completes as section 10.4 states, and a read returns
-the reset value. XOFF can first rise at the end of phase 7 of slot 0.
+the reset value. XOFF can first rise at the end of phase 7 of slot 1, because
+no cell is handed to the buffer manager in slot 0.
 
 13.12 Operation without pause
 -----------------------------
