@@ -34,6 +34,7 @@ rtl/sched/mps_srch.sv
 rtl/sched/mps_grd.sv
 rtl/sched/mps_sched.sv
 rtl/xbar/mps_xbar.sv
+rtl/egr/mps_egr_list.sv
 rtl/egr/mps_egr_seq.sv
 rtl/egr/mps_egr_align.sv
 rtl/egr/mps_egr.sv

@@ -30,6 +30,7 @@ module mps_egr
 );
 
   localparam int FIFO_W = $clog2(EGR_FIFO_CELLS);
+  localparam int COUNT_DOG_W = WATCHDOG_W + 1;
   localparam int WORDS = BEATS_PER_CELL / 2;
   localparam int WORD_W = $clog2(WORDS);
   localparam int RAM_DEPTH = EGR_FIFO_CELLS * WORDS;
@@ -37,12 +38,11 @@ module mps_egr
   localparam int OUT_DEPTH = 6;
   localparam int OUT_W = $clog2(OUT_DEPTH);
 
-  // The egress reads only its own output enable
+  // The egress reads its own enables, the class limit and the watchdog time
   logic unused;
-  assign unused = ^{slot.phase, slot.slot, cfg.input_enable,
-                    cfg.class_weight, cfg.weight_mode, cfg.age_threshold, cfg.age_boost,
-                    cfg.mc_age_threshold, cfg.pack_timeout, cfg.rnd_seed, cfg.search_seed,
-                    cfg.seed_load};
+  assign unused = ^{slot.slot, cfg.input_enable, cfg.class_weight, cfg.weight_mode,
+                    cfg.age_threshold, cfg.age_boost, cfg.mc_age_threshold, cfg.pack_timeout,
+                    cfg.rnd_seed, cfg.search_seed, cfg.seed_load};
 
   logic out_active;
 
@@ -51,12 +51,20 @@ module mps_egr
   // --------------------------------------------------------------------------
   // Lane input
   // --------------------------------------------------------------------------
-  logic                  in_valid_q;
-  logic                  in_sop_q;
-  logic [    BEAT_W-1:0] in_data_q;
-  logic [BEAT_IDX_W-1:0] in_next_beat_q;
-  logic [BEAT_IDX_W-1:0] in_beat;
-  logic [    BEAT_W-1:0] even_beat_q;
+  logic                          in_valid_q;
+  logic                          in_sop_q;
+  logic         [    BEAT_W-1:0] in_data_q;
+  logic         [BEAT_IDX_W-1:0] in_next_beat_q;
+  logic         [BEAT_IDX_W-1:0] in_beat;
+  logic         [    BEAT_W-1:0] even_beat_q;
+  logic                          in_null;
+  logic                          in_skip_q;
+  logic                          lane_counted;
+  // Only the type, class and source of a header are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  cell_header_t                  in_header;
+  cell_header_t                  lane_header;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,7 +82,21 @@ module mps_egr
     end
   end
 
-  assign in_beat = in_sop_q ? '0 : in_next_beat_q;
+  assign in_beat      = in_sop_q ? '0 : in_next_beat_q;
+
+  // Null cells are removed at their sop and never take a slot
+  assign in_header    = cell_header_t'(in_data_q[HEADER_W-1:0]);
+  assign in_null      = in_header.cell_type == CELL_NULL;
+  assign lane_header  = cell_header_t'(lane.data[HEADER_W-1:0]);
+  assign lane_counted = lane.valid && lane.sop && (lane_header.cell_type != CELL_NULL);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_skip_q <= 1'b0;
+    end else if (in_valid_q && in_sop_q) begin
+      in_skip_q <= in_null;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -91,29 +113,44 @@ module mps_egr
   end
 
   // --------------------------------------------------------------------------
-  // Cell FIFO RAM
+  // Cell buffer RAM
   // --------------------------------------------------------------------------
   // Two beats form one word, written with every odd beat. A cell write thus
   // takes every other cycle, and reads use the cycles in between.
-  logic                  wr_now;
-  logic [    FIFO_W-1:0] wr_cell_q;
-  logic [      FIFO_W:0] fill_q;
-  logic [      FIFO_W:0] ready_cells_q;
-  logic                  rd_now;
-  logic [    FIFO_W-1:0] rd_cell_q;
-  logic [    WORD_W-1:0] rd_word;
-  logic                  ram_en;
-  logic [RAM_ADDR_W-1:0] ram_addr;
-  logic [  2*BEAT_W-1:0] ram_rdata;
-  logic                  cell_written;
-  logic                  cell_left;
-  logic                  cell_arrives;
+  logic                                      wr_now;
+  logic [      FIFO_W-1:0]                   wr_cell_q;
+  logic [        FIFO_W:0]                   fill_q;
+  logic                                      rd_now;
+  logic [      FIFO_W-1:0]                   rd_cell_q;
+  logic [      FIFO_W-1:0]                   rd_cell;
+  logic [      WORD_W-1:0]                   rd_word;
+  logic                                      ram_en;
+  logic [  RAM_ADDR_W-1:0]                   ram_addr;
+  logic [    2*BEAT_W-1:0]                   ram_rdata;
+  logic                                      cell_written;
+  logic                                      cell_left;
+  logic                                      cell_arrives;
+  logic                                      cell_kept;
+  logic                                      null_removed;
+  logic                                      discard_free;
 
-  assign wr_now       = in_valid_q && in_beat[0];
+  logic [      FIFO_W-1:0]                   alloc_slot;
+  logic [   NUM_PORTS-1:0]                   source_clear;
+  logic [   NUM_PORTS-1:0]                   discard_source;
+  logic [ NUM_CLASSES-1:0]                   paused_q;
+  logic [ NUM_CLASSES-1:0]                   hold_class;
+  logic [ NUM_CLASSES-1:0][FIFO_COUNT_W-1:0] class_count;
+  logic [FIFO_COUNT_W-1:0]                   free_count;
+  logic                                      start_count;
+  logic [      PORT_W-1:0]                   start_source;
+
+  assign wr_now       = in_valid_q && in_beat[0] && !in_skip_q;
   assign cell_written = wr_now && (in_beat == BEAT_IDX_W'(BEATS_PER_CELL - 1));
   assign cell_arrives = in_valid_q && in_sop_q;
+  assign cell_kept    = cell_arrives && !in_null;
+  assign null_removed = cell_arrives && in_null;
   assign ram_en       = wr_now || rd_now;
-  assign ram_addr     = wr_now ? {wr_cell_q, in_beat[BEAT_IDX_W-1:1]} : {rd_cell_q, rd_word};
+  assign ram_addr     = wr_now ? {wr_cell_q, in_beat[BEAT_IDX_W-1:1]} : {rd_cell, rd_word};
 
   mps_ram_sp #(
     .WIDTH(2 * BEAT_W),
@@ -164,23 +201,28 @@ module mps_egr
   logic    [                   1:0]                                 buf_hdr_q;
   logic    [                   1:0]                                 buf_full_q;
   logic    [                   1:0][BEATS_PER_CELL-1:0][BEAT_W-1:0] cells_q;
-  logic                                                             credit_q;
+  logic                                                             pick_valid;
+  logic    [            FIFO_W-1:0]                                 pick_slot;
+  logic                                                             pick_mark;
+  logic    [            PORT_W-1:0]                                 pick_source;
+  logic    [                   1:0]                                 buf_mark_q;
+  logic    [                   1:0][        PORT_W-1:0]             buf_source_q;
 
   // A buffer is refilled from the cycle its last operation issues. That
   // operation reads the buffer in the next cycle, before the first word lands.
   assign buf_free   = !buf_used_q[load_buffer_q] ||
                       (release_now && (release_buffer == load_buffer_q));
-  assign load_start = !load_busy_q && (ready_cells_q != '0) && buf_free;
+  assign load_start = !load_busy_q && pick_valid && buf_free;
   assign load_want = load_busy_q || load_start;
   assign rd_now = load_want && !wr_now;
   assign rd_word = load_busy_q ? load_word_q : '0;
+  assign rd_cell = load_busy_q ? rd_cell_q : pick_slot;
   assign cell_left = rd_now && (rd_word == WORD_W'(WORDS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_cell_q     <= '0;
       fill_q        <= '0;
-      ready_cells_q <= '0;
       rd_cell_q     <= '0;
       load_busy_q   <= 1'b0;
       load_word_q   <= '0;
@@ -191,18 +233,29 @@ module mps_egr
       buf_used_q    <= '0;
       buf_hdr_q     <= '0;
       buf_full_q    <= '0;
-      credit_q      <= 1'b0;
+      buf_mark_q    <= '0;
+      buf_source_q  <= '0;
     end else begin
-      if (cell_written) begin
-        wr_cell_q <= wr_cell_q + FIFO_W'(1);
+      if (cell_kept) begin
+        wr_cell_q <= alloc_slot;
       end
-      fill_q        <= fill_q + (FIFO_W + 1)'(cell_arrives) - (FIFO_W + 1)'(cell_left);
-      ready_cells_q <= ready_cells_q + (FIFO_W + 1)'(cell_written) - (FIFO_W + 1)'(load_start);
+      fill_q <= fill_q + (FIFO_W + 1)'(cell_kept) - (FIFO_W + 1)'(cell_left) -
+                (FIFO_W + 1)'(discard_free);
+
+      // Cells held for a termination request, loaded or not
+      for (int b = 0; b < 2; b++) begin
+        if (term_request[buf_source_q[b]]) begin
+          buf_mark_q[b] <= 1'b1;
+        end
+      end
 
       if (load_start) begin
-        load_busy_q               <= 1'b1;
-        load_word_q               <= '0;
-        buf_used_q[load_buffer_q] <= 1'b1;
+        buf_mark_q[load_buffer_q]   <= pick_mark;
+        buf_source_q[load_buffer_q] <= pick_source;
+        load_busy_q                 <= 1'b1;
+        load_word_q                 <= '0;
+        rd_cell_q                   <= pick_slot;
+        buf_used_q[load_buffer_q]   <= 1'b1;
       end
       if (rd_now) begin
         load_word_q <= rd_word + WORD_W'(1);
@@ -210,11 +263,9 @@ module mps_egr
       if (cell_left) begin
         load_busy_q   <= 1'b0;
         load_buffer_q <= !load_buffer_q;
-        rd_cell_q     <= rd_cell_q + FIFO_W'(1);
       end
 
       cap_valid_q <= rd_now;
-      credit_q    <= cell_left;
       if (rd_now) begin
         cap_word_q   <= rd_word;
         cap_buffer_q <= load_buffer_q;
@@ -245,30 +296,76 @@ module mps_egr
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Class lists
+  // --------------------------------------------------------------------------
+  // An inactive output drains every class whatever the pause
+  assign hold_class = out_active ? paused_q : '0;
+
+  mps_egr_list #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_list (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .alloc         (cell_kept),
+    .alloc_class   (in_header.cls),
+    .alloc_source  (in_header.source[PORT_W-1:0]),
+    .alloc_slot    (alloc_slot),
+    .append        (cell_written),
+    .append_slot   (wr_cell_q),
+    .lane_count    (lane_counted),
+    .lane_source   (lane_header.source[PORT_W-1:0]),
+    .start_count   (start_count),
+    .start_marked  (buf_mark_q[next_buffer]),
+    .start_source  (start_source),
+    .term_request  (term_request),
+    .source_clear  (source_clear),
+    .hold_class    (hold_class),
+    .pick_valid    (pick_valid),
+    .pick_slot     (pick_slot),
+    .pick_mark     (pick_mark),
+    .pick_source   (pick_source),
+    .pop           (load_start),
+    .release_slot  (cell_left),
+    .released_slot (rd_cell_q),
+    .paused        (paused_q),
+    .discard_source(discard_source),
+    .discard_free  (discard_free),
+    .class_count   (class_count),
+    .free_count    (free_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Credit return
+  // --------------------------------------------------------------------------
+  // A null cell, a read cell and a discarded cell can free space in one cycle,
+  // so returns wait in a counter and leave one a cycle.
+  logic [             1:0] returns_now;
+  logic [FIFO_COUNT_W-1:0] returns_q;
+  logic [FIFO_COUNT_W-1:0] returns_due;
+  logic                    credit_q;
+
+  assign returns_now = 2'(null_removed) + 2'(cell_left) + 2'(discard_free);
+  assign returns_due = returns_q + FIFO_COUNT_W'(returns_now);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      returns_q <= '0;
+      credit_q  <= 1'b0;
+    end else begin
+      credit_q  <= returns_due != '0;
+      returns_q <= returns_due - FIFO_COUNT_W'(returns_due != '0);
+    end
+  end
+
   assign credit.ret = credit_q;
 
   // --------------------------------------------------------------------------
   // Sequencer and realigner
   // --------------------------------------------------------------------------
-  // A termination request marks the cells whose sop has reached the lane by
-  // the request cycle. They are counted here and as they start in the
-  // sequencer, modulo 256, which is above the 66 cells that the FIFO and the
-  // two buffers can hold.
-  logic [MARK_W-1:0] arrive_q;
-  logic [MARK_W-1:0] arrived;
   logic [HELD_W-1:0] out_held;
   logic              out_pop;
   logic              ends_done;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      arrive_q <= '0;
-    end else begin
-      arrive_q <= arrived;
-    end
-  end
-
-  assign arrived = arrive_q + MARK_W'(lane.valid && lane.sop);
 
   mps_egr_seq #(
     .NUM_PORTS(NUM_PORTS)
@@ -277,7 +374,10 @@ module mps_egr
     .rst_n         (rst_n),
     .out_active    (out_active),
     .term_request  (term_request),
-    .arrived       (arrived),
+    .source_clear  (source_clear),
+    .term_open     (discard_source),
+    .start_count   (start_count),
+    .start_source  (start_source),
     .out_held      (out_held),
     .out_pop       (out_pop),
     .term_pending  (port.term_pending),
@@ -392,7 +492,6 @@ module mps_egr
   logic [STAT_BYTES_W-1:0] tx_bytes_q;
   logic [STAT_BYTES_W-1:0] keep_ones;
   logic                    null_cell_q;
-  logic                    leaving_null;
 
   always_comb begin
     keep_ones = '0;
@@ -400,10 +499,6 @@ module mps_egr
       keep_ones += STAT_BYTES_W'(m_axis_tkeep[b]);
     end
   end
-
-  // The header of the leaving cell, with its type in bits 1:0, is in word 0
-  // of the buffer being loaded
-  assign leaving_null = cell_left && (cell_type_e'(cells_q[load_buffer_q][0][1:0]) == CELL_NULL);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -417,7 +512,7 @@ module mps_egr
       tx_error_q     <= out_pop && m_axis_tlast && m_axis_tuser[0];
       tx_multicast_q <= out_pop && m_axis_tlast && m_axis_tid[TID_W-1];
       tx_bytes_q     <= out_pop ? keep_ones : '0;
-      null_cell_q    <= leaving_null;
+      null_cell_q    <= null_removed;
     end
   end
 
@@ -438,18 +533,54 @@ module mps_egr
       quiet_q <= 1'b0;
     end else begin
       quiet_q <= ends_done && (out_held == '0) && (fill_q == '0) && !in_valid_q && !lane.valid &&
-                 (buf_used_q == '0) && !load_busy_q;
+                 (buf_used_q == '0) && !load_busy_q && (returns_q == '0);
     end
   end
 
   assign port.egr_quiet = quiet_q && !out_active;
 
   // --------------------------------------------------------------------------
-  // Priority flow control, inert until the class lists are built
+  // Pause, blocked classes and watchdog
   // --------------------------------------------------------------------------
-  assign pfc.blocked      = '0;
-  assign pfc.paused       = '0;
-  assign pfc.watchdog     = '0;
-  assign stat.paused_slot = 1'b0;
+  logic [NUM_CLASSES-1:0]                  blocked_q;
+  logic [NUM_CLASSES-1:0]                  watchdog_q;
+  logic [NUM_CLASSES-1:0][COUNT_DOG_W-1:0] paused_slots_q;
+  logic [NUM_CLASSES-1:0]                  paused_next;
+  logic                                    paused_slot_q;
+  logic                                    slot_start;
+
+  assign slot_start  = (slot.phase == PHASE_CELL_START);
+  assign paused_next = pfc.pause & {NUM_CLASSES{cfg.pause_enable[port_id]}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      paused_q       <= '0;
+      blocked_q      <= '0;
+      watchdog_q     <= '0;
+      paused_slots_q <= '0;
+      paused_slot_q  <= 1'b0;
+    end else begin
+      paused_q      <= paused_next;
+      paused_slot_q <= (slot.phase == PHASE_CELL_START - PHASE_W'(1)) && (paused_next != '0);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        blocked_q[c]  <= paused_next[c] || (class_count[c] >= FIFO_COUNT_W'(cfg.class_limit));
+
+        // Slots of unbroken pause, counted at each phase 0
+        watchdog_q[c] <= 1'b0;
+        if (!paused_q[c]) begin
+          paused_slots_q[c] <= '0;
+        end else if (slot_start && (paused_slots_q[c] <= COUNT_DOG_W'(cfg.watchdog_slots))) begin
+          paused_slots_q[c] <= paused_slots_q[c] + COUNT_DOG_W'(1);
+          watchdog_q[c]     <= (cfg.watchdog_slots != '0) &&
+                               (paused_slots_q[c] == COUNT_DOG_W'(cfg.watchdog_slots));
+        end
+      end
+    end
+  end
+
+  assign pfc.blocked      = blocked_q;
+  assign pfc.paused       = paused_q;
+  assign pfc.watchdog     = watchdog_q;
+  assign stat.paused_slot = paused_slot_q;
 
 endmodule

@@ -29,7 +29,25 @@ module mps_egr_chk
   input logic                   beat_issue,
   input logic [  NUM_PORTS-1:0] term_request,
   input logic [  NUM_PORTS-1:0] term_pending,
-  input logic                   egr_quiet
+  input logic                   egr_quiet,
+
+  // Class lists, credit return and flow control
+  input logic                                       null_removed,
+  input logic [ FIFO_COUNT_W-1:0]                   returns,
+  input logic [ FIFO_COUNT_W-1:0]                   free_count,
+  input logic [  NUM_CLASSES-1:0][FIFO_COUNT_W-1:0] class_count,
+  input logic                                       cell_kept,
+  input logic                                       load_start,
+  input logic [      CLASS_W-1:0]                   pick_class,
+  input logic [  NUM_CLASSES-1:0]                   hold_class,
+  input logic [  NUM_CLASSES-1:0]                   paused_next,
+  input logic [  NUM_CLASSES-1:0]                   paused,
+  input logic [  NUM_CLASSES-1:0]                   blocked,
+  input logic [  NUM_CLASSES-1:0]                   watchdog,
+  input logic [CLASS_LIMIT_W-1:0]                   class_limit,
+  input logic                                       discard_free,
+  input logic                                       walk_busy,
+  input logic [    NUM_PORTS-1:0]                   term_open
 );
 
   localparam int OUTSTANDING_W = 8;
@@ -114,6 +132,24 @@ module mps_egr_chk
     outstanding <= OUTSTANDING_W'(EGR_FIFO_CELLS))
   else $error("more than 64 cells without credit");
 
+  // Every cell received is held, waits as a pending return or is on the
+  // credit line, so no return is lost or made twice
+  a_credit_account :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    outstanding == OUTSTANDING_W'(fill) + OUTSTANDING_W'(returns) + OUTSTANDING_W'(credit_ret))
+  else
+    $error(
+      "cells received %0d differ from held %0d, pending %0d and line %0d",
+      outstanding,
+      fill,
+      returns,
+      credit_ret
+    );
+
+  a_returns_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 8'(fill) + 8'(returns) <= 8'(EGR_FIFO_CELLS))
+  else $error("held cells and pending returns above 64");
+
   // Once the lane has been idle for a whole cell and the FIFO has reported
   // empty for two cycles (the credit pulse trails the last read by one),
   // every cell received has returned its credit.
@@ -126,10 +162,10 @@ module mps_egr_chk
   // --------------------------------------------------------------------------
   // Statistics
   // --------------------------------------------------------------------------
-  // A null cell leaves the FIFO like any other, so its pulse comes with a credit
-  a_null_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) null_cell |-> credit_ret)
-  else $error("null cell counted without a credit return");
+  // A null cell is removed at its sop, so its pulse follows a counted return
+  a_null_removed :
+  assert property (@(posedge clk) disable iff (!rst_n) null_cell |-> $past(null_removed))
+  else $error("null cell counted without its removal");
 
   a_bytes_bound :
   assert property (@(posedge clk) disable iff (!rst_n) tx_bytes <= 6'(BEAT_BYTES))
@@ -161,10 +197,74 @@ module mps_egr_chk
   else $error("FIFO level above 64 cells");
 
   // --------------------------------------------------------------------------
+  // Class lists and slots
+  // --------------------------------------------------------------------------
+  logic [FIFO_COUNT_W-1:0] class_total;
+
+  always_comb begin
+    class_total = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_total += class_count[c];
+    end
+  end
+
+  a_slots_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (7'(EGR_FIFO_CELLS) - free_count == fill) && (class_total == fill))
+  else
+    $error(
+      "slots taken %0d and class counts %0d differ from held cells %0d",
+      7'(EGR_FIFO_CELLS) - free_count,
+      class_total,
+      fill
+    );
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_kept |-> (free_count != '0))
+  else $error("cell arrives with no free slot");
+
+  a_pick_served :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !hold_class[pick_class])
+  else $error("cell of a paused class loaded");
+
+  a_discard_open :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_free |-> walk_busy && (term_open != '0))
+  else $error("cell discarded with no termination open");
+
+  // --------------------------------------------------------------------------
+  // Pause, blocked classes and watchdog
+  // --------------------------------------------------------------------------
+  a_paused :
+  assert property (@(posedge clk) disable iff (!rst_n) paused == $past(paused_next))
+  else $error("paused status differs from the qualified pause");
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    a_blocked :
+    assert property (@(posedge clk) disable iff (!rst_n) blocked[c] == $past(
+      paused_next[c] || (class_count[c] >= 7'(class_limit))
+    ))
+    else $error("blocked bit of class %0d wrong", c);
+
+    a_watchdog_paused :
+    assert property (@(posedge clk) disable iff (!rst_n) watchdog[c] |-> $past(paused[c]))
+    else $error("watchdog of class %0d without a pause", c);
+
+    a_watchdog_once :
+    assert property (@(posedge clk) disable iff (!rst_n) watchdog[c] |=> !watchdog[c])
+    else $error("watchdog of class %0d longer than a cycle", c);
+  end
+
+  // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
   cov_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n) fill == 7'(EGR_FIFO_CELLS));
+
+  cov_returns_meet :
+  cover property (@(posedge clk) disable iff (!rst_n) returns >= 7'(2));
+
+  cov_discard :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_free);
 
 endmodule
 
@@ -193,5 +293,21 @@ bind mps_egr mps_egr_chk #(
   .beat_issue   (beat_issue),
   .term_request (term_request),
   .term_pending (port.term_pending),
-  .egr_quiet    (port.egr_quiet)
+  .egr_quiet    (port.egr_quiet),
+  .null_removed (null_removed),
+  .returns      (returns_q),
+  .free_count   (free_count),
+  .class_count  (class_count),
+  .cell_kept    (cell_kept),
+  .load_start   (load_start),
+  .pick_class   (u_list.pick_class),
+  .hold_class   (hold_class),
+  .paused_next  (paused_next),
+  .paused       (paused_q),
+  .blocked      (blocked_q),
+  .watchdog     (watchdog_q),
+  .class_limit  (cfg.class_limit),
+  .discard_free (discard_free),
+  .walk_busy    (u_list.walk_busy_q),
+  .term_open    (discard_source)
 );

@@ -11,7 +11,6 @@ package mps_egr_pkg;
   localparam int RESIDUE_W = RESIDUE_MAX * 8;
   localparam int COUNT_W = 6;
   localparam int PREFIX_W = 5;
-  localparam int MARK_W = 8;
   localparam int HELD_W = 3;
 
   // One operation of the sequencer. Windows are byte indices into the cell

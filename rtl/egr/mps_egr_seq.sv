@@ -6,7 +6,8 @@ module mps_egr_seq
   import mps_pkg::*;
   import mps_egr_pkg::*;
 #(
-  parameter int NUM_PORTS = 16
+  parameter  int NUM_PORTS = 16,
+  localparam int PORT_W    = $clog2(NUM_PORTS)
 ) (
   input logic clk,
   input logic rst_n,
@@ -14,7 +15,10 @@ module mps_egr_seq
   // Output disable and source termination
   input  logic                 out_active,
   input  logic [NUM_PORTS-1:0] term_request,
-  input  logic [   MARK_W-1:0] arrived,
+  input  logic [NUM_PORTS-1:0] source_clear,
+  output logic [NUM_PORTS-1:0] term_open,
+  output logic                 start_count,
+  output logic [   PORT_W-1:0] start_source,
   input  logic [   HELD_W-1:0] out_held,
   input  logic                 out_pop,
   output logic [NUM_PORTS-1:0] term_pending,
@@ -49,7 +53,6 @@ module mps_egr_seq
   input logic [PREFIX_W+RESIDUE_W-1:0] ctx_wdata
 );
 
-  localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int NUM_CTX = NUM_PORTS * 2 * NUM_CLASSES;
   localparam int CTX_W = $clog2(NUM_CTX);
   localparam int CTX_DATA = PREFIX_W + RESIDUE_W;
@@ -75,10 +78,8 @@ module mps_egr_seq
   logic                    scan_begin;
   logic                    scan_done;
   logic                    ended_q;
-  logic    [   MARK_W-1:0] taken_q;
   logic    [NUM_PORTS-1:0] pending_q;
   logic    [NUM_PORTS-1:0] scanned_q;
-  logic    [   MARK_W-1:0] mark_q        [NUM_PORTS];
   logic    [   HELD_W-1:0] drain_q       [NUM_PORTS];
   logic    [   HELD_W-1:0] held_after;
   logic    [ PREFIX_W-1:0] scan_count;
@@ -105,7 +106,6 @@ module mps_egr_seq
   logic    [ CTX_DATA-1:0] ram_rdata;
 
   logic    [CTX_MAX_W-1:0] next_ctx;
-  logic                    next_null;
   pref_e                   pref_state_q;
   logic                    pref_inpkt_q;
   logic    [ PREFIX_W-1:0] pref_count_q;
@@ -114,12 +114,11 @@ module mps_egr_seq
   logic                    active_q;
   logic                    first_q;
 
-  assign next_null = (next_hdr.cell_type == CELL_NULL);
   assign next_ctx = CTX_MAX_W'({next_hdr.cell_type[1], next_hdr.cls, next_hdr.source[PORT_W-1:0]});
 
   // The prefetch waits until the previous user of this buffer has written its
   // context, and until the current cell has taken its residue from rdata.
-  assign pref_read = next_hdr_ok && !next_null && (pref_state_q == PREF_IDLE) && !scan_busy_q &&
+  assign pref_read = next_hdr_ok && (pref_state_q == PREF_IDLE) && !scan_busy_q &&
                      !fin_pending[next_buffer] && !ctx_wen && !(active_q && first_q);
 
   assign ram_en = ctx_wen || pref_read || scan_read;
@@ -275,17 +274,19 @@ module mps_egr_seq
   logic                eff_inpkt;
   logic [PREFIX_W-1:0] eff_count;
 
-  assign done_now   = op_fire && cell_done;
+  assign done_now = op_fire && cell_done;
   assign writes_now = done_now && (mode_q != MODE_NULL);
-  assign next_ready = next_loaded && (next_null || !out_active || (pref_state_q == PREF_DONE));
-  assign start      = next_ready && (!active_q || done_now) && !hold_start;
-  assign next_take  = start;
+  assign next_ready = next_loaded && (!out_active || (pref_state_q == PREF_DONE));
+  assign start = next_ready && (!active_q || done_now) && !hold_start;
+  assign next_take = start;
+  assign start_count = start;
+  assign start_source = next_hdr.source[PORT_W-1:0];
 
   // Back-to-back cells of one context take the state of the cell before, which
   // has not reached the RAM yet. Any older writer has, by the prefetch rule.
-  assign bypass     = writes_now ? (next_ctx == ctx_q) : (last_valid_q && (next_ctx == last_ctx_q));
-  assign eff_inpkt  = bypass ? (writes_now ? fin_inpkt : last_inpkt_q) : pref_inpkt_q;
-  assign eff_count  = bypass ? (writes_now ? fin_count : last_count_q) : pref_count_q;
+  assign bypass = writes_now ? (next_ctx == ctx_q) : (last_valid_q && (next_ctx == last_ctx_q));
+  assign eff_inpkt = bypass ? (writes_now ? fin_inpkt : last_inpkt_q) : pref_inpkt_q;
+  assign eff_count = bypass ? (writes_now ? fin_count : last_count_q) : pref_count_q;
 
   // --------------------------------------------------------------------------
   // Sequencer registers
@@ -367,7 +368,7 @@ module mps_egr_seq
         end_error_q  <= next_hdr.end_error;
 
         // Cells that start while the output is inactive are removed unread
-        if (next_null || !out_active) begin
+        if (!out_active) begin
           mode_q <= MODE_NULL;
         end else if (next_hdr.cont && !eff_inpkt) begin
           // Orphan: skip through the first packet end, or the whole cell
@@ -451,7 +452,7 @@ module mps_egr_seq
   // --------------------------------------------------------------------------
   // The scan runs between cells, with the sequencer idle. It visits every
   // context after an output disable, and the eight contexts of one source
-  // when processing reaches that source's mark. A context in a packet is read
+  // once no cell of that source is left to start. A context in a packet is read
   // from the RAM once no context write is in flight, and its termination
   // beat is issued as an operation that carries the residue and writes the
   // context idle. The operation names the next buffer, so the prefetch of the
@@ -461,7 +462,7 @@ module mps_egr_seq
   always_comb begin
     due_source = '0;
     for (int source = NUM_PORTS - 1; source >= 0; source--) begin
-      due[source] = pending_q[source] && !scanned_q[source] && (mark_q[source] == taken_q);
+      due[source] = pending_q[source] && !scanned_q[source] && source_clear[source];
       if (due[source]) begin
         due_source = PORT_W'(source);
       end
@@ -504,16 +505,12 @@ module mps_egr_seq
       scan_source_q <= '0;
       scan_index_q  <= '0;
       ended_q       <= 1'b0;
-      taken_q       <= '0;
       pending_q     <= '0;
       scanned_q     <= '0;
       for (int source = 0; source < NUM_PORTS; source++) begin
-        mark_q[source]  <= '0;
         drain_q[source] <= '0;
       end
     end else begin
-      taken_q <= taken_q + MARK_W'(start);
-
       if (scan_begin) begin
         scan_busy_q   <= 1'b1;
         scan_all_q    <= need_all;
@@ -563,7 +560,6 @@ module mps_egr_seq
           end else begin
             pending_q[source] <= 1'b1;
             scanned_q[source] <= 1'b0;
-            mark_q[source]    <= arrived;
           end
         end
       end
@@ -571,6 +567,7 @@ module mps_egr_seq
   end
 
   assign term_pending = pending_q;
+  assign term_open    = pending_q & ~scanned_q;
   assign ends_done    = ended_q && !out_active;
 
 endmodule
