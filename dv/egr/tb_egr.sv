@@ -41,7 +41,9 @@ module tb_egr;
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state ();
   mps_pfc_if                          pfc ();
 
-  assign pfc.pause = '0;
+  logic [NUM_CLASSES-1:0] pause_drive = '0;
+
+  assign pfc.pause = pause_drive;
 
   logic [NUM_PORTS-1:0]   term_request = '0;
 
@@ -105,6 +107,26 @@ module tb_egr;
   int          pairs      = 0;
   int          disable_pct = 0;
   int          term_pct   = 0;
+  int          pause_gap  = 0;
+  int          pause_en   = 1;
+  int          class_limit = EGR_FIFO_CELLS;
+  int          watchdog_slots = 0;
+  int          pterm_pct  = 0;
+  int          limit_pct  = 0;
+
+  // Pause episodes
+  bit pause_hold     = 1'b0;
+  int toggles        = 0;
+  int pterm_idle     = 0;
+  int pterm_traffic  = 0;
+  int pterm_wait     = 0;
+  int limit_episodes = 0;
+  int discarded      = 0;
+
+  task automatic release_pauses();
+    pause_hold  = 1'b1;
+    pause_drive = '0;
+  endtask
 
   int          errors     = 0;
   bit          driver_done = 1'b0;
@@ -124,6 +146,11 @@ module tb_egr;
   int          exp_nulls   = 0;
   int          exp_terms   = 0;
 
+  // Without pause, disables and terminations the beats leave in the order of
+  // their cells' arrival
+  bit          global_order = 1'b0;
+  int          global_tids[$];
+
   function automatic int ctx_key(ctx_t c);
     return int'({c.cell_type[1], c.cls, c.source});
   endfunction
@@ -139,6 +166,7 @@ module tb_egr;
     b.last  = last;
     b.error = error;
     expected[tid].push_back(b);
+    global_tids.push_back(tid);
     exp_beats++;
     exp_bytes += bytes.size();
     if (last) begin
@@ -473,7 +501,22 @@ module tb_egr;
     void'($value$plusargs("pairs=%d", pairs));
     void'($value$plusargs("disables=%d", disable_pct));
     void'($value$plusargs("terms=%d", term_pct));
-    cfg.output_enable = '1;
+    void'($value$plusargs("pause=%d", pause_gap));
+    void'($value$plusargs("pause_enable=%d", pause_en));
+    void'($value$plusargs("limit=%d", class_limit));
+    void'($value$plusargs("watchdog=%d", watchdog_slots));
+    void'($value$plusargs("pterm=%d", pterm_pct));
+    void'($value$plusargs("limit_test=%d", limit_pct));
+    cfg.output_enable  = '1;
+    cfg.pause_enable   = '0;
+    cfg.pause_enable[OUTPUT_ID] = (pause_en != 0);
+    cfg.class_limit    = CLASS_LIMIT_W'(class_limit);
+    cfg.watchdog_slots = WATCHDOG_W'(watchdog_slots);
+    cfg.xoff_threshold = '1;
+    cfg.xon_threshold  = '1;
+    cfg.group_mask     = '0;
+    global_order = (disable_pct == 0) && (term_pct == 0) && (pterm_pct == 0) &&
+                   ((pause_gap == 0) || (pause_en == 0));
     void'($urandom(seed));
 
     // Paired pools hold the unicast and multicast contexts of each source
@@ -505,6 +548,12 @@ module tb_egr;
       end
       if ((directed.size() == 0) && pct(term_pct)) begin
         request_terms();
+      end
+      if ((directed.size() == 0) && pct(pterm_pct)) begin
+        paused_term_episode(pct(50));
+      end
+      if ((directed.size() == 0) && pct(limit_pct)) begin
+        limit_episode();
       end
       if (directed.size() != 0) begin
         h       = directed.pop_front();
@@ -590,6 +639,7 @@ module tb_egr;
     int           key;
     int           waited;
 
+    release_pauses();
     wait_processed();
     if (with_fifo) begin
       hold_low = 1'b1;
@@ -655,6 +705,7 @@ module tb_egr;
     end
     cfg.output_enable[OUTPUT_ID] = 1'b1;
     output_on = 1'b1;
+    pause_hold = 1'b0;
   endtask
 
   task automatic request_one(int source);
@@ -670,6 +721,7 @@ module tb_egr;
     int count;
     int source;
     count = 1 + draw() % 3;
+    release_pauses();
     @(negedge clk);
     idle_lane();
     for (int k = 0; k < count; k++) begin
@@ -683,7 +735,288 @@ module tb_egr;
     end
     @(negedge clk);
     term_request = '0;
+    pause_hold = 1'b0;
   endtask
+
+  // --------------------------------------------------------------------------
+  // Priority flow control
+  // --------------------------------------------------------------------------
+  // Random pause toggling leaves the per-TID order unchanged, so the
+  // reference ignores it. It stops while a source is pending, because a pause
+  // then discards cells, and during the episodes below, which drive the pause
+  // themselves.
+  initial begin
+    wait (rst_n);
+    if (pause_gap != 0) begin
+      forever begin
+        int wait_cycles;
+        wait_cycles = 1 + int'(draw() % (2 * pause_gap));
+        repeat (wait_cycles) @(negedge clk);
+        if (!pause_hold && (port_state.term_pending == '0) && (term_request == '0)) begin
+          pause_drive[draw() % NUM_CLASSES] ^= 1'b1;
+          toggles++;
+        end
+      end
+    end
+  end
+
+  task automatic wait_source(int source, string what);
+    int waited;
+    waited = 0;
+    while (port_state.term_pending[source]) begin
+      @(negedge clk);
+      idle_lane();
+      if (++waited > 4000) begin
+        $error("source %0d still pending %0d cycles into %s", source, waited, what);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // Cell of a context whose continuation bit follows the reference
+  task automatic send_plain(ctx_t c, int bc, bit modelled);
+    cell_header_t h;
+    byte          payload[];
+    int           key;
+    key = ctx_key(c);
+    make_plain(c, ref_inpkt.exists(key) && ref_inpkt[key], bc, h, payload);
+    send_cell(h, payload, modelled);
+  endtask
+
+  // Termination of a source with cells held in a paused class c. Without a
+  // wait the pause comes first, and the termination must complete while c
+  // stays paused, with other traffic of class c or without. With a wait the
+  // sink holds the source's cells of class d, and c is paused while the
+  // termination waits for them. The source's cells of class c that are held
+  // at the request and paused before it completes are discarded, so the
+  // reference never sees them. Cells of class c from other sources, and the
+  // source's cells sent after the request, leave when c resumes.
+  task automatic paused_term_episode(bit with_wait);
+    ctx_t         held;
+    ctx_t         served;
+    ctx_t         other;
+    cell_header_t h;
+    byte          payload[];
+    cell_header_t later[$];
+    byte_array_t  later_payload[$];
+    int           source;
+    int           c;
+    int           d;
+    int           count;
+
+    release_pauses();
+    wait_processed();
+    while (port_state.term_pending != '0) begin
+      @(negedge clk);
+      idle_lane();
+    end
+
+    source = int'(draw() % NUM_PORTS);
+    c      = int'(draw() % NUM_CLASSES);
+    d      = (c + 1 + int'(draw() % (NUM_CLASSES - 1))) % NUM_CLASSES;
+    held.cell_type   = pct(30) ? 2'd2 : 2'd1;
+    held.cls         = 2'(c);
+    held.source      = 8'(source);
+    served           = held;
+    served.cls       = 2'(d);
+    other.cell_type  = 2'd1;
+    other.cls        = 2'(c);
+    other.source     = 8'((source + 1) % NUM_PORTS);
+    count            = 1 + int'(draw() % 4);
+
+    if (!with_wait) begin
+      pause_drive[c] = 1'b1;
+      repeat (4) begin
+        @(negedge clk);
+        idle_lane();
+      end
+      for (int k = 0; k < count; k++) begin
+        make_plain(held, pct(50), 1 + int'(draw() % PAYLOAD_BYTES), h, payload);
+        send_cell(h, payload, 1'b0);
+        discarded++;
+      end
+      if (pct(50)) begin
+        pterm_traffic++;
+        for (int k = 0; k < 1 + int'(draw() % 3); k++) begin
+          make_plain(other, pct(50), 1 + int'(draw() % PAYLOAD_BYTES), h, payload);
+          later.push_back(h);
+          later_payload.push_back(payload);
+          send_cell(h, payload, 1'b0);
+        end
+        send_plain(served, 1 + int'(draw() % PAYLOAD_BYTES), 1'b1);
+      end else begin
+        pterm_idle++;
+      end
+      @(negedge clk);
+      idle_lane();
+      request_one(source);
+      @(negedge clk);
+      term_request = '0;
+      idle_lane();
+      for (int k = 0; k < int'(draw() % 3); k++) begin
+        make_plain(held, 1'b0, 1 + int'(draw() % PAYLOAD_BYTES), h, payload);
+        later.push_back(h);
+        later_payload.push_back(payload);
+        send_cell(h, payload, 1'b0);
+      end
+      wait_source(source, "a termination with its class paused");
+    end else begin
+      pterm_wait++;
+      hold_low = 1'b1;
+      for (int k = 0; k < 3; k++) begin
+        send_plain(served, PAYLOAD_BYTES, 1'b1);
+      end
+      for (int k = 0; k < count; k++) begin
+        make_plain(held, pct(50), 1 + int'(draw() % PAYLOAD_BYTES), h, payload);
+        send_cell(h, payload, 1'b0);
+        discarded++;
+      end
+      repeat (16) begin
+        @(negedge clk);
+        idle_lane();
+      end
+      request_one(source);
+      @(negedge clk);
+      term_request = '0;
+      idle_lane();
+      repeat (30) begin
+        @(negedge clk);
+        idle_lane();
+      end
+      if (!port_state.term_pending[source]) begin
+        $error("source %0d no longer pending with its cells held by the sink", source);
+        errors++;
+      end
+      pause_drive[c] = 1'b1;
+      repeat (30) begin
+        @(negedge clk);
+        idle_lane();
+      end
+      hold_low = 1'b0;
+      wait_source(source, "a termination whose class was paused during the wait");
+    end
+
+    if (pause_drive[c] !== 1'b1) begin
+      $error("class %0d resumed before the termination completed", c);
+      errors++;
+    end
+    pause_drive[c] = 1'b0;
+    while (later.size() != 0) begin
+      h       = later.pop_front();
+      payload = later_payload.pop_front();
+      ref_cell(h, payload);
+    end
+    pause_hold = 1'b0;
+  endtask
+
+  // The sink holds the output while more than the class limit of cells of
+  // one class arrive, which must block that class alone
+  task automatic limit_episode();
+    ctx_t c;
+    int   cls;
+    release_pauses();
+    wait_processed();
+    hold_low = 1'b1;
+    cls      = int'(draw() % NUM_CLASSES);
+    c        = pool[draw() % pool.size()];
+    c.cls    = 2'(cls);
+    for (int k = 0; k < class_limit + 3; k++) begin
+      send_plain(c, PAYLOAD_BYTES, 1'b1);
+    end
+    repeat (20) begin
+      @(negedge clk);
+      idle_lane();
+    end
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      if (pfc.blocked[k] !== (k == cls)) begin
+        $error("class %0d blocked %0b with %0d cells of class %0d held and a limit of %0d", k,
+               pfc.blocked[k], class_limit + 3, cls, class_limit);
+        errors++;
+      end
+    end
+    hold_low = 1'b0;
+    wait_processed();
+    if (pfc.blocked != '0) begin
+      $error("classes %b blocked with the output empty", pfc.blocked);
+      errors++;
+    end
+    limit_episodes++;
+    pause_hold = 1'b0;
+  endtask
+
+  // Pause status, blocked classes, paused slots and the watchdog, checked
+  // each cycle against the pause driven one cycle before
+  logic [NUM_CLASSES-1:0] pause_last = '0;
+  logic [NUM_CLASSES-1:0] pulse_due  = '0;
+  int                     outstanding_last = 0;
+  int                     slot_count[NUM_CLASSES];
+  int                     paused_beats[NUM_CLASSES];
+  int                     watchdogs = 0;
+  int                     paused_slots = 0;
+  int                     blocked_seen = 0;
+  localparam int PAUSE_BEATS = 40;
+
+  initial foreach (slot_count[c]) slot_count[c] = 0;
+  initial foreach (paused_beats[c]) paused_beats[c] = 0;
+
+  function automatic void check_pause();
+    logic [NUM_CLASSES-1:0] status;
+    status = pause_last & {NUM_CLASSES{cfg.pause_enable[OUTPUT_ID]}};
+    if (pfc.paused !== status) begin
+      $error("paused %b, expected %b", pfc.paused, status);
+      errors++;
+    end
+    if (stat.paused_slot !== ((phase_q == 3'd0) && (status != '0))) begin
+      $error("paused_slot %0b in phase %0d with paused %b", stat.paused_slot, phase_q, status);
+      errors++;
+    end
+    if (stat.paused_slot) paused_slots++;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (status[c] && !pfc.blocked[c]) begin
+        $error("class %0d paused and not blocked", c);
+        errors++;
+      end
+      if (!status[c] && pfc.blocked[c] && (outstanding_last < class_limit)) begin
+        $error("class %0d blocked with %0d cells outstanding and a limit of %0d", c,
+               outstanding_last, class_limit);
+        errors++;
+      end
+      if (!status[c] && pfc.blocked[c]) blocked_seen++;
+
+      // Slot starts of unbroken pause, a pulse once they exceed the limit
+      if (pfc.watchdog[c] !== pulse_due[c]) begin
+        $error("watchdog of class %0d is %0b, expected %0b", c, pfc.watchdog[c], pulse_due[c]);
+        errors++;
+      end
+      if (pfc.watchdog[c]) watchdogs++;
+      pulse_due[c] = 1'b0;
+      if (!status[c]) begin
+        slot_count[c] = 0;
+      end else if (phase_q == 3'd0) begin
+        slot_count[c]++;
+        if ((watchdog_slots != 0) && (slot_count[c] == watchdog_slots + 1)) pulse_due[c] = 1'b1;
+      end
+
+      // Beats of a class after its pause: the cell being sent, the cell
+      // loaded for sending, the output queue and termination beats
+      if (!status[c]) begin
+        paused_beats[c] = 0;
+      end else if (m_axis_tvalid && m_axis_tready && (m_axis_tid[7:6] == 2'(c))) begin
+        paused_beats[c]++;
+        if (paused_beats[c] == PAUSE_BEATS + 1) begin
+          $error("more than %0d beats of class %0d while it is paused", PAUSE_BEATS, c);
+          errors++;
+        end
+      end
+    end
+    pause_last       = pause_drive;
+    outstanding_last = sent - took;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) check_pause();
+  end
 
 
   // --------------------------------------------------------------------------
@@ -804,6 +1137,15 @@ module tb_egr;
       got_beats++;
       tid = int'(m_axis_tid);
       popped[tid] = popped_count(tid) + 1;
+      if (global_order) begin
+        if ((global_tids.size() == 0) || (global_tids[0] != tid)) begin
+          $error("beat on tid %03h out of arrival order", tid);
+          errors++;
+          global_order = 1'b0;
+        end else begin
+          void'(global_tids.pop_front());
+        end
+      end
       if (!expected.exists(tid) || (expected[tid].size() == 0)) begin
         $error("unexpected beat on tid %03h", tid);
         errors++;
@@ -899,6 +1241,32 @@ module tb_egr;
     end
     if (term_pct != 0 && (exp_terms == 0 || multi_pending == 0)) begin
       $error("no termination beat or never several sources pending");
+      errors++;
+    end
+    if (pause_gap != 0 || pterm_pct != 0 || limit_pct != 0) begin
+      $display("tb_egr: %0d pause toggles, %0d paused slots, %0d watchdog pulses, %0d cycles blocked by the limit",
+               toggles, paused_slots, watchdogs, blocked_seen);
+      $display("tb_egr: paused terminations %0d alone, %0d with traffic, %0d paused while waiting, %0d cells discarded, %0d limit episodes",
+               pterm_idle, pterm_traffic, pterm_wait, discarded, limit_episodes);
+    end
+    if (pause_gap != 0 && (toggles == 0 || (pause_en != 0 && paused_slots == 0))) begin
+      $error("pause never toggled or never in effect");
+      errors++;
+    end
+    if (watchdog_slots != 0 && pause_en != 0 && watchdogs == 0) begin
+      $error("watchdog never fired");
+      errors++;
+    end
+    if (pterm_pct != 0 && (pterm_idle == 0 || pterm_traffic == 0 || pterm_wait == 0)) begin
+      $error("paused termination cases not all reached");
+      errors++;
+    end
+    if (limit_pct != 0 && limit_episodes == 0) begin
+      $error("no class limit episode");
+      errors++;
+    end
+    if (global_order && global_tids.size() != 0) begin
+      $error("%0d beats of the arrival order never sent", global_tids.size());
       errors++;
     end
     if (took != sent) begin
