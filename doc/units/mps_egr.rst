@@ -9,18 +9,23 @@ Egress (mps_egr)
 ------------
 
 ``mps_egr`` is built once per output. It stores every cell that the crossbar
-delivers in a 64-cell FIFO, reassembles the byte streams of the cells into
+delivers in a 64-cell buffer, reassembles the byte streams of the cells into
 packets per context (source, class, cell type) and sends them on the output
-stream with TID = {cell type is multicast, class, source}. Cells are processed
-in arrival order, by the rules of the Interface Specification (section 9.3).
+stream with TID = {cell type is multicast, class, source}. The buffer keeps one
+list per class, and at each cell boundary the oldest head among the classes
+that are not paused is sent next, so without pause the cells are processed in
+arrival order, by the rules of the Interface Specification (section 9.3).
 
-The unit is split into four modules. The following table lists them.
+The unit is split into five modules. The following table lists them.
 
 ===================== ==================================================================
 Module                Content
 ===================== ==================================================================
-``mps_egr``           Lane input, cell FIFO RAM, cell loader, two cell buffers, output
-                      queue, credit return and statistics
+``mps_egr``           Lane input, cell buffer RAM, cell loader, two cell buffers, output
+                      queue, credit return, statistics, pause, blocked classes and
+                      watchdog
+``mps_egr_list``      Slot table, free list, class lists, head selection, discard walk
+                      and the cell counts per source and class
 ``mps_egr_seq``       Context store, context prefetch and the beat sequencer
 ``mps_egr_align``     Beat pair select, byte shift, residue merge, context write
 ``mps_egr_pkg``       The sequencer operation passed to the realigner
@@ -29,20 +34,23 @@ Module                Content
 1.2 Ports
 ---------
 
-The ports are listed below. ``slot`` is connected but not read, because cells
-are recognized by ``lane.sop``.
+The ports are listed below. Cells are recognized by ``lane.sop``, so only the
+watchdog and the paused-slot statistic read the slot phase.
 
 =================== ============================ ================================================
 Port                Type                         Use
 =================== ============================ ================================================
 ``clk``, ``rst_n``  wires                        Clock and synchronous reset
-``slot``            ``mps_slot_if.unit``         Not read
-``cfg``             ``mps_cfg_if.unit``          ``output_enable`` (ACTIVE bits)
+``slot``            ``mps_slot_if.unit``         ``phase``
+``cfg``             ``mps_cfg_if.unit``          ``output_enable``, ``pause_enable``,
+                                                 ``class_limit``, ``watchdog_slots``
 ``port_id``         [log2 N - 1:0]               Number of the output
 ``lane``            ``mps_lane_if.dst``          Cells from the crossbar
-``credit``          ``mps_credit_if.egr``        One pulse per cell leaving the FIFO
-``stat``            ``mps_stat_if.egr``          Output statistics events and the FIFO level
+``credit``          ``mps_credit_if.egr``        One pulse per credit returned
+``stat``            ``mps_stat_if.egr``          Output statistics events and the buffer level
 ``port``            ``mps_port_if.egr``          ``egr_quiet`` and ``term_pending[N]``
+``pfc``             ``mps_pfc_if.egr``           ``pause[4]`` in, ``blocked[4]``, ``paused[4]``
+                                                 and ``watchdog[4]`` out
 ``term_request``    [N-1:0]                      One pulse per source from its buffer manager
 ``m_axis_*``        flat                         Output stream (tvalid, tready, tdata[255:0],
                                                  tkeep[31:0], tlast, tid[8:0], tuser[0:0])
@@ -51,11 +59,13 @@ Port                Type                         Use
 1.3 Pipeline
 ------------
 
-The lane is registered on entry. Every pair of beats forms one 512-bit word of
-the cell FIFO RAM. The loader copies the oldest complete cell, word by word,
-into one of two cell buffers (flops), and the cell leaves the FIFO and returns
-its credit when its last word is read. The sequencer takes cells from the
-buffers in order, reads the context of the next cell ahead of time, and issues
+The lane is registered on entry. A null cell is removed at its sop. Every other
+cell takes a slot from the free list, and every pair of its beats forms one
+512-bit word of the cell buffer RAM. When its last word is written the cell
+joins the list of its class. The loader copies the head picked by
+``mps_egr_list``, word by word, into one of two cell buffers (flops), and the
+slot returns to the free list when the last word is read. The sequencer takes
+cells from the buffers in the order in which they were loaded, reads the context of the next cell ahead of time, and issues
 one operation per cycle. An operation names a 32-byte window of the cell, the
 number of residue bytes placed in front of it, the byte count of the beat and
 whether the context is written. The realigner turns each operation into an
@@ -82,18 +92,19 @@ pop of the beat and the return of its entry takes five cycles, which six entries
 cover, so the output sends one beat per cycle for as long as operations are
 ready. When tready is low the head entry stays on the output unchanged.
 
-2. Cell FIFO
-============
+2. Cell Buffer
+==============
 
 2.1 Storage
 -----------
 
-The FIFO is one single-port RAM of 256 words of 512 bits (64 cells of four
+The buffer is one single-port RAM of 256 words of 512 bits (64 slots of four
 words) behind ``mps_ram_sp``. Beat b of a cell is counted from ``lane.sop``, so
-the unit does not depend on the slot phase. Even beats are held in a register
-and written together with the following odd beat. A fill counter counts cells
-from their first beat until their last word is read, and the credit rule of
-the Interface Specification (section 8.5) keeps it at or below 64.
+the datapath does not depend on the slot phase. Even beats are held in a
+register and written together with the following odd beat. A fill counter
+counts cells from their first beat until their last word is read or they are
+discarded, and the credit rule of the Interface Specification (section 8.5)
+keeps it at or below 64. A null cell is never counted.
 
 2.2 Access plan
 ---------------
@@ -122,7 +133,54 @@ reads keeps pace with one arriving cell per slot. With fewer arrivals the
 loader reads in every cycle. Cells that arrive at other phases keep the same
 pattern relative to their sop.
 
-2.3 Cell buffers
+2.3 Slot table and lists
+------------------------
+
+``mps_egr_list`` keeps the following state for the 64 slots in flops. Every
+list update is a fixed set of flop writes, so no update searches or waits.
+
+=================== ============================================================
+State               Content
+=================== ============================================================
+Link                Next slot of the free list or of a class list (6 bits)
+Slot fields         Class, source and arrival number (8 bits) of the cell
+Flags               Used, listed, stale, marked for a termination, to discard
+Free list           Head, tail and count. Reset links slot s to s + 1.
+Class lists         Head, tail and length of each of the four classes
+Class counts        Cells of each class from sop until their slot is freed
+Source counts       Cells of each source from sop on the lane until they start
+                    in the sequencer or are discarded, and the wait count of a
+                    termination request (section 7.3)
+=================== ============================================================
+
+A slot is taken from the head of the free list in the cycle of the sop at the
+lane register and returns to its tail when the loader reads the last word of
+the cell, or when the discard walk removes the cell. The sop of a cell and the
+release of a slot never take the last free slot twice, because a cell is only
+granted against a credit that its slot returned earlier. A cell joins the tail
+of its class list in the cycle of its last write and leaves from the head when
+the loader starts it. A class list thus holds complete cells in arrival order.
+
+2.4 Head selection
+------------------
+
+A class is eligible when its list is not empty, its head is not marked for
+discard, and it is not paused while the output is active. An inactive output
+drains every class whatever the pause. Among the eligible heads the loader
+takes the one with the oldest arrival number, compared modulo 256. The
+arrival number of each head is kept in a register, loaded with the number of
+the next cell of the list whenever the head leaves, so the pick compares four
+registers. The loader starts a cell whenever it is idle, a head is eligible and
+a cell buffer is free.
+
+A head can be held back behind a pause while more than 128 newer cells arrive,
+which would wrap the arrival numbers. Each slot therefore becomes stale once
+128 cells have arrived after it, and a stale head goes before every other head,
+stale heads among themselves in class order. Without a pause every held cell
+has fewer than 64 newer cells, because cells then leave in arrival order, so
+no head is stale and the order is exactly the arrival order.
+
+2.5 Cell buffers
 ----------------
 
 The two cell buffers are used in turn by the loader and the sequencer. A buffer
@@ -255,10 +313,14 @@ past the residue length are not cleared.
 6. Credits and Statistics
 =========================
 
-One credit is returned, as a one-cycle pulse of ``credit.ret``, in the cycle
-after the last word of a cell is read from the FIFO RAM. Null cells are read
-and return their credit like any other cell. Reads of one cell take at least
-four cycles, so at most one credit is returned per cycle.
+A credit is owed for every null cell at its sop, for every cell whose last
+word is read from the buffer RAM, and for every cell that the discard walk
+removes. Up to three can fall in one cycle. They are added to a pending-return
+counter, and ``credit.ret`` pulses in every cycle that follows a cycle in which
+the counter, with that cycle's returns added, is not zero, taking one from it.
+A single return therefore pulses in the next cycle, as before, and no return is
+lost. The credits returned plus the counter plus a pulse on the line always
+equal the cells received minus those held.
 
 The statistics events are registered, so each follows its cause by one
 cycle. The following table lists them.
@@ -271,15 +333,12 @@ Event                Source
                      included
 ``tx_multicast``     Accepted last beat whose tid has bit 8 set, with or without error
 ``tx_bytes``         Number of tkeep ones of every accepted beat, 0 to 32
-``null_cell``        Null cell whose last word is read from the FIFO, in the cycle of
-                     its credit
+``null_cell``        Null cell removed at its sop
 ``fifo_level``       The fill counter, cells from their first beat until their last
-                     word is read (0 to 64)
+                     word is read or they are discarded (0 to 64)
+``paused_slot``      High in the phase-0 cycle of a slot when a bit of ``pfc.paused``
+                     is set in that cycle
 ==================== ==================================================================
-
-The header of a leaving cell is read from word 0 of the cell buffer being
-loaded, which the loader filled at least two cycles before the last word is
-read.
 
 7. Disable and Termination
 ==========================
@@ -323,17 +382,31 @@ section 4 again, with every context idle.
 7.3 Source termination
 ----------------------
 
-A pulse of ``term_request[i]`` records a mark, the number of cells whose sop has
-reached the lane up to and including the request cycle. The sequencer counts
-the cells it starts, and when that count reaches the mark of a pending source no
-further cell starts. Once the current cell has issued its last operation, the
-scan of the eight contexts of source i runs, so their termination beats follow
-every beat of the cells before the mark and precede every cell after it. The
-request must follow the sop of the last cell of source i on the lane, which the
-buffer manager ensures by requesting only after every grant it received has
-been answered on its lane. Several sources can be pending, and their scans run
-in turn, lowest source first when several marks are reached together. A source
-must not be requested again while it is pending.
+A pulse of ``term_request[i]`` marks every cell of source i whose sop has
+reached the lane up to and including the request cycle: the cells in the
+slots, a cell whose sop is at the lane register, and the cells loaded in the
+two cell buffers and not yet started. The wait count of source i is loaded with
+the number of these cells, which the source count gives, and every marked cell
+of source i that starts in the sequencer or is discarded takes one from it.
+Cells of source i that arrive later are not marked and are never waited for.
+
+While the termination is open (pending and not yet scanned), every marked cell
+of source i in the list of a paused class is marked for discard, in the cycle
+of the request or later when its class becomes paused during the wait. A walk
+of the class list then unlinks these cells one per cycle, frees their slots
+and returns their credits (section 8.2). A marked cell that is already loaded
+is sent, like any loaded cell.
+
+When the wait count of a pending source is zero, no further cell starts. Once
+the current cell has issued its last operation, the scan of the eight contexts
+of source i runs, so their termination beats follow every beat of the marked
+cells that were sent. The termination thus waits only for the cells of the
+source in classes that are served, and never for a link partner. The request
+must follow the sop of the last cell of source i on the lane, which the buffer
+manager ensures by requesting only after every grant it received has been
+answered on its lane. Several sources can be pending, and their scans run in
+turn, lowest source first when several become due together. A source must not
+be requested again while it is pending.
 
 ``term_pending[i]`` is set in the cycle after the request. After the scan the
 unit counts the beats then held in the realigner and the output queue, and the
@@ -358,10 +431,53 @@ Signal                High when
                       have been taken
 ===================== ============================================================================
 
-A mark and the start count are eight bits and wrap, which is safe because at
-most 66 cells (64 in the FIFO and two in the buffers) lie between them.
+A source count and a wait count are seven bits, enough for the 64 slots, the
+two cell buffers and one cell on the lane.
 
-8. Throughput
+8. Priority Flow Control
+========================
+
+8.1 Pause and blocked classes
+-----------------------------
+
+The pause of class c is ``pfc.pause[c]`` AND ``cfg.pause_enable[port_id]``,
+registered once into ``pfc.paused``. The loader does not start a cell of a
+paused class, so a pause acts at cell boundaries. The cell being sent and the
+cell already loaded into the other cell buffer complete, and termination beats
+are sent whatever the pause state. A packet of a paused class may stay open
+while other classes are sent.
+
+``pfc.blocked[c]`` is registered from the same qualified pause and the class
+count (section 2.3), as B(c) = paused OR class count >= ``cfg.class_limit``. It
+follows a change of the pause or of the count by one cycle. The class limit
+does not stop the loader.
+
+8.2 Discard walk
+----------------
+
+The walk removes the cells marked for discard. When it is idle and a
+class list holds such a cell, it starts at the head of the lowest such class
+and visits one cell per cycle, keeping the last cell it kept as the
+predecessor. A marked cell is unlinked by pointing its predecessor, or the
+class head, at its successor, and its slot and credit are freed. The walk
+stops at the tail and starts again while marked cells remain. It waits in any
+cycle in which the loader pops a head, a cell joins a list or the loader frees
+a slot, so it never meets another update of a link, head, tail or the free
+list. When the loader pops the predecessor of the walk, the walk continues
+from the new head.
+
+8.3 Watchdog and statistics
+---------------------------
+
+A counter per class counts the phase-0 cycles in which the class is paused
+and is cleared in any cycle in which it is not. In the phase-0 cycle in which
+the count reaches ``cfg.watchdog_slots`` + 1, ``pfc.watchdog[c]`` is set for
+the following cycle only. The count then stops until the pause ends, so the
+pulse comes once per unbroken pause. A value of 0 turns the watchdog off.
+``stat.paused_slot`` is high in a phase-0 cycle in which any bit of
+``pfc.paused`` is set.
+
+9. Throughput
 =============
 
 A full cell of 240 payload bytes gives seven or eight beats, so one cell per slot
@@ -370,10 +486,10 @@ is sent at the arrival rate. The loader keeps pace with one cell per slot
 termination beat, can need more than eight cycles, and the FIFO then takes up
 the difference and the credits stop the scheduler.
 
-9. Verification
-===============
+10. Verification
+================
 
-9.1 Assertions
+10.1 Assertions
 --------------
 
 The checker ``mps_egr_chk`` is bound into every instance. The following table
@@ -391,7 +507,7 @@ a_credit_pulse       A credit is returned only for a cell received and not yet r
 a_credit_bound       Cells received without a credit returned never exceed 64
 a_credit_quiet       After the lane has been idle for a cell and the FIFO has been empty for two
                      cycles, the credits returned equal the cells received
-a_null_with_credit   A null cell event comes with a credit return
+a_null_removed       A null cell event follows the removal of a null cell
 a_bytes_bound        At most 32 bytes are counted in a cycle
 a_multicast_last     A multicast packet event comes with a packet end event
 a_level_bound        The FIFO level never exceeds 64 cells
@@ -399,10 +515,22 @@ a_request_once       No source is requested while it is pending
 a_no_beat_after_ends No beat is issued once the disable scan of an inactive output has completed
 a_quiet              ``egr_quiet`` only while inactive, after the scan, with no beat on the
                      output and an empty FIFO
+a_credit_account     Cells received less credits returned equal the held cells plus the
+                     pending returns plus the pulse on the line
+a_returns_bound      Held cells and pending returns never exceed 64
+a_slots_held         Slots taken and the sum of the class counts equal the held cells
+a_slot_free          A cell never arrives while the free list is empty
+a_pick_served        The loader never starts a cell of a class paused at an active output
+a_discard_open       A cell is discarded only by the walk and while a termination is open
+a_paused             ``pfc.paused`` is the registered qualified pause
+a_blocked            ``pfc.blocked`` is the registered B of every class
+a_head_seq           The arrival number kept for a class head is that of its slot
+a_watchdog_paused    A watchdog pulse follows a cycle in which its class was paused
+a_watchdog_once      A watchdog pulse lasts one cycle
 ==================== ============================================================================
 
-9.2 Unit test
--------------
+10.2 Unit test
+--------------
 
 ``tb_egr`` drives cells directly on the lane, at most one per slot, within the
 64 credits that it counts itself from ``credit.ret``. Contexts are drawn from a
@@ -453,6 +581,13 @@ Plusarg         Meaning                                                         
 ``+pairs``      Contexts drawn in unicast and multicast pairs                    0
 ``+disables``   Percentage of cells preceded by an output disable                0
 ``+terms``      Percentage of cells preceded by source termination requests      0
+``+pause``      Mean cycles between pause toggles of a random class (0 off)      0
+``+pause_enable`` Pause enable of the output                                     1
+``+limit``      Class limit in cells                                             64
+``+watchdog``   Watchdog time in slots                                           0
+``+pterm``      Percentage of cells preceded by a termination with a paused      0
+                class
+``+limit_test`` Percentage of cells preceded by a class limit episode            0
 =============== ================================================================ =========
 
 The rate runs send full cells without packet ends in every slot with tready
@@ -483,3 +618,34 @@ a request to a quiet output, and when its bit clears every beat that the
 reference expected on its contexts up to the termination must have been taken.
 The runs with requests fail unless termination beats were sent and several
 sources were pending at once. Every source must be idle at the end.
+
+In runs without pause, disables and termination requests, every beat must also
+leave in the order in which the reference produced it, which is the arrival
+order of the cells. With ``+pause`` a process toggles the pause of a random
+class at random intervals, which changes no per-TID order, so the reference
+ignores it. The toggling stops while a source is pending and during the
+episodes below. In every cycle the testbench requires ``pfc.paused`` to be the
+pause it drove one cycle before, qualified by the enable, ``pfc.blocked`` to be
+set for every paused class and clear for a class that is not paused while
+fewer cells than the class limit are outstanding, ``stat.paused_slot`` to be
+high exactly in phase-0 cycles with a paused class, and ``pfc.watchdog`` to
+pulse exactly as section 8.3 gives. At most 40 beats of a class may leave
+while it stays paused, which covers the cell being sent, the loaded cell, the
+output queue and termination beats.
+
+A termination episode with a paused class c (``+pterm``) starts with the output
+empty. In one half c is paused first, one to four cells of a source in class c
+are sent, in half of these episodes together with cells of class c from
+another source and a cell of the source in another class, the source is
+requested, and zero to two more cells of the source in class c follow. The
+request must complete while c stays paused. In the other half the sink holds
+tready low, three full cells of the source in another class d and one to four
+in class c are sent, the source is requested, and c is paused only after 30
+cycles in which the source must stay pending. The sink then takes the beats
+and the request must complete. The reference never applies the source's
+cells of class c sent before the request, and applies the other cells of class
+c when the pause ends. The runs fail unless each kind of episode occurred.
+
+A class limit episode (``+limit_test``) holds tready low while the limit plus
+three full cells of one class arrive. Twenty cycles later only that class may
+be blocked, and once the output is empty no class may be.

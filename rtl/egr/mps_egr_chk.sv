@@ -32,22 +32,27 @@ module mps_egr_chk
   input logic                   egr_quiet,
 
   // Class lists, credit return and flow control
-  input logic                                       null_removed,
-  input logic [ FIFO_COUNT_W-1:0]                   returns,
-  input logic [ FIFO_COUNT_W-1:0]                   free_count,
-  input logic [  NUM_CLASSES-1:0][FIFO_COUNT_W-1:0] class_count,
-  input logic                                       cell_kept,
-  input logic                                       load_start,
-  input logic [      CLASS_W-1:0]                   pick_class,
-  input logic [  NUM_CLASSES-1:0]                   hold_class,
-  input logic [  NUM_CLASSES-1:0]                   paused_next,
-  input logic [  NUM_CLASSES-1:0]                   paused,
-  input logic [  NUM_CLASSES-1:0]                   blocked,
-  input logic [  NUM_CLASSES-1:0]                   watchdog,
-  input logic [CLASS_LIMIT_W-1:0]                   class_limit,
-  input logic                                       discard_free,
-  input logic                                       walk_busy,
-  input logic [    NUM_PORTS-1:0]                   term_open
+  input logic                                        null_removed,
+  input logic [  FIFO_COUNT_W-1:0]                   returns,
+  input logic [  FIFO_COUNT_W-1:0]                   free_count,
+  input logic [   NUM_CLASSES-1:0][FIFO_COUNT_W-1:0] class_count,
+  input logic                                        cell_kept,
+  input logic                                        load_start,
+  input logic [       CLASS_W-1:0]                   pick_class,
+  input logic [   NUM_CLASSES-1:0]                   hold_class,
+  input logic [   NUM_CLASSES-1:0]                   pause,
+  input logic                                        pause_enable,
+  input logic [   NUM_CLASSES-1:0]                   paused,
+  input logic [   NUM_CLASSES-1:0]                   blocked,
+  input logic [   NUM_CLASSES-1:0]                   watchdog,
+  input logic [ CLASS_LIMIT_W-1:0]                   class_limit,
+  input logic                                        discard_free,
+  input logic                                        walk_busy,
+  input logic [     NUM_PORTS-1:0]                   term_open,
+  input logic [   NUM_CLASSES-1:0][             5:0] head,
+  input logic [   NUM_CLASSES-1:0][             7:0] head_seq,
+  input logic [   NUM_CLASSES-1:0][FIFO_COUNT_W-1:0] length,
+  input logic [EGR_FIFO_CELLS-1:0][             7:0] slot_seq
 );
 
   localparam int OUTSTANDING_W = 8;
@@ -235,15 +240,22 @@ module mps_egr_chk
   // Pause, blocked classes and watchdog
   // --------------------------------------------------------------------------
   a_paused :
-  assert property (@(posedge clk) disable iff (!rst_n) paused == $past(paused_next))
+  assert property (@(posedge clk) disable iff (!rst_n) paused == $past(
+    pause & {NUM_CLASSES{pause_enable}}
+  ))
   else $error("paused status differs from the qualified pause");
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     a_blocked :
     assert property (@(posedge clk) disable iff (!rst_n) blocked[c] == $past(
-      paused_next[c] || (class_count[c] >= 7'(class_limit))
+      (pause[c] && pause_enable) || (class_count[c] >= 7'(class_limit))
     ))
     else $error("blocked bit of class %0d wrong", c);
+
+    a_head_seq :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (length[c] != '0) |-> (head_seq[c] == slot_seq[head[c]]))
+    else $error("arrival number of the head of class %0d out of date", c);
 
     a_watchdog_paused :
     assert property (@(posedge clk) disable iff (!rst_n) watchdog[c] |-> $past(paused[c]))
@@ -302,12 +314,17 @@ bind mps_egr mps_egr_chk #(
   .load_start   (load_start),
   .pick_class   (u_list.pick_class),
   .hold_class   (hold_class),
-  .paused_next  (paused_next),
+  .pause        (pfc.pause),
+  .pause_enable (cfg.pause_enable[port_id]),
   .paused       (paused_q),
   .blocked      (blocked_q),
   .watchdog     (watchdog_q),
   .class_limit  (cfg.class_limit),
   .discard_free (discard_free),
   .walk_busy    (u_list.walk_busy_q),
-  .term_open    (discard_source)
+  .term_open    (discard_source),
+  .head         (u_list.head_q),
+  .head_seq     (u_list.head_seq_q),
+  .length       (u_list.length_q),
+  .slot_seq     (u_list.slot_seq_q)
 );

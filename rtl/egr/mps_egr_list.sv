@@ -6,8 +6,9 @@ module mps_egr_list
   import mps_pkg::*;
 #(
   parameter  int NUM_PORTS = 16,
+  parameter  int NUM_SLOTS = EGR_FIFO_CELLS,
   localparam int PORT_W    = $clog2(NUM_PORTS),
-  localparam int SLOT_W    = $clog2(EGR_FIFO_CELLS)
+  localparam int SLOT_W    = $clog2(NUM_SLOTS)
 ) (
   input logic clk,
   input logic rst_n,
@@ -55,15 +56,15 @@ module mps_egr_list
   // --------------------------------------------------------------------------
   // Slot table
   // --------------------------------------------------------------------------
-  logic [EGR_FIFO_CELLS-1:0][SLOT_W-1:0] link_q;
-  logic [EGR_FIFO_CELLS-1:0][CLASS_W-1:0] slot_class_q;
-  logic [EGR_FIFO_CELLS-1:0][PORT_W-1:0] slot_source_q;
-  logic [EGR_FIFO_CELLS-1:0][SEQ_W-1:0] slot_seq_q;
-  logic [EGR_FIFO_CELLS-1:0] stale_q;
-  logic [EGR_FIFO_CELLS-1:0] listed_q;
-  logic [EGR_FIFO_CELLS-1:0] drop_q;
-  logic [EGR_FIFO_CELLS-1:0] used_q;
-  logic [EGR_FIFO_CELLS-1:0] mark_q;
+  logic [NUM_SLOTS-1:0][SLOT_W-1:0] link_q;
+  logic [NUM_SLOTS-1:0][CLASS_W-1:0] slot_class_q;
+  logic [NUM_SLOTS-1:0][PORT_W-1:0] slot_source_q;
+  logic [NUM_SLOTS-1:0][SEQ_W-1:0] slot_seq_q;
+  logic [NUM_SLOTS-1:0] stale_q;
+  logic [NUM_SLOTS-1:0] listed_q;
+  logic [NUM_SLOTS-1:0] drop_q;
+  logic [NUM_SLOTS-1:0] used_q;
+  logic [NUM_SLOTS-1:0] mark_q;
   logic [NUM_PORTS-1:0] request_q;
   logic [SEQ_W-1:0] seq_q;
 
@@ -74,6 +75,8 @@ module mps_egr_list
 
   // Class lists
   logic [NUM_CLASSES-1:0][SLOT_W-1:0] head_q;
+  logic [NUM_CLASSES-1:0][SEQ_W-1:0] head_seq_q;
+  logic [NUM_CLASSES-1:0][SEQ_W-1:0] next_seq;
   logic [NUM_CLASSES-1:0][SLOT_W-1:0] tail_q;
   logic [NUM_CLASSES-1:0][FIFO_COUNT_W-1:0] length_q;
   logic [NUM_CLASSES-1:0][FIFO_COUNT_W-1:0] class_count_q;
@@ -85,6 +88,14 @@ module mps_egr_list
   // --------------------------------------------------------------------------
   // Oldest eligible head
   // --------------------------------------------------------------------------
+  // The arrival number of every head sits in a register, loaded from the
+  // successor's slot when the head leaves, so the pick compares registers.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      next_seq[c] = slot_seq_q[link_q[head_q[c]]];
+    end
+  end
+
   // A head older than 128 allocations is stale, which happens only behind a
   // pause. Stale heads go first, among themselves by class, because their
   // sequence numbers may have wrapped.
@@ -98,7 +109,7 @@ module mps_egr_list
     logic [ SEQ_W-1:0] diff;
     slot_a = head_q[a];
     slot_b = head_q[b];
-    diff   = slot_seq_q[slot_a] - slot_seq_q[slot_b];
+    diff   = head_seq_q[a] - head_seq_q[b];
     if (stale_q[slot_a] != stale_q[slot_b]) begin
       older = stale_q[slot_a];
     end else if (stale_q[slot_a]) begin
@@ -140,7 +151,7 @@ module mps_egr_list
   // their class list unlinks them one per cycle. The walk pauses in any cycle
   // in which the loader pops, a cell is appended or a loaded cell frees its
   // slot, so it never meets another list or free list update.
-  logic [EGR_FIFO_CELLS-1:0] drop_set;
+  logic [NUM_SLOTS-1:0] drop_set;
   logic [NUM_CLASSES-1:0] class_drops;
   logic walk_busy_q;
   logic [CLASS_W-1:0] walk_class_q;
@@ -154,7 +165,7 @@ module mps_egr_list
 
   always_comb begin
     class_drops = '0;
-    for (int s = 0; s < EGR_FIFO_CELLS; s++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       drop_set[s] = listed_q[s] && mark_q[s] && discard_source[slot_source_q[s]] &&
                     paused[slot_class_q[s]];
       if (drop_q[s] && listed_q[s]) begin
@@ -218,13 +229,14 @@ module mps_egr_list
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < EGR_FIFO_CELLS; s++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
         link_q[s] <= SLOT_W'(s + 1);
       end
       free_head_q   <= '0;
-      free_tail_q   <= SLOT_W'(EGR_FIFO_CELLS - 1);
-      free_count_q  <= FIFO_COUNT_W'(EGR_FIFO_CELLS);
+      free_tail_q   <= SLOT_W'(NUM_SLOTS - 1);
+      free_count_q  <= FIFO_COUNT_W'(NUM_SLOTS);
       head_q        <= '0;
+      head_seq_q    <= '0;
       tail_q        <= '0;
       length_q      <= '0;
       class_count_q <= '0;
@@ -237,7 +249,7 @@ module mps_egr_list
       seq_q         <= '0;
     end else begin
       // Stale marks, one sequence value a cycle at most
-      for (int s = 0; s < EGR_FIFO_CELLS; s++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
         if (slot_seq_q[s] == (seq_q ^ SEQ_W'(1 << (SEQ_W - 1)))) begin
           stale_q[s] <= 1'b1;
         end
@@ -296,15 +308,18 @@ module mps_egr_list
         if (appended) begin
           tail_q[c] <= append_slot;
           if ((length_q[c] == '0) || (popped && (length_q[c] == FIFO_COUNT_W'(1)))) begin
-            head_q[c] <= append_slot;
+            head_q[c]     <= append_slot;
+            head_seq_q[c] <= slot_seq_q[append_slot];
           end else begin
             link_q[tail_q[c]] <= append_slot;
             if (popped) begin
-              head_q[c] <= link_q[head_q[c]];
+              head_q[c]     <= link_q[head_q[c]];
+              head_seq_q[c] <= next_seq[c];
             end
           end
         end else if (popped) begin
-          head_q[c] <= link_q[head_q[c]];
+          head_q[c]     <= link_q[head_q[c]];
+          head_seq_q[c] <= next_seq[c];
         end
         length_q[c] <= length_q[c] + FIFO_COUNT_W'(appended) - FIFO_COUNT_W'(popped) -
                        FIFO_COUNT_W'(walk_unlink && (walk_class_q == CLASS_W'(c)));
@@ -327,7 +342,8 @@ module mps_egr_list
         listed_q[walk_cur] <= 1'b0;
         drop_q[walk_cur]   <= 1'b0;
         if (walk_at_head_q) begin
-          head_q[walk_class_q] <= link_q[walk_cur];
+          head_q[walk_class_q]     <= link_q[walk_cur];
+          head_seq_q[walk_class_q] <= next_seq[walk_class_q];
         end else begin
           link_q[walk_prev_q] <= link_q[walk_cur];
         end

@@ -14,6 +14,9 @@ module mps_syn_egr
   input  logic [             PHASE_W-1:0] slot_phase,
   input  logic [                TS_W-1:0] slot_slot,
   input  logic [cfg_width(NUM_PORTS)-1:0] cfg_bits,
+  input  logic [           NUM_PORTS-1:0] cfg_pause_enable,
+  input  logic [       CLASS_LIMIT_W-1:0] cfg_class_limit,
+  input  logic [          WATCHDOG_W-1:0] cfg_watchdog_slots,
   input  logic [              PORT_W-1:0] port_id,
   input  logic                            lane_valid,
   input  logic                            lane_sop,
@@ -25,6 +28,11 @@ module mps_syn_egr
   output logic [        STAT_BYTES_W-1:0] stat_tx_bytes,
   output logic                            stat_null_cell,
   output logic [        FIFO_COUNT_W-1:0] stat_fifo_level,
+  output logic                            stat_paused_slot,
+  input  logic [         NUM_CLASSES-1:0] pfc_pause,
+  output logic [         NUM_CLASSES-1:0] pfc_blocked,
+  output logic [         NUM_CLASSES-1:0] pfc_paused,
+  output logic [         NUM_CLASSES-1:0] pfc_watchdog,
   output logic                            egr_quiet,
   output logic [           NUM_PORTS-1:0] term_pending,
   input  logic [           NUM_PORTS-1:0] term_request,
@@ -45,22 +53,34 @@ module mps_syn_egr
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port ();
   mps_pfc_if pfc ();
 
-  assign pfc.pause = '0;
+  // The flat configuration vector predates flow control, so its fields
+  // come in on ports of their own
+  assign cfg.pause_enable   = cfg_pause_enable;
+  assign cfg.class_limit    = cfg_class_limit;
+  assign cfg.watchdog_slots = cfg_watchdog_slots;
+  assign cfg.xoff_threshold = '0;
+  assign cfg.xon_threshold  = '0;
 
-  assign slot.phase        = slot_phase;
-  assign slot.slot         = slot_slot;
-  assign lane.valid        = lane_valid;
-  assign lane.sop          = lane_sop;
-  assign lane.data         = lane_data;
-  assign credit_ret        = credit.ret;
-  assign stat_tx_packet    = stat.tx_packet;
-  assign stat_tx_error     = stat.tx_error;
-  assign stat_tx_multicast = stat.tx_multicast;
-  assign stat_tx_bytes     = stat.tx_bytes;
-  assign stat_null_cell    = stat.null_cell;
-  assign stat_fifo_level   = stat.fifo_level;
-  assign egr_quiet         = port.egr_quiet;
-  assign term_pending      = port.term_pending;
+  assign pfc.pause          = pfc_pause;
+  assign pfc_blocked        = pfc.blocked;
+  assign pfc_paused         = pfc.paused;
+  assign pfc_watchdog       = pfc.watchdog;
+  assign stat_paused_slot   = stat.paused_slot;
+
+  assign slot.phase         = slot_phase;
+  assign slot.slot          = slot_slot;
+  assign lane.valid         = lane_valid;
+  assign lane.sop           = lane_sop;
+  assign lane.data          = lane_data;
+  assign credit_ret         = credit.ret;
+  assign stat_tx_packet     = stat.tx_packet;
+  assign stat_tx_error      = stat.tx_error;
+  assign stat_tx_multicast  = stat.tx_multicast;
+  assign stat_tx_bytes      = stat.tx_bytes;
+  assign stat_null_cell     = stat.null_cell;
+  assign stat_fifo_level    = stat.fifo_level;
+  assign egr_quiet          = port.egr_quiet;
+  assign term_pending       = port.term_pending;
 
   mps_syn_cfg #(
     .NUM_PORTS(NUM_PORTS)
