@@ -11,5 +11,6 @@ rtl/sched/mps_wgt_chk.sv
 rtl/sched/mps_fill_chk.sv
 rtl/vbm/mps_vbm_chk.sv
 rtl/vbm/mps_vbm_list_chk.sv
+rtl/vbm/mps_vbm_pfc_chk.sv
 rtl/sched/mps_srch_chk.sv
 rtl/sched/mps_grd_chk.sv

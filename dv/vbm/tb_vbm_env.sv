@@ -38,8 +38,6 @@ module tb_vbm_env
   mps_pfc_if                           pfc ();
   mps_block_if #(.NUM_PORTS(NUM_PORTS)) block ();
 
-  assign block.blocked = '0;
-
   mps_vbm #(
     .NUM_PORTS (NUM_PORTS),
     .NUM_CELLS (NUM_CELLS)
@@ -182,6 +180,23 @@ module tb_vbm_env
   int           last_deq_output;
   int           last_deq_class;
 
+  // Blocked classes and XOFF
+  int           block_toggle_percent;
+  int           block_span;
+  int           threshold_write_percent;
+  int           xoff_base;
+  int           blocked_nulls;
+  int           blocked_picks;
+  int           elig_masked;
+  int           elig_full;
+  int           xoff_rises;
+  int           xoff_falls;
+  int           xoff_slot_pulses;
+  int           xoff_inactive_drops;
+  int           xoff_cells [NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] xoff_expected;
+  logic [NUM_PORTS-1:0][ELIG_W-1:0] elig_q;
+
   // --------------------------------------------------------------------------
   // Cell content
   // --------------------------------------------------------------------------
@@ -253,18 +268,25 @@ module tb_vbm_env
     return (w == 0) ? 1 : w;
   endfunction
 
-  // Weighted round robin of the specification, -1 when every class is empty
+  // A class can be served when it holds a cell and the slot copy of the
+  // blocked matrix leaves it open
+  function automatic bit class_open(int edge_output, int c);
+    return (queues[edge_output][c].size() != 0) && !block.blocked[edge_output][c];
+  endfunction
+
+  // Weighted round robin of the specification over the open classes, -1 when
+  // there is none
   function automatic int pick_class(int edge_output);
     int c;
     c = rr_pointer[edge_output];
-    if ((queues[edge_output][c].size() != 0) && (rr_count[edge_output] < weight_of(c))) begin
+    if (class_open(edge_output, c) && (rr_count[edge_output] < weight_of(c))) begin
       rr_count[edge_output]++;
       return c;
     end
     for (int step = 1; step <= NUM_CLASSES; step++) begin
       int candidate;
       candidate = (c + step) % NUM_CLASSES;
-      if (queues[edge_output][candidate].size() != 0) begin
+      if (class_open(edge_output, candidate)) begin
         rr_pointer[edge_output] = candidate;
         rr_count[edge_output]   = 1;
         return candidate;
@@ -351,6 +373,38 @@ module tb_vbm_env
             $sformatf("%s head stamp %0d, expected %0d", name, stamp, expected.stamp & 32'hFFFF));
     end
   endtask
+
+  // Eligible count of an edge over its open classes
+  function automatic int eligible_count(int edge_output);
+    int total;
+    total = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (!block.blocked[edge_output][c]) total += queues[edge_output][c].size();
+    end
+    return (total > ELIG_MAX) ? ELIG_MAX : total;
+  endfunction
+
+  // Queued cells of one class, unicast and multicast
+  function automatic int class_cells(int c);
+    int total;
+    total = mc_queues[c].size();
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      total += queues[j][c].size();
+    end
+    return total;
+  endfunction
+
+  function automatic logic [NUM_CLASSES-1:0] xoff_rule(logic [NUM_CLASSES-1:0] level);
+    logic [NUM_CLASSES-1:0] result;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (level[c]) begin
+        result[c] = xoff_cells[c] > int'(cfg.xon_threshold[c]);
+      end else begin
+        result[c] = xoff_cells[c] >= int'(cfg.xoff_threshold[c]);
+      end
+    end
+    return result;
+  endfunction
 
   function automatic int random_nonempty_edge();
     int candidates [$];
@@ -553,6 +607,19 @@ module tb_vbm_env
 
   // Observe cycle outputs, then advance the reference
   task automatic observe();
+    // XOFF level and its slot pulse
+    check(pfc.xoff == xoff_expected,
+          $sformatf("xoff %0b, expected %0b", pfc.xoff, xoff_expected));
+    check(stat.xoff_slot == ((phase == 0) && (xoff_expected != '0)),
+          $sformatf("xoff slot pulse %0b", stat.xoff_slot));
+    if (stat.xoff_slot) xoff_slot_pulses++;
+
+    // Eligible counts change only at the start of phase 6
+    if (phase != int'(PHASE_EVENT)) begin
+      check(qevt.elig == elig_q, $sformatf("eligible counts %0h changed outside phase 6, held %0h",
+                                           qevt.elig, elig_q));
+    end
+
     // Cell handshake in phase 0
     if (phase == 0) begin
       while ((return_slots.size() != 0) && (return_slots[0] <= slot_index)) begin
@@ -684,6 +751,24 @@ module tb_vbm_env
         flush_events++;
       end
 
+      // Eligible counts and class counts on the queues after the events and
+      // the splice of the slot, ahead of its grant
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        int expected;
+        int all_classes;
+        expected    = eligible_count(j);
+        all_classes = 0;
+        for (int c = 0; c < NUM_CLASSES; c++) all_classes += queues[j][c].size();
+        if (all_classes > ELIG_MAX) all_classes = ELIG_MAX;
+        if (expected != all_classes) elig_masked++;
+        if (expected == ELIG_MAX) elig_full++;
+        check(int'(qevt.elig[j]) == expected,
+              $sformatf("eligible count of output %0d is %0d, expected %0d", j, qevt.elig[j],
+                        expected));
+      end
+      elig_q = qevt.elig;
+      for (int c = 0; c < NUM_CLASSES; c++) xoff_cells[c] = class_cells(c);
+
       if ((mode == "mc_stream") || (mode == "mc_sustained")) begin
         if ((slot_index >= 1) && (slot_index < total_slots) && !cur_head.valid) head_bubbles++;
       end
@@ -756,7 +841,9 @@ module tb_vbm_env
           dequeued++;
         end else begin
           null_grants++;
+          if (edge_nonempty(j)) blocked_nulls++;
         end
+        if ((c >= 0) && (block.blocked[j] != '0)) blocked_picks++;
         lane_plan[slot_index + LANE_DELAY] = plan;
       end
     end else begin
@@ -793,6 +880,24 @@ module tb_vbm_env
     if (input_active()) begin
       input_seen_slot = -1;
       term_sent       = 1'b0;
+    end
+
+    // XOFF of the next cycle: the rule at the end of phase 7, low after any
+    // cycle with the input inactive
+    begin
+      logic [NUM_CLASSES-1:0] level;
+      level = xoff_expected;
+      if (!input_active()) begin
+        if (level != '0) xoff_inactive_drops++;
+        level = '0;
+      end else if (phase == 7) begin
+        level = xoff_rule(xoff_expected);
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (level[c] && !xoff_expected[c]) xoff_rises++;
+        if (!level[c] && xoff_expected[c]) xoff_falls++;
+      end
+      xoff_expected = level;
     end
   endtask
 
@@ -863,6 +968,30 @@ module tb_vbm_env
       cell_bus.data <= beat_data(presented, next_phase);
     end else begin
       cell_bus.data <= BEAT_W'({8{mix(slot_index, next_phase, 7)}});
+    end
+
+    // Slot copy of the blocked matrix, new at the start of phase 6. The
+    // drain at the end of a run opens every class.
+    if ((next_phase == int'(PHASE_EVENT)) && (block_toggle_percent != 0)) begin
+      if (stopping) begin
+        block.blocked <= '0;
+      end else begin
+        for (int o = 0; o < block_span; o++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (chance(block_toggle_percent)) block.blocked[o][c] <= !block.blocked[o][c];
+          end
+        end
+      end
+    end
+
+    // Thresholds rewritten in any phase
+    if ((threshold_write_percent != 0) && chance(threshold_write_percent)) begin
+      int c;
+      int rise;
+      c    = $urandom_range(NUM_CLASSES - 1);
+      rise = $urandom_range(2 * xoff_base);
+      cfg.xoff_threshold[c] <= THRESHOLD_W'(rise);
+      cfg.xon_threshold[c]  <= THRESHOLD_W'($urandom_range(rise + 4));
     end
 
     // Group table writes in any phase, the head update reads the table of
@@ -954,6 +1083,12 @@ module tb_vbm_env
     cfg.search_seed   = 32'h9E3779B9;
     cfg.seed_load     = 1'b0;
     cfg.group_mask    = '0;
+    cfg.pause_enable  = '0;
+    cfg.class_limit   = CLASS_LIMIT_W'(64);
+    cfg.watchdog_slots = '0;
+    cfg.xoff_threshold = '1;
+    cfg.xon_threshold  = '1;
+    block.blocked     = '0;
 
     wait (enable);
 
@@ -981,6 +1116,22 @@ module tb_vbm_env
     end
     if (!$value$plusargs("enable_pct=%d", enable_percent)) enable_percent = 2;
     if (!$value$plusargs("doomed_grant_pct=%d", doomed_grant_percent)) doomed_grant_percent = 0;
+    if (!$value$plusargs("block_pct=%d", block_toggle_percent)) block_toggle_percent = 0;
+    if (!$value$plusargs("block_outputs=%d", block_span)) block_span = NUM_PORTS;
+    if (block_span > NUM_PORTS) block_span = NUM_PORTS;
+    if (!$value$plusargs("threshold_write_pct=%d", threshold_write_percent)) begin
+      threshold_write_percent = 0;
+    end
+    if ($value$plusargs("xoff=%d", xoff_base)) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        cfg.xoff_threshold[c] = THRESHOLD_W'(xoff_base + 8 * c);
+        cfg.xon_threshold[c]  = THRESHOLD_W'(xoff_base / 2);
+      end
+    end else begin
+      xoff_base = NUM_CELLS / 4;
+    end
+    xoff_expected = '0;
+    elig_q        = '0;
     input_seen_slot  = -1;
     last_deq_slot    = -10;
     last_enq_slot    = -10;
@@ -1070,6 +1221,17 @@ module tb_vbm_env
       $display("[%0dx%0d] disable: %0d input and %0d output disables, %0d termination requests, %0d flush events, %0d cells flushed, %0d discarded, %0d grants to inactive ports, %0d null multicast grants, %0d splices meeting an enqueue, %0d meeting a dequeue",
                NUM_PORTS, NUM_CELLS, input_disables, output_disables, term_requests, flush_events,
                flushed, discarded, window_grants, null_mc_grants, enqueue_meets, dequeue_meets);
+    end
+    if (block_toggle_percent != 0) begin
+      check(blocked_nulls != 0, "no null cell from blocked classes in a run with blocking");
+      check(elig_masked != 0, "no eligible count reduced by blocking in a run with blocking");
+      $display("[%0dx%0d] blocking: %0d null cells with only blocked classes, %0d picks beside a blocked class, %0d eligible counts reduced by blocking, %0d at the cap",
+               NUM_PORTS, NUM_CELLS, blocked_nulls, blocked_picks, elig_masked, elig_full);
+    end
+    if ($test$plusargs("xoff=")) begin
+      check((xoff_rises != 0) && (xoff_falls != 0), "XOFF neither rose nor fell in an XOFF run");
+      $display("[%0dx%0d] XOFF: %0d rises, %0d falls, %0d slots with XOFF, %0d drops by an inactive input",
+               NUM_PORTS, NUM_CELLS, xoff_rises, xoff_falls, xoff_slot_pulses, xoff_inactive_drops);
     end
     check(enqueue_pulses == enqueued,
           $sformatf("%0d enqueue pulses for %0d cells", enqueue_pulses, enqueued));

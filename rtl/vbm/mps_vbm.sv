@@ -222,6 +222,7 @@ module mps_vbm
     .grant_valid   (grant_valid),
     .grant_output  (grant.output_port),
     .class_nonempty(class_nonempty),
+    .class_blocked (block.blocked),
     .class_weight  (cfg.class_weight),
     .pick_valid    (pick_valid),
     .pick_null     (pick_null),
@@ -433,33 +434,36 @@ module mps_vbm
   // --------------------------------------------------------------------------
   // Queue lists
   // --------------------------------------------------------------------------
-  logic               deq_valid;
-  logic               list_deq_valid;
-  logic [QUEUE_W-1:0] list_deq_queue;
-  logic [ CELL_W-1:0] deq_cell;
-  logic               peek_valid;
-  logic [ CELL_W-1:0] peek_cell;
-  logic [ CELL_W-1:0] peek_next;
-  logic [   TS_W-1:0] peek_ts;
-  logic [  GROUP_W:0] peek_info;
+  logic                               deq_valid;
+  logic                               list_deq_valid;
+  logic [   QUEUE_W-1:0]              list_deq_queue;
+  logic [    CELL_W-1:0]              deq_cell;
+  logic                               peek_valid;
+  logic [    CELL_W-1:0]              peek_cell;
+  logic [    CELL_W-1:0]              peek_next;
+  logic [      TS_W-1:0]              peek_ts;
+  logic [     GROUP_W:0]              peek_info;
 
-  // List and store observation, read by the bound checker only
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0] queue_lengths;
+
+  // List and store observation, read by the bound checker and, for the
+  // enqueue step, by the class cell counts
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               obs_enq_active;
-  logic [QUEUE_W-1:0] obs_enq_queue;
-  logic [ CELL_W-1:0] obs_enq_cell;
-  logic               obs_deq_pending;
-  logic               obs_retire_valid;
-  logic [ CELL_W-1:0] obs_retire_cell;
-  logic [COUNT_W-1:0] obs_free_length;
-  logic [ CELL_W-1:0] obs_free_head;
-  logic [COUNT_W-1:0] obs_high_water;
-  logic               obs_pop_list;
-  logic [        3:0] obs_head_access;
-  logic [        3:0] obs_tail_access;
-  logic [        5:0] obs_link_access;
-  logic [        1:0] obs_even_access;
-  logic [        1:0] obs_odd_access;
+  logic                               obs_enq_active;
+  logic [   QUEUE_W-1:0]              obs_enq_queue;
+  logic [    CELL_W-1:0]              obs_enq_cell;
+  logic                               obs_deq_pending;
+  logic                               obs_retire_valid;
+  logic [    CELL_W-1:0]              obs_retire_cell;
+  logic [   COUNT_W-1:0]              obs_free_length;
+  logic [    CELL_W-1:0]              obs_free_head;
+  logic [   COUNT_W-1:0]              obs_high_water;
+  logic                               obs_pop_list;
+  logic [           3:0]              obs_head_access;
+  logic [           3:0]              obs_tail_access;
+  logic [           5:0]              obs_link_access;
+  logic [           1:0]              obs_even_access;
+  logic [           1:0]              obs_odd_access;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A grant is unicast, multicast or release, never two at once, so the
@@ -488,6 +492,7 @@ module mps_vbm
     .deq_cell        (deq_cell),
     .nonempty        (nonempty),
     .head_ts         (head_ts),
+    .queue_lengths   (queue_lengths),
     .flush_mask      (flush_mask),
     .splice_valid    (splice_valid),
     .splice_queue    (splice_queue),
@@ -819,10 +824,30 @@ module mps_vbm
   end
 
   // --------------------------------------------------------------------------
-  // Priority flow control, inert until the class pick takes the blocked matrix
+  // Priority flow control
   // --------------------------------------------------------------------------
-  assign pfc.xoff       = '0;
-  assign qevt.elig      = '0;
-  assign stat.xoff_slot = 1'b0;
+  mps_vbm_pfc #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_CELLS(NUM_CELLS)
+  ) u_pfc (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .phase         (phase),
+    .input_gone    (input_gone),
+    .queue_lengths (queue_lengths),
+    .enq_active    (obs_enq_active),
+    .enq_class     (obs_enq_queue[CLASS_W-1:0]),
+    .deq_valid     (list_deq_valid),
+    .deq_class     (list_deq_queue[CLASS_W-1:0]),
+    .splice_valid  (splice_valid),
+    .splice_queue  (splice_queue),
+    .splice_length (splice_length),
+    .blocked       (block.blocked),
+    .xoff_threshold(cfg.xoff_threshold),
+    .xon_threshold (cfg.xon_threshold),
+    .elig          (qevt.elig),
+    .xoff          (pfc.xoff),
+    .xoff_slot     (stat.xoff_slot)
+  );
 
 endmodule

@@ -31,7 +31,7 @@ module mps_vbm_chk
   input logic        [NUM_PORTS-1:0] output_active,
   input logic                        input_flush,
   input grant_kind_e                 grant_kind,
-  input logic        [ PORT_W-1:0]   grant_output,
+  input logic        [   PORT_W-1:0] grant_output,
   input logic                        grant_free,
 
   input logic enq_event,
@@ -66,14 +66,18 @@ module mps_vbm_chk
   input logic [        1:0] even_access,
   input logic [        1:0] odd_access,
 
-  input logic                     pick_valid,
-  input logic                     mc_read,
-  input logic                     mc_dequeue,
-  input logic [       CELL_W-1:0] mc_cell,
-  input logic [HEAD_FIELDS_W-1:0] head_fields,
-  input logic                     cur_valid,
-  input logic                     next_valid,
-  input logic [  BUF_COUNT_W-1:0] cells_held,
+  input logic                                      pick_valid,
+  input logic                                      pick_null,
+  input logic [       PORT_W-1:0]                  pick_output,
+  input logic [      CLASS_W-1:0]                  pick_class,
+  input logic [    NUM_PORTS-1:0][NUM_CLASSES-1:0] class_blocked,
+  input logic                                      mc_read,
+  input logic                                      mc_dequeue,
+  input logic [       CELL_W-1:0]                  mc_cell,
+  input logic [HEAD_FIELDS_W-1:0]                  head_fields,
+  input logic                                      cur_valid,
+  input logic                                      next_valid,
+  input logic [  BUF_COUNT_W-1:0]                  cells_held,
 
   input logic              peek_valid,
   input logic [CELL_W-1:0] peek_cell,
@@ -443,6 +447,18 @@ module mps_vbm_chk
                                   && ((grant_kind == GRANT_MULTICAST)
                                       || (grant_kind == GRANT_RELEASE))
                                   |-> cur_valid);
+  // A unicast pick, stable from phase 0, serves a nonempty class that the
+  // slot copy of the blocked matrix leaves open, or finds none
+  a_pick_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  (phase == 3'd0) && pick_valid && !pick_null
+                                  |-> nonempty[{pick_output, pick_class}]
+                                      && !class_blocked[pick_output][pick_class]);
+  a_pick_null :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                                  (phase == 3'd0) && pick_valid && pick_null
+                                  |-> (nonempty[NUM_CLASSES*pick_output+:NUM_CLASSES]
+                                       & ~class_blocked[pick_output]) == '0);
   a_one_dequeue :
   assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid && (mc_read || mc_dequeue)));
   a_mc_head_cell :
@@ -590,6 +606,10 @@ bind mps_vbm mps_vbm_chk #(
   .even_access(obs_even_access),
   .odd_access(obs_odd_access),
   .pick_valid(pick_valid),
+  .pick_null(pick_null),
+  .pick_output(pick_output),
+  .pick_class(pick_class),
+  .class_blocked(block.blocked),
   .mc_read(mc_read),
   .mc_dequeue(mc_dequeue),
   .mc_cell(mc_cell),

@@ -27,8 +27,9 @@ module mps_vbm_list
   input  logic [QUEUE_W-1:0] deq_queue,
   output logic [ CELL_W-1:0] deq_cell,
 
-  output logic [NUM_QUEUES-1:0]           nonempty,
-  output logic [NUM_QUEUES-1:0][TS_W-1:0] head_ts,
+  output logic [NUM_QUEUES-1:0]              nonempty,
+  output logic [NUM_QUEUES-1:0][   TS_W-1:0] head_ts,
+  output logic [NUM_QUEUES-1:0][COUNT_W-1:0] queue_lengths,
 
   input  logic [NUM_QUEUES-1:0] flush_mask,
   output logic                  splice_valid,
@@ -502,6 +503,7 @@ module mps_vbm_list
   assign peek_ts          = link_rdata.ts;
   assign peek_info        = link_rdata.info;
 
+  assign queue_lengths    = queue_length;
   assign alloc_ready      = next_valid;
   assign alloc_cell       = next_cell;
 

@@ -14,6 +14,7 @@ module mps_vbm_wrr
   input logic                                       grant_valid,
   input logic [     PORT_W-1:0]                     grant_output,
   input logic [  NUM_PORTS-1:0][   NUM_CLASSES-1:0] class_nonempty,
+  input logic [  NUM_PORTS-1:0][   NUM_CLASSES-1:0] class_blocked,
   input logic [NUM_CLASSES-1:0][CLASS_WEIGHT_W-1:0] class_weight,
 
   output logic               pick_valid,
@@ -46,7 +47,8 @@ module mps_vbm_wrr
   // --------------------------------------------------------------------------
   // Class pick
   // --------------------------------------------------------------------------
-  logic [   NUM_CLASSES-1:0] edge_nonempty;
+  // A class blocked in the slot copy is passed over as an empty one is.
+  logic [   NUM_CLASSES-1:0] edge_ready;
   logic [       CLASS_W-1:0] current;
   logic [CLASS_WEIGHT_W-1:0] count;
   logic [CLASS_WEIGHT_W-1:0] limit;
@@ -54,17 +56,17 @@ module mps_vbm_wrr
   logic                      found;
   logic [       CLASS_W-1:0] chosen;
 
-  assign edge_nonempty = class_nonempty[granted_output];
-  assign current       = pointer[granted_output];
-  assign count         = served[granted_output];
-  assign limit         = (class_weight[current] == '0) ? CLASS_WEIGHT_W'(1) : class_weight[current];
-  assign stay          = edge_nonempty[current] && (count < limit);
+  assign edge_ready = class_nonempty[granted_output] & ~class_blocked[granted_output];
+  assign current    = pointer[granted_output];
+  assign count      = served[granted_output];
+  assign limit      = (class_weight[current] == '0) ? CLASS_WEIGHT_W'(1) : class_weight[current];
+  assign stay       = edge_ready[current] && (count < limit);
 
   always_comb begin
     found  = 1'b0;
     chosen = current;
     for (int step = NUM_CLASSES; step >= 1; step--) begin
-      if (edge_nonempty[CLASS_W'(current+CLASS_W'(step))]) begin
+      if (edge_ready[CLASS_W'(current+CLASS_W'(step))]) begin
         found  = 1'b1;
         chosen = CLASS_W'(current + CLASS_W'(step));
       end

@@ -10,43 +10,49 @@ module mps_syn_vbm
   parameter  int NUM_CELLS = 512,
   localparam int PORT_W    = $clog2(NUM_PORTS)
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  input  logic        [             PHASE_W-1:0] slot_phase,
-  input  logic        [                TS_W-1:0] slot_slot,
-  input  logic        [cfg_width(NUM_PORTS)-1:0] cfg_bits,
-  input  logic        [              PORT_W-1:0] port_id,
-  input  logic                                   cell_valid,
-  output logic                                   cell_ready,
-  input  logic        [              BEAT_W-1:0] cell_data,
-  output logic                                   enq_valid,
-  output logic        [              PORT_W-1:0] enq_output,
-  output logic        [                TS_W-1:0] enq_head_ts,
-  output logic                                   deq_valid,
-  output logic                                   deq_null,
-  output logic        [              PORT_W-1:0] deq_output,
-  output logic        [                TS_W-1:0] deq_head_ts,
-  output logic                                   flush_valid,
-  output logic        [              PORT_W-1:0] flush_output,
-  input  grant_kind_e                            grant_kind,
-  input  logic        [              PORT_W-1:0] grant_output,
-  input  logic                                   grant_free,
-  output logic                                   mchead_cur_valid,
-  output logic        [             CLASS_W-1:0] mchead_cur_class,
-  output logic        [           NUM_PORTS-1:0] mchead_cur_fanout,
-  output logic        [                TS_W-1:0] mchead_cur_ts,
-  output logic                                   mchead_next_valid,
-  output logic        [             CLASS_W-1:0] mchead_next_class,
-  output logic        [           NUM_PORTS-1:0] mchead_next_fanout,
-  output logic        [                TS_W-1:0] mchead_next_ts,
-  output logic                                   stat_cell_enqueued,
-  output logic        [         BUF_COUNT_W-1:0] stat_cells_held,
-  output logic                                   vbm_flushed,
-  output logic                                   term_request,
-  output logic                                   output_flushing,
-  output logic                                   lane_valid,
-  output logic                                   lane_sop,
-  output logic        [              BEAT_W-1:0] lane_data
+  input  logic                                                    clk,
+  input  logic                                                    rst_n,
+  input  logic        [             PHASE_W-1:0]                  slot_phase,
+  input  logic        [                TS_W-1:0]                  slot_slot,
+  input  logic        [cfg_width(NUM_PORTS)-1:0]                  cfg_bits,
+  input  logic        [         NUM_CLASSES-1:0][THRESHOLD_W-1:0] cfg_xoff_threshold,
+  input  logic        [         NUM_CLASSES-1:0][THRESHOLD_W-1:0] cfg_xon_threshold,
+  input  logic        [              PORT_W-1:0]                  port_id,
+  input  logic                                                    cell_valid,
+  output logic                                                    cell_ready,
+  input  logic        [              BEAT_W-1:0]                  cell_data,
+  output logic                                                    enq_valid,
+  output logic        [              PORT_W-1:0]                  enq_output,
+  output logic        [                TS_W-1:0]                  enq_head_ts,
+  output logic                                                    deq_valid,
+  output logic                                                    deq_null,
+  output logic        [              PORT_W-1:0]                  deq_output,
+  output logic        [                TS_W-1:0]                  deq_head_ts,
+  output logic                                                    flush_valid,
+  output logic        [              PORT_W-1:0]                  flush_output,
+  output logic        [           NUM_PORTS-1:0][     ELIG_W-1:0] elig,
+  input  logic        [           NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked,
+  output logic        [         NUM_CLASSES-1:0]                  pfc_xoff,
+  output logic                                                    stat_xoff_slot,
+  input  grant_kind_e                                             grant_kind,
+  input  logic        [              PORT_W-1:0]                  grant_output,
+  input  logic                                                    grant_free,
+  output logic                                                    mchead_cur_valid,
+  output logic        [             CLASS_W-1:0]                  mchead_cur_class,
+  output logic        [           NUM_PORTS-1:0]                  mchead_cur_fanout,
+  output logic        [                TS_W-1:0]                  mchead_cur_ts,
+  output logic                                                    mchead_next_valid,
+  output logic        [             CLASS_W-1:0]                  mchead_next_class,
+  output logic        [           NUM_PORTS-1:0]                  mchead_next_fanout,
+  output logic        [                TS_W-1:0]                  mchead_next_ts,
+  output logic                                                    stat_cell_enqueued,
+  output logic        [         BUF_COUNT_W-1:0]                  stat_cells_held,
+  output logic                                                    vbm_flushed,
+  output logic                                                    term_request,
+  output logic                                                    output_flushing,
+  output logic                                                    lane_valid,
+  output logic                                                    lane_sop,
+  output logic        [              BEAT_W-1:0]                  lane_data
 );
 
   mps_slot_if slot ();
@@ -59,9 +65,12 @@ module mps_syn_vbm
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port ();
   mps_pfc_if pfc ();
   mps_block_if #(.NUM_PORTS(NUM_PORTS)) block ();
-
-  assign block.blocked = '0;
   mps_lane_if lane ();
+
+  // The thresholds are not part of the packed configuration vector
+  assign cfg.xoff_threshold = cfg_xoff_threshold;
+  assign cfg.xon_threshold  = cfg_xon_threshold;
+  assign block.blocked      = blocked;
 
   assign slot.phase         = slot_phase;
   assign slot.slot          = slot_slot;
@@ -77,6 +86,9 @@ module mps_syn_vbm
   assign deq_head_ts        = qevt.deq_head_ts;
   assign flush_valid        = qevt.flush_valid;
   assign flush_output       = qevt.flush_output;
+  assign elig               = qevt.elig;
+  assign pfc_xoff           = pfc.xoff;
+  assign stat_xoff_slot     = stat.xoff_slot;
   assign grant.kind         = grant_kind;
   assign grant.output_port  = grant_output;
   assign grant.free         = grant_free;

@@ -59,6 +59,7 @@ module vbm_list_formal
   logic [CELL_W-1:0]               deq_cell;
   logic [NUM_QUEUES-1:0]           nonempty;
   logic [NUM_QUEUES-1:0][TS_W-1:0] head_ts;
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0] queue_lengths;
   logic                            enq_active;
   logic [QUEUE_W-1:0]              enq_queue;
   logic [CELL_W-1:0]               enq_cell;
@@ -126,6 +127,7 @@ module vbm_list_formal
     .deq_cell         (deq_cell),
     .nonempty         (nonempty),
     .head_ts          (head_ts),
+    .queue_lengths    (queue_lengths),
     .flush_mask       (flush_mask),
     .splice_valid     (splice_valid),
     .splice_queue     (splice_queue),
@@ -330,6 +332,7 @@ module vbm_list_formal
       a_ownership : assert (ownership_ok);
       a_order     : assert (order_ok);
       a_nonempty  : assert (nonempty == length_nonzero);
+      a_length    : assert (queue_lengths == length);
       a_head_port : assert ((head_access & (head_access - 4'd1)) == 4'd0);
       a_tail_port : assert ((tail_access & (tail_access - 4'd1)) == 4'd0);
       a_link_port : assert ((link_access & (link_access - 6'd1)) == 6'd0);
