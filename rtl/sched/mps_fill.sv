@@ -5,21 +5,25 @@
 module mps_fill
   import mps_pkg::*;
 #(
-  parameter int NUM_PORTS = 16
+  parameter  int NUM_PORTS = 16,
+  localparam int GIF_W     = 2
 ) (
-  input logic               clk,
-  input logic               rst_n,
-        mps_slot_if.unit    slot,
-        mps_cfg_if.unit     cfg,
-        mps_snap_if.fill    snap,
-        mps_match_if.dst    chosen,
-        mps_issue_if.fill   issue,
-        mps_grant_if.sched  grant [NUM_PORTS],
-        mps_mchead_if.sched mchead[NUM_PORTS],
-        mps_xsel_if.sched   xsel,
-        mps_credit_if.sched credit[NUM_PORTS],
-        mps_stat_if.fill    stat  [NUM_PORTS],
-        mps_port_if.fill    port  [NUM_PORTS]
+  input logic                                                          clk,
+  input logic                                                          rst_n,
+        mps_slot_if.unit                                               slot,
+        mps_cfg_if.unit                                                cfg,
+        mps_snap_if.fill                                               snap,
+  input logic               [NUM_PORTS-1:0][NUM_PORTS-1:0][ELIG_W-1:0] ledger_elig,
+  input logic               [NUM_PORTS-1:0][NUM_PORTS-1:0][ GIF_W-1:0] ledger_gif,
+        mps_block_if.unit                                              block,
+        mps_match_if.dst                                               chosen,
+        mps_issue_if.fill                                              issue,
+        mps_grant_if.sched                                             grant      [NUM_PORTS],
+        mps_mchead_if.sched                                            mchead     [NUM_PORTS],
+        mps_xsel_if.sched                                              xsel,
+        mps_credit_if.sched                                            credit     [NUM_PORTS],
+        mps_stat_if.fill                                               stat       [NUM_PORTS],
+        mps_port_if.fill                                               port       [NUM_PORTS]
 );
 
   localparam int PORT_W = $clog2(NUM_PORTS);
@@ -119,13 +123,28 @@ module mps_fill
   // Multicast heads
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0]                head_valid;
+  logic [NUM_PORTS-1:0][  CLASS_W-1:0] head_class;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_fanout;
   logic [NUM_PORTS-1:0][     TS_W-1:0] head_ts;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_head
     assign head_valid[i]  = mchead[i].cur_valid;
+    assign head_class[i]  = mchead[i].cur_class;
     assign head_fanout[i] = mchead[i].cur_fanout;
     assign head_ts[i]     = mchead[i].cur_ts;
+  end
+
+  // --------------------------------------------------------------------------
+  // Eligible edges of ledger k
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] edge_eligible;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        edge_eligible[i][j] = (ledger_elig[i][j] > ledger_gif[i][j]);
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -173,7 +192,9 @@ module mps_fill
     .credit_nonzero (credit_nonzero),
     .input_inactive (~cfg.input_enable),
     .age_threshold  (mc_age_threshold_q),
+    .blocked        (block.blocked),
     .head_valid     (head_valid),
+    .head_class     (head_class),
     .head_fanout    (head_fanout),
     .head_ts        (head_ts),
     .round_valid    (round_valid_q),
@@ -204,6 +225,7 @@ module mps_fill
     .output_enable  (output_enable_q),
     .credit_nonzero (credit_nonzero),
     .avail_nonzero  (snap.avail_nonzero),
+    .edge_eligible  (edge_eligible),
     .release_input  (release_q),
     .reserving      (reserving_q),
     .reserved       (reserved_q),

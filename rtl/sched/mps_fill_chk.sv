@@ -7,46 +7,51 @@ module mps_fill_chk
 #(
   parameter int NUM_PORTS = 16,
   parameter int RETURN_W = 3,
+  parameter int GIF_W = 2,
   localparam int PORT_W = $clog2(NUM_PORTS)
 ) (
-  input logic                                       clk,
-  input logic                                       rst_n,
-  input logic        [  PHASE_W-1:0]                phase,
-  input logic        [     TS_W-1:0]                slot_count,
-  input logic                                       ledger_update,
-  input logic        [NUM_PORTS-1:0]                load_row,
-  input logic        [NUM_PORTS-1:0]                reserve_row,
-  input logic        [NUM_PORTS-1:0]                request_row,
-  input logic        [NUM_PORTS-1:0]                round_row,
-  input logic        [NUM_PORTS-1:0]                accept_row,
-  input logic        [NUM_PORTS-1:0]                ledger_row,
-  input logic        [     TS_W-1:0]                stamp,
-  input logic        [NUM_PORTS-1:0]                input_enable,
-  input logic        [NUM_PORTS-1:0]                output_enable,
-  input logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] avail_nonzero,
-  input logic                                       chosen_valid,
-  input logic        [NUM_PORTS-1:0][   PORT_W-1:0] chosen_perm,
-  input logic        [NUM_PORTS-1:0]                head_valid,
-  input logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] residual,
-  input logic        [NUM_PORTS-1:0]                aged,
-  input logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] source_set,
-  input grant_kind_e [NUM_PORTS-1:0]                grant_kind,
-  input logic        [NUM_PORTS-1:0][   PORT_W-1:0] grant_output,
-  input logic        [NUM_PORTS-1:0]                grant_free,
-  input logic        [NUM_PORTS-1:0]                output_granted,
-  input logic        [NUM_PORTS-1:0][   PORT_W-1:0] output_source,
-  input logic        [NUM_PORTS-1:0]                issue_valid,
-  input logic        [NUM_PORTS-1:0][   PORT_W-1:0] issue_output,
-  input logic        [NUM_PORTS-1:0]                credit_nonzero,
-  input logic        [NUM_PORTS-1:0][ CREDIT_W-1:0] credit_q,
-  input logic        [NUM_PORTS-1:0][ RETURN_W-1:0] return_count_q,
-  input logic        [NUM_PORTS-1:0]                credit_return,
-  input logic        [NUM_PORTS-1:0]                no_credit,
-  input logic        [NUM_PORTS-1:0]                xsel_valid,
-  input logic        [NUM_PORTS-1:0][   PORT_W-1:0] xsel_input,
-  input logic        [NUM_PORTS-1:0]                credit_full,
-  input logic        [NUM_PORTS-1:0]                loaded,
-  input logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] held_residual
+  input logic                                                     clk,
+  input logic                                                     rst_n,
+  input logic        [  PHASE_W-1:0]                              phase,
+  input logic        [     TS_W-1:0]                              slot_count,
+  input logic                                                     ledger_update,
+  input logic        [NUM_PORTS-1:0]                              load_row,
+  input logic        [NUM_PORTS-1:0]                              reserve_row,
+  input logic        [NUM_PORTS-1:0]                              request_row,
+  input logic        [NUM_PORTS-1:0]                              round_row,
+  input logic        [NUM_PORTS-1:0]                              accept_row,
+  input logic        [NUM_PORTS-1:0]                              ledger_row,
+  input logic        [     TS_W-1:0]                              stamp,
+  input logic        [NUM_PORTS-1:0]                              input_enable,
+  input logic        [NUM_PORTS-1:0]                              output_enable,
+  input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0]             avail_nonzero,
+  input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0][ELIG_W-1:0] elig,
+  input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0][ GIF_W-1:0] gif,
+  input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]             blocked,
+  input logic                                                     chosen_valid,
+  input logic        [NUM_PORTS-1:0][     PORT_W-1:0]             chosen_perm,
+  input logic        [NUM_PORTS-1:0]                              head_valid,
+  input logic        [NUM_PORTS-1:0][    CLASS_W-1:0]             head_class,
+  input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0]             residual,
+  input logic        [NUM_PORTS-1:0]                              aged,
+  input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0]             source_set,
+  input grant_kind_e [NUM_PORTS-1:0]                              grant_kind,
+  input logic        [NUM_PORTS-1:0][     PORT_W-1:0]             grant_output,
+  input logic        [NUM_PORTS-1:0]                              grant_free,
+  input logic        [NUM_PORTS-1:0]                              output_granted,
+  input logic        [NUM_PORTS-1:0][     PORT_W-1:0]             output_source,
+  input logic        [NUM_PORTS-1:0]                              issue_valid,
+  input logic        [NUM_PORTS-1:0][     PORT_W-1:0]             issue_output,
+  input logic        [NUM_PORTS-1:0]                              credit_nonzero,
+  input logic        [NUM_PORTS-1:0][   CREDIT_W-1:0]             credit_q,
+  input logic        [NUM_PORTS-1:0][   RETURN_W-1:0]             return_count_q,
+  input logic        [NUM_PORTS-1:0]                              credit_return,
+  input logic        [NUM_PORTS-1:0]                              no_credit,
+  input logic        [NUM_PORTS-1:0]                              xsel_valid,
+  input logic        [NUM_PORTS-1:0][     PORT_W-1:0]             xsel_input,
+  input logic        [NUM_PORTS-1:0]                              credit_full,
+  input logic        [NUM_PORTS-1:0]                              loaded,
+  input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0]             held_residual
 );
 
   localparam int CREDIT_MAX = EGR_FIFO_CELLS;
@@ -83,16 +88,19 @@ module mps_fill_chk
   // --------------------------------------------------------------------------
   // Reference state of the checker
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0]             input_enable_s;
-  logic [NUM_PORTS-1:0]             output_enable_s;
-  logic [NUM_PORTS-1:0][PORT_W-1:0] chosen_s;
-  logic [NUM_PORTS-1:0]             select_valid_s  [2];
-  logic [NUM_PORTS-1:0][PORT_W-1:0] select_source_s [2];
+  logic [NUM_PORTS-1:0]                  input_enable_s;
+  logic [NUM_PORTS-1:0]                  output_enable_s;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_s;
+  logic [NUM_PORTS-1:0][     PORT_W-1:0] chosen_s;
+  logic [NUM_PORTS-1:0]                  select_valid_s  [2];
+  logic [NUM_PORTS-1:0][     PORT_W-1:0] select_source_s [2];
 
+  // The blocked matrix is taken as it stands in phase 6, beside the ledger
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       input_enable_s     <= '0;
       output_enable_s    <= '0;
+      blocked_s          <= '0;
       select_valid_s[0]  <= '0;
       select_valid_s[1]  <= '0;
       select_source_s[0] <= '0;
@@ -100,6 +108,7 @@ module mps_fill_chk
     end else if (event_phase) begin
       input_enable_s     <= input_enable;
       output_enable_s    <= output_enable;
+      blocked_s          <= blocked;
       select_valid_s[0]  <= output_granted;
       select_valid_s[1]  <= select_valid_s[0];
       select_source_s[0] <= output_source;
@@ -123,20 +132,29 @@ module mps_fill_chk
   logic [NUM_PORTS-1:0][   PORT_W-1:0] chosen_source;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] copy;
   logic [NUM_PORTS-1:0]                copied;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] eligible;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_blocked;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] open_residual;
 
   always_comb begin
     reserved = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        eligible[i][j]     = int'(elig[i][j]) > int'(gif[i][j]);
+        head_blocked[i][j] = blocked_s[j][head_class[i]];
+      end
+      open_residual[i] = residual[i] & ~head_blocked[i];
       releasing[i] = input_enable_s[i] && head_valid[i] && (residual[i] == '0);
-      reserving[i] = aged[i] && ((residual[i] & credit_nonzero) != '0);
+      reserving[i] = aged[i] && ((open_residual[i] & credit_nonzero) != '0);
       if (reserving[i]) begin
-        reserved = reserved | (residual[i] & credit_nonzero);
+        reserved = reserved | (open_residual[i] & credit_nonzero);
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       chosen_open[i] = input_enable_s[i] && !releasing[i] && !reserving[i]
                     && output_enable_s[chosen_s[i]] && credit_nonzero[chosen_s[i]]
-                    && !reserved[chosen_s[i]] && avail_nonzero[i][chosen_s[i]];
+                    && !reserved[chosen_s[i]] && avail_nonzero[i][chosen_s[i]]
+                    && eligible[i][chosen_s[i]];
       chosen_source[chosen_s[i]] = PORT_W'(unsigned'(i));
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -190,6 +208,22 @@ module mps_fill_chk
         && !releasing[i] && !reserving[i] && !reserved[grant_output[i]]
     )
     else $error("illegal unicast grant at input %0d to output %0d", i, grant_output[i]);
+
+    unicast_eligible :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (grant_kind[i] == GRANT_UNICAST) |-> eligible[i][grant_output[i]]
+    )
+    else
+      $error("unicast grant of input %0d to output %0d with e at or below gif", i, grant_output[i]);
+
+    multicast_unblocked :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (grant_kind[i] == GRANT_MULTICAST) |-> (copy[i] & head_blocked[i]) == '0
+    )
+    else
+      $error("multicast grant of input %0d to an output blocked for class %0d", i, head_class[i]);
 
     round_between_free :
     assert property (
@@ -305,6 +339,13 @@ module mps_fill_chk
   end
 
   // --------------------------------------------------------------------------
+  // Blocked matrix
+  // --------------------------------------------------------------------------
+  blocked_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (phase != PHASE_BLOCK) |-> $stable(blocked))
+  else $error("blocked matrix changed outside the start of phase 6");
+
+  // --------------------------------------------------------------------------
   // Disable sequences
   // --------------------------------------------------------------------------
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_full
@@ -348,8 +389,14 @@ module mps_fill_chk
     credit_conserved :
     assert property (@(posedge clk) disable iff (!rst_n)
       int'(credit_q[j]) + int'(return_count_q[j]) + int'(owed_q[j]) == CREDIT_MAX)
-    else $error("credits of output %0d not conserved: %0d + %0d + %0d owed", j, credit_q[j],
-                return_count_q[j], owed_q[j]);
+    else
+      $error(
+        "credits of output %0d not conserved: %0d + %0d + %0d owed",
+        j,
+        credit_q[j],
+        return_count_q[j],
+        owed_q[j]
+      );
 
     full_nothing_owed :
     assert property (@(posedge clk) disable iff (!rst_n) credit_full[j] |-> owed_q[j] == '0)
@@ -385,11 +432,35 @@ module mps_fill_chk
   cover property (@(posedge clk) disable iff (!rst_n) (copied != '0) && (issue_valid != '0));
 
   cov_reserved_with_unicast :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    (phase == PHASE_EVENT) && $past(chosen_valid, 2) && (reserved != '0) && (issue_valid != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) (phase == PHASE_EVENT) && $past(
+    chosen_valid, 2
+  ) && (reserved != '0) && (issue_valid != '0));
 
   cov_release_with_unicast :
   cover property (@(posedge clk) disable iff (!rst_n) (release_grant != '0) && (issue_valid != '0));
+
+  logic [NUM_PORTS-1:0] blocked_partial;
+  logic [NUM_PORTS-1:0] blocked_waiting;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      blocked_partial[i] = (grant_kind[i] == GRANT_MULTICAST) && !grant_free[i]
+                        && ((residual[i] & ~copy[i] & head_blocked[i]) != '0);
+      blocked_waiting[i] = (phase == PHASE_EVENT) && input_enable_s[i] && head_valid[i]
+                        && (residual[i] != '0) && (open_residual[i] == '0);
+    end
+  end
+
+  cov_blocked_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) blocked_partial != '0);
+
+  cov_blocked_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) blocked_waiting != '0);
+
+  cov_ineligible_chosen :
+  cover property (@(posedge clk) disable iff (!rst_n) (phase == PHASE_EVENT) && $past(
+    chosen_valid, 2
+  ) && input_enable_s[0] && avail_nonzero[0][chosen_s[0]] && !eligible[0][chosen_s[0]]);
 
   cov_credit_zero :
   cover property (@(posedge clk) disable iff (!rst_n) credit_nonzero != '1);
@@ -401,7 +472,8 @@ endmodule
 
 bind mps_fill mps_fill_chk #(
   .NUM_PORTS(NUM_PORTS),
-  .RETURN_W (RETURN_W)
+  .RETURN_W (RETURN_W),
+  .GIF_W    (GIF_W)
 ) u_fill_chk (
   .clk           (clk),
   .rst_n         (rst_n),
@@ -418,9 +490,13 @@ bind mps_fill mps_fill_chk #(
   .input_enable  (cfg.input_enable),
   .output_enable (cfg.output_enable),
   .avail_nonzero (snap.avail_nonzero),
+  .elig          (ledger_elig),
+  .gif           (ledger_gif),
+  .blocked       (block.blocked),
   .chosen_valid  (chosen.valid),
   .chosen_perm   (chosen.perm),
   .head_valid    (head_valid),
+  .head_class    (head_class),
   .residual      (residual_q),
   .aged          (aged_q),
   .source_set    (output_source_set),

@@ -8,35 +8,37 @@ module mps_fill_mcast
   parameter  int NUM_PORTS = 16,
   localparam int PORT_W    = $clog2(NUM_PORTS)
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  logic [NUM_PORTS-1:0]                load_row,
-  input  logic [NUM_PORTS-1:0]                reserve_row,
-  input  logic [NUM_PORTS-1:0]                accept_row,
-  input  logic [NUM_PORTS-1:0]                ledger_row,
-  input  logic [     TS_W-1:0]                slot_count,
-  input  logic [NUM_PORTS-1:0]                input_enable,
-  input  logic [NUM_PORTS-1:0]                output_enable,
-  input  logic [NUM_PORTS-1:0]                credit_nonzero,
-  input  logic [NUM_PORTS-1:0]                input_inactive,
-  input  logic [     TS_W-1:0]                age_threshold,
-  input  logic [NUM_PORTS-1:0]                head_valid,
-  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_fanout,
-  input  logic [NUM_PORTS-1:0][     TS_W-1:0] head_ts,
-  input  logic                                round_valid,
-  input  logic [NUM_PORTS-1:0]                kept,
-  input  logic [NUM_PORTS-1:0]                kept_output,
-  input  logic [NUM_PORTS-1:0]                offered,
-  input  logic [NUM_PORTS-1:0]                accepted_output,
-  output logic [NUM_PORTS-1:0][NUM_PORTS-1:0] residual_q,
-  output logic [NUM_PORTS-1:0]                release_q,
-  output logic [NUM_PORTS-1:0]                aged_q,
-  output logic [NUM_PORTS-1:0]                reserving_q,
-  output logic [NUM_PORTS-1:0]                reserved_q,
-  output logic [NUM_PORTS-1:0][NUM_PORTS-1:0] copy_grant,
-  output logic [NUM_PORTS-1:0]                copy_output,
-  output logic [NUM_PORTS-1:0]                multicast,
-  output logic [NUM_PORTS-1:0]                free
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+  input  logic [NUM_PORTS-1:0]                  load_row,
+  input  logic [NUM_PORTS-1:0]                  reserve_row,
+  input  logic [NUM_PORTS-1:0]                  accept_row,
+  input  logic [NUM_PORTS-1:0]                  ledger_row,
+  input  logic [     TS_W-1:0]                  slot_count,
+  input  logic [NUM_PORTS-1:0]                  input_enable,
+  input  logic [NUM_PORTS-1:0]                  output_enable,
+  input  logic [NUM_PORTS-1:0]                  credit_nonzero,
+  input  logic [NUM_PORTS-1:0]                  input_inactive,
+  input  logic [     TS_W-1:0]                  age_threshold,
+  input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked,
+  input  logic [NUM_PORTS-1:0]                  head_valid,
+  input  logic [NUM_PORTS-1:0][    CLASS_W-1:0] head_class,
+  input  logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] head_fanout,
+  input  logic [NUM_PORTS-1:0][       TS_W-1:0] head_ts,
+  input  logic                                  round_valid,
+  input  logic [NUM_PORTS-1:0]                  kept,
+  input  logic [NUM_PORTS-1:0]                  kept_output,
+  input  logic [NUM_PORTS-1:0]                  offered,
+  input  logic [NUM_PORTS-1:0]                  accepted_output,
+  output logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] residual_q,
+  output logic [NUM_PORTS-1:0]                  release_q,
+  output logic [NUM_PORTS-1:0]                  aged_q,
+  output logic [NUM_PORTS-1:0]                  reserving_q,
+  output logic [NUM_PORTS-1:0]                  reserved_q,
+  output logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] copy_grant,
+  output logic [NUM_PORTS-1:0]                  copy_output,
+  output logic [NUM_PORTS-1:0]                  multicast,
+  output logic [NUM_PORTS-1:0]                  free
 );
 
   localparam logic [TS_W-1:0] AGE_MAX = '1;
@@ -52,6 +54,8 @@ module mps_fill_mcast
   // Residual load, release and age, phase 1
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] residual;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_blocked;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] open_residual_q;
   logic [NUM_PORTS-1:0][     TS_W-1:0] age_raw;
   logic [NUM_PORTS-1:0]                age_max;
   logic [NUM_PORTS-1:0]                age_reached;
@@ -60,18 +64,25 @@ module mps_fill_mcast
     for (int i = 0; i < NUM_PORTS; i++) begin
       residual[i]    = ((head_valid[i] && !loaded_q[i]) ? head_fanout[i] : held_residual_q[i])
                      & output_enable;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        head_blocked[i][j] = blocked[j][head_class[i]];
+      end
       age_raw[i] = slot_count - head_ts[i];
       age_max[i] = saturated_q[i] || (age_raw[i] == AGE_MAX);
       age_reached[i] = age_max[i] || (age_raw[i] >= age_threshold);
     end
   end
 
+  // Outputs blocked for the head's class stay in the residual, so they
+  // neither release the head nor free it. Only the open copy, taken here from
+  // the blocked matrix of the slot, reaches the reservations and arbiters.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (load_row[i]) begin
         residual_q[i] <= residual[i];
-        release_q[i]  <= input_enable[i] && head_valid[i] && (residual[i] == '0);
-        aged_q[i]     <= input_enable[i] && head_valid[i] && (residual[i] != '0) && age_reached[i];
+        open_residual_q[i] <= residual[i] & ~head_blocked[i];
+        release_q[i] <= input_enable[i] && head_valid[i] && (residual[i] == '0);
+        aged_q[i] <= input_enable[i] && head_valid[i] && (residual[i] != '0) && age_reached[i];
       end
     end
   end
@@ -85,7 +96,7 @@ module mps_fill_mcast
   always_comb begin
     reserved = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      reserve[i] = aged_q[i] ? (residual_q[i] & credit_nonzero) : '0;
+      reserve[i] = aged_q[i] ? (open_residual_q[i] & credit_nonzero) : '0;
       reserved   = reserved | reserve[i];
     end
   end
@@ -121,7 +132,7 @@ module mps_fill_mcast
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
-      assign request[j][i]      = candidate[i] && residual_q[i][j];
+      assign request[j][i]      = candidate[i] && open_residual_q[i][j];
       assign aged_request[j][i] = request[j][i] && aged_q[i];
       assign copy_grant[i][j]   = output_grant[j][i];
     end

@@ -17,6 +17,7 @@ module mps_fill_round
   input  logic [NUM_PORTS-1:0]                output_enable,
   input  logic [NUM_PORTS-1:0]                credit_nonzero,
   input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] avail_nonzero,
+  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] edge_eligible,
   input  logic [NUM_PORTS-1:0]                release_input,
   input  logic [NUM_PORTS-1:0]                reserving,
   input  logic [NUM_PORTS-1:0]                reserved,
@@ -48,9 +49,10 @@ module mps_fill_round
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (request_row[i]) begin
-        input_open_q[i]   <= input_open[i];
-        output_open_q[i]  <= output_open[i];
-        base_request_q[i] <= input_open[i] ? (avail_nonzero[i] & output_open) : '0;
+        input_open_q[i] <= input_open[i];
+        output_open_q[i] <= output_open[i];
+        base_request_q[i] <= input_open[i] ? (avail_nonzero[i] & edge_eligible[i] & output_open)
+                                           : '0;
       end
     end
   end

@@ -34,9 +34,12 @@ module mps_sched #(
   mps_match_if #(.NUM_PORTS(NUM_PORTS)) search_start ();
 
   localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int GIF_W = 2;
 
   logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][           PORT_W-1:0] search_perm;
   logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0][mps_pkg::WEIGHT_W-1:0] search_weight;
+  logic [    NUM_PORTS-1:0][NUM_PORTS-1:0][  mps_pkg::ELIG_W-1:0] ledger_elig;
+  logic [    NUM_PORTS-1:0][NUM_PORTS-1:0][            GIF_W-1:0] ledger_gif;
 
   // --------------------------------------------------------------------------
   // Weights
@@ -44,13 +47,15 @@ module mps_sched #(
   mps_wgt #(
     .NUM_PORTS(NUM_PORTS)
   ) u_wgt (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .slot (slot),
-    .cfg  (cfg),
-    .qevt (qevt),
-    .issue(issue),
-    .snap (snap)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .slot       (slot),
+    .cfg        (cfg),
+    .qevt       (qevt),
+    .issue      (issue),
+    .snap       (snap),
+    .ledger_elig(ledger_elig),
+    .ledger_gif (ledger_gif)
   );
 
   // --------------------------------------------------------------------------
@@ -114,19 +119,22 @@ module mps_sched #(
   mps_fill #(
     .NUM_PORTS(NUM_PORTS)
   ) u_fill (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .slot  (slot),
-    .cfg   (cfg),
-    .snap  (snap),
-    .chosen(chosen),
-    .issue (issue),
-    .grant (grant),
-    .mchead(mchead),
-    .xsel  (xsel),
-    .credit(credit),
-    .stat  (stat),
-    .port  (port)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .slot       (slot),
+    .cfg        (cfg),
+    .snap       (snap),
+    .ledger_elig(ledger_elig),
+    .ledger_gif (ledger_gif),
+    .block      (block),
+    .chosen     (chosen),
+    .issue      (issue),
+    .grant      (grant),
+    .mchead     (mchead),
+    .xsel       (xsel),
+    .credit     (credit),
+    .stat       (stat),
+    .port       (port)
   );
 
 endmodule

@@ -5,21 +5,23 @@
 module mps_wgt
   import mps_pkg::*;
 #(
-  parameter int NUM_PORTS = 16,
-  parameter int NUM_CELLS = 1024
+  parameter  int NUM_PORTS = 16,
+  parameter  int NUM_CELLS = 1024,
+  localparam int GIF_W     = 2
 ) (
-  input logic             clk,
-  input logic             rst_n,
-        mps_slot_if.unit  slot,
-        mps_cfg_if.unit   cfg,
-        mps_qevt_if.sched qevt [NUM_PORTS],
-        mps_issue_if.wgt  issue,
-        mps_snap_if.wgt   snap
+  input  logic                                                        clk,
+  input  logic                                                        rst_n,
+         mps_slot_if.unit                                             slot,
+         mps_cfg_if.unit                                              cfg,
+         mps_qevt_if.sched                                            qevt       [NUM_PORTS],
+         mps_issue_if.wgt                                             issue,
+         mps_snap_if.wgt                                              snap,
+  output logic             [NUM_PORTS-1:0][NUM_PORTS-1:0][ELIG_W-1:0] ledger_elig,
+  output logic             [NUM_PORTS-1:0][NUM_PORTS-1:0][ GIF_W-1:0] ledger_gif
 );
 
   localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int AVAIL_W = $clog2(NUM_CELLS + 1);
-  localparam int GIF_W = 2;
   localparam int SURPLUS_W = AVAIL_W + 1;
 
   // --------------------------------------------------------------------------
@@ -63,28 +65,30 @@ module mps_wgt
   // --------------------------------------------------------------------------
   // Queue events per input
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0]             enq_valid;
-  logic [NUM_PORTS-1:0][PORT_W-1:0] enq_output;
-  logic [NUM_PORTS-1:0][  TS_W-1:0] enq_age;
-  logic [NUM_PORTS-1:0]             deq_valid;
-  logic [NUM_PORTS-1:0]             deq_null;
-  logic [NUM_PORTS-1:0][PORT_W-1:0] deq_output;
-  logic [NUM_PORTS-1:0][  TS_W-1:0] deq_age;
-  logic [NUM_PORTS-1:0]             flush_valid;
-  logic [NUM_PORTS-1:0][PORT_W-1:0] flush_output;
+  logic [NUM_PORTS-1:0]                            enq_valid;
+  logic [NUM_PORTS-1:0][   PORT_W-1:0]             enq_output;
+  logic [NUM_PORTS-1:0][     TS_W-1:0]             enq_age;
+  logic [NUM_PORTS-1:0]                            deq_valid;
+  logic [NUM_PORTS-1:0]                            deq_null;
+  logic [NUM_PORTS-1:0][   PORT_W-1:0]             deq_output;
+  logic [NUM_PORTS-1:0][     TS_W-1:0]             deq_age;
+  logic [NUM_PORTS-1:0]                            flush_valid;
+  logic [NUM_PORTS-1:0][   PORT_W-1:0]             flush_output;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ELIG_W-1:0] elig_in;
 
   // The age of the new head is taken once per input here, so the edges only
   // select it or increment their own age.
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_event
-    assign enq_valid[i]  = qevt[i].enq_valid;
-    assign enq_output[i] = qevt[i].enq_output;
-    assign enq_age[i]    = stamp - qevt[i].enq_head_ts;
-    assign deq_valid[i]  = qevt[i].deq_valid;
-    assign deq_null[i]   = qevt[i].deq_null;
-    assign deq_output[i] = qevt[i].deq_output;
-    assign deq_age[i]    = stamp - qevt[i].deq_head_ts;
+    assign enq_valid[i]    = qevt[i].enq_valid;
+    assign enq_output[i]   = qevt[i].enq_output;
+    assign enq_age[i]      = stamp - qevt[i].enq_head_ts;
+    assign deq_valid[i]    = qevt[i].deq_valid;
+    assign deq_null[i]     = qevt[i].deq_null;
+    assign deq_output[i]   = qevt[i].deq_output;
+    assign deq_age[i]      = stamp - qevt[i].deq_head_ts;
     assign flush_valid[i]  = qevt[i].flush_valid;
     assign flush_output[i] = qevt[i].flush_output;
+    assign elig_in[i]      = qevt[i].elig;
   end
 
   // --------------------------------------------------------------------------
@@ -105,22 +109,22 @@ module mps_wgt
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][SURPLUS_W-1:0] surplus_next;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][  AVAIL_W-1:0] avail_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                avail_next_nonzero;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][  GIF_W-1:0] gif_q;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][  GIF_W-1:0] gif_next;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   TS_W-1:0] age_q;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][   TS_W-1:0] age_next;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              age_saturated_q;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]              age_saturated_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][    GIF_W-1:0] gif_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][    GIF_W-1:0] gif_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][     TS_W-1:0] age_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][     TS_W-1:0] age_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                age_saturated_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                age_saturated_next;
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        enq_hit[i][j] = enq_valid[i] && (enq_output[i] == PORT_W'(unsigned'(j)));
-        deq_hit[i][j] = deq_valid[i] && (deq_output[i] == PORT_W'(unsigned'(j)));
+        enq_hit[i][j]   = enq_valid[i] && (enq_output[i] == PORT_W'(unsigned'(j)));
+        deq_hit[i][j]   = deq_valid[i] && (deq_output[i] == PORT_W'(unsigned'(j)));
         grant_hit[i][j] = issue.grant_valid[i] && (issue.grant_output[i] == PORT_W'(unsigned'(j)));
         flush_hit[i][j] = flush_valid[i] && (flush_output[i] == PORT_W'(unsigned'(j)));
 
-        gif_next[i][j] = gif_q[i][j] + GIF_W'(grant_hit[i][j]) - GIF_W'(deq_hit[i][j]);
+        gif_next[i][j]  = gif_q[i][j] + GIF_W'(grant_hit[i][j]) - GIF_W'(deq_hit[i][j]);
 
         // A flush empties occ after the other events, leaving -gif
         if (flush_hit[i][j]) begin
@@ -159,6 +163,19 @@ module mps_wgt
         surplus_q[i]       <= surplus_next[i];
         gif_q[i]           <= gif_next[i];
         age_saturated_q[i] <= age_saturated_next[i];
+      end
+    end
+  end
+
+  // Eligible counts of the buffer managers, taken with the ledger
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ELIG_W-1:0] elig_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!rst_n) begin
+        elig_q[i] <= '0;
+      end else if (ledger_row_q[i]) begin
+        elig_q[i] <= elig_in[i];
       end
     end
   end
@@ -202,6 +219,7 @@ module mps_wgt
   // Weights under the ledger
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               eligible;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_next;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_q;
 
@@ -211,9 +229,10 @@ module mps_wgt
         logic [WEIGHT_W-1:0] boost;
         logic                edge_open;
 
-        avail_q[i][j]       = surplus_q[i][j][SURPLUS_W-1] ? '0 : surplus_q[i][j][AVAIL_W-1:0];
+        avail_q[i][j] = surplus_q[i][j][SURPLUS_W-1] ? '0 : surplus_q[i][j][AVAIL_W-1:0];
         avail_nonzero[i][j] = !surplus_q[i][j][SURPLUS_W-1] && (surplus_q[i][j] != '0);
-        edge_open = avail_nonzero[i][j] && input_enable_q[i] && output_enable_q[j]
+        eligible[i][j] = (elig_q[i][j] > gif_q[i][j]);
+        edge_open = avail_nonzero[i][j] && eligible[i][j] && input_enable_q[i] && output_enable_q[j]
                  && issue.credit_nonzero[j];
 
         // A saturated age of 65,535 passes every threshold and weighs 255
@@ -244,5 +263,7 @@ module mps_wgt
 
   assign snap.weight        = weight_q;
   assign snap.avail_nonzero = avail_nonzero;
+  assign ledger_elig        = elig_q;
+  assign ledger_gif         = gif_q;
 
 endmodule

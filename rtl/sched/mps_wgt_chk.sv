@@ -6,7 +6,8 @@ module mps_wgt_chk #(
   parameter int NUM_PORTS = 16,
   parameter int AVAIL_W   = 11,
   parameter int GIF_W     = 2,
-  parameter int WEIGHT_W  = 8
+  parameter int WEIGHT_W  = 8,
+  parameter int ELIG_W    = 2
 ) (
   input logic                                                     clk,
   input logic                                                     rst_n,
@@ -27,7 +28,9 @@ module mps_wgt_chk #(
   input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0][   GIF_W-1:0] gif_q,
   input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0]               age_saturated_q,
   input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight_q,
-  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0][  ELIG_W-1:0] elig,
+  input logic [       NUM_PORTS-1:0][NUM_PORTS-1:0][  ELIG_W-1:0] elig_q
 );
 
   import mps_pkg::*;
@@ -175,13 +178,61 @@ module mps_wgt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !event_phase |=> $stable(avail_nonzero))
   else $error("avail_nonzero changed outside the end of phase 6");
 
+  // --------------------------------------------------------------------------
+  // Eligible counts
+  // --------------------------------------------------------------------------
+  edge_bits_t ineligible;
+  edge_bits_t ineligible_weighed;
+  edge_bits_t ineligible_snapshot_q;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        ineligible[i][j] = int'(elig_q[i][j]) <= int'(gif_q[i][j]);
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        ineligible_weighed[i][j] = ineligible_snapshot_q[i][j] && (weight_q[i][j] != '0);
+      end
+    end
+  end
+
+  // Ineligible edges of the ledger that the last snapshot was taken from
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ineligible_snapshot_q <= '0;
+    end else if (snapshot_phase) begin
+      ineligible_snapshot_q <= ineligible;
+    end
+  end
+
+  elig_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) event_phase |=> elig_q == $past(elig))
+  else $error("eligible counts not taken with the ledger update");
+
+  elig_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !event_phase |=> $stable(elig_q))
+  else $error("eligible counts changed outside the end of phase 6");
+
+  ineligible_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) ineligible_weighed == '0)
+  else
+    $error(
+      "edge %0d (input * N + output) weighs more than 0 with e at or below gif",
+      first_edge(
+        ineligible_weighed
+      )
+    );
+
 endmodule
 
 bind mps_wgt mps_wgt_chk #(
   .NUM_PORTS(NUM_PORTS),
   .AVAIL_W  (AVAIL_W),
   .GIF_W    (GIF_W),
-  .WEIGHT_W (mps_pkg::WEIGHT_W)
+  .WEIGHT_W (mps_pkg::WEIGHT_W),
+  .ELIG_W   (mps_pkg::ELIG_W)
 ) u_wgt_chk (
   .clk            (clk),
   .rst_n          (rst_n),
@@ -202,5 +253,7 @@ bind mps_wgt mps_wgt_chk #(
   .gif_q          (gif_q),
   .age_saturated_q(age_saturated_q),
   .weight_q       (weight_q),
-  .avail_nonzero  (avail_nonzero)
+  .avail_nonzero  (avail_nonzero),
+  .elig           (elig_in),
+  .elig_q         (elig_q)
 );

@@ -9,33 +9,36 @@ module mps_syn_fill
   parameter  int NUM_PORTS = 16,
   localparam int PORT_W    = $clog2(NUM_PORTS)
 ) (
-  input  logic                                                  clk,
-  input  logic                                                  rst_n,
-  input  logic        [             PHASE_W-1:0]                slot_phase,
-  input  logic        [                TS_W-1:0]                slot_slot,
-  input  logic        [cfg_width(NUM_PORTS)-1:0]                cfg_bits,
-  input  logic        [           NUM_PORTS-1:0][NUM_PORTS-1:0] avail_nonzero,
-  input  logic                                                  chosen_valid,
-  input  logic        [           NUM_PORTS-1:0][   PORT_W-1:0] chosen_perm,
-  output logic        [           NUM_PORTS-1:0]                issue_grant_valid,
-  output logic        [           NUM_PORTS-1:0][   PORT_W-1:0] issue_grant_output,
-  output logic        [           NUM_PORTS-1:0]                issue_credit_nonzero,
-  output grant_kind_e [           NUM_PORTS-1:0]                grant_kind,
-  output logic        [           NUM_PORTS-1:0][   PORT_W-1:0] grant_output,
-  output logic        [           NUM_PORTS-1:0]                grant_free,
-  input  logic        [           NUM_PORTS-1:0]                mchead_cur_valid,
-  input  logic        [           NUM_PORTS-1:0][  CLASS_W-1:0] mchead_cur_class,
-  input  logic        [           NUM_PORTS-1:0][NUM_PORTS-1:0] mchead_cur_fanout,
-  input  logic        [           NUM_PORTS-1:0][     TS_W-1:0] mchead_cur_ts,
-  input  logic        [           NUM_PORTS-1:0]                mchead_next_valid,
-  input  logic        [           NUM_PORTS-1:0][  CLASS_W-1:0] mchead_next_class,
-  input  logic        [           NUM_PORTS-1:0][NUM_PORTS-1:0] mchead_next_fanout,
-  input  logic        [           NUM_PORTS-1:0][     TS_W-1:0] mchead_next_ts,
-  input  logic        [           NUM_PORTS-1:0]                credit_ret,
-  output logic        [           NUM_PORTS-1:0]                stat_no_credit,
-  output logic        [           NUM_PORTS-1:0]                credit_full,
-  output logic        [           NUM_PORTS-1:0]                select_valid,
-  output logic        [           NUM_PORTS-1:0][   PORT_W-1:0] select_input
+  input  logic                                                                clk,
+  input  logic                                                                rst_n,
+  input  logic        [             PHASE_W-1:0]                              slot_phase,
+  input  logic        [                TS_W-1:0]                              slot_slot,
+  input  logic        [cfg_width(NUM_PORTS)-1:0]                              cfg_bits,
+  input  logic        [           NUM_PORTS-1:0][  NUM_PORTS-1:0]             avail_nonzero,
+  input  logic        [           NUM_PORTS-1:0][  NUM_PORTS-1:0][ELIG_W-1:0] ledger_elig,
+  input  logic        [           NUM_PORTS-1:0][  NUM_PORTS-1:0][       1:0] ledger_gif,
+  input  logic        [           NUM_PORTS-1:0][NUM_CLASSES-1:0]             blocked,
+  input  logic                                                                chosen_valid,
+  input  logic        [           NUM_PORTS-1:0][     PORT_W-1:0]             chosen_perm,
+  output logic        [           NUM_PORTS-1:0]                              issue_grant_valid,
+  output logic        [           NUM_PORTS-1:0][     PORT_W-1:0]             issue_grant_output,
+  output logic        [           NUM_PORTS-1:0]                              issue_credit_nonzero,
+  output grant_kind_e [           NUM_PORTS-1:0]                              grant_kind,
+  output logic        [           NUM_PORTS-1:0][     PORT_W-1:0]             grant_output,
+  output logic        [           NUM_PORTS-1:0]                              grant_free,
+  input  logic        [           NUM_PORTS-1:0]                              mchead_cur_valid,
+  input  logic        [           NUM_PORTS-1:0][    CLASS_W-1:0]             mchead_cur_class,
+  input  logic        [           NUM_PORTS-1:0][  NUM_PORTS-1:0]             mchead_cur_fanout,
+  input  logic        [           NUM_PORTS-1:0][       TS_W-1:0]             mchead_cur_ts,
+  input  logic        [           NUM_PORTS-1:0]                              mchead_next_valid,
+  input  logic        [           NUM_PORTS-1:0][    CLASS_W-1:0]             mchead_next_class,
+  input  logic        [           NUM_PORTS-1:0][  NUM_PORTS-1:0]             mchead_next_fanout,
+  input  logic        [           NUM_PORTS-1:0][       TS_W-1:0]             mchead_next_ts,
+  input  logic        [           NUM_PORTS-1:0]                              credit_ret,
+  output logic        [           NUM_PORTS-1:0]                              stat_no_credit,
+  output logic        [           NUM_PORTS-1:0]                              credit_full,
+  output logic        [           NUM_PORTS-1:0]                              select_valid,
+  output logic        [           NUM_PORTS-1:0][     PORT_W-1:0]             select_input
 );
 
   mps_slot_if slot ();
@@ -49,11 +52,13 @@ module mps_syn_fill
   mps_credit_if credit[NUM_PORTS] ();
   mps_stat_if stat[NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port[NUM_PORTS] ();
+  mps_block_if #(.NUM_PORTS(NUM_PORTS)) block ();
 
   assign slot.phase           = slot_phase;
   assign slot.slot            = slot_slot;
   assign snap.weight          = '0;
   assign snap.avail_nonzero   = avail_nonzero;
+  assign block.blocked        = blocked;
   assign chosen.valid         = chosen_valid;
   assign chosen.perm          = chosen_perm;
   assign issue_grant_valid    = issue.grant_valid;
@@ -94,6 +99,9 @@ module mps_syn_fill
     .slot  (slot),
     .cfg   (cfg),
     .snap  (snap),
+    .ledger_elig(ledger_elig),
+    .ledger_gif(ledger_gif),
+    .block(block),
     .chosen(chosen),
     .issue (issue),
     .grant (grant),

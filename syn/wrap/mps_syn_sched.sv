@@ -10,36 +10,38 @@ module mps_syn_sched
   parameter  int NUM_SEARCHERS = 4,
   localparam int PORT_W        = $clog2(NUM_PORTS)
 ) (
-  input  logic                                                  clk,
-  input  logic                                                  rst_n,
-  input  logic        [             PHASE_W-1:0]                slot_phase,
-  input  logic        [                TS_W-1:0]                slot_slot,
-  input  logic        [cfg_width(NUM_PORTS)-1:0]                cfg_bits,
-  input  logic        [           NUM_PORTS-1:0]                enq_valid,
-  input  logic        [           NUM_PORTS-1:0][   PORT_W-1:0] enq_output,
-  input  logic        [           NUM_PORTS-1:0][     TS_W-1:0] enq_head_ts,
-  input  logic        [           NUM_PORTS-1:0]                deq_valid,
-  input  logic        [           NUM_PORTS-1:0]                deq_null,
-  input  logic        [           NUM_PORTS-1:0][   PORT_W-1:0] deq_output,
-  input  logic        [           NUM_PORTS-1:0][     TS_W-1:0] deq_head_ts,
-  input  logic        [           NUM_PORTS-1:0]                flush_valid,
-  input  logic        [           NUM_PORTS-1:0][   PORT_W-1:0] flush_output,
-  output grant_kind_e [           NUM_PORTS-1:0]                grant_kind,
-  output logic        [           NUM_PORTS-1:0][   PORT_W-1:0] grant_output,
-  output logic        [           NUM_PORTS-1:0]                grant_free,
-  input  logic        [           NUM_PORTS-1:0]                mchead_cur_valid,
-  input  logic        [           NUM_PORTS-1:0][  CLASS_W-1:0] mchead_cur_class,
-  input  logic        [           NUM_PORTS-1:0][NUM_PORTS-1:0] mchead_cur_fanout,
-  input  logic        [           NUM_PORTS-1:0][     TS_W-1:0] mchead_cur_ts,
-  input  logic        [           NUM_PORTS-1:0]                mchead_next_valid,
-  input  logic        [           NUM_PORTS-1:0][  CLASS_W-1:0] mchead_next_class,
-  input  logic        [           NUM_PORTS-1:0][NUM_PORTS-1:0] mchead_next_fanout,
-  input  logic        [           NUM_PORTS-1:0][     TS_W-1:0] mchead_next_ts,
-  input  logic        [           NUM_PORTS-1:0]                credit_ret,
-  output logic        [           NUM_PORTS-1:0]                stat_no_credit,
-  output logic        [           NUM_PORTS-1:0]                credit_full,
-  output logic        [           NUM_PORTS-1:0]                select_valid,
-  output logic        [           NUM_PORTS-1:0][   PORT_W-1:0] select_input
+  input  logic                                                                clk,
+  input  logic                                                                rst_n,
+  input  logic        [             PHASE_W-1:0]                              slot_phase,
+  input  logic        [                TS_W-1:0]                              slot_slot,
+  input  logic        [cfg_width(NUM_PORTS)-1:0]                              cfg_bits,
+  input  logic        [           NUM_PORTS-1:0]                              enq_valid,
+  input  logic        [           NUM_PORTS-1:0][     PORT_W-1:0]             enq_output,
+  input  logic        [           NUM_PORTS-1:0][       TS_W-1:0]             enq_head_ts,
+  input  logic        [           NUM_PORTS-1:0]                              deq_valid,
+  input  logic        [           NUM_PORTS-1:0]                              deq_null,
+  input  logic        [           NUM_PORTS-1:0][     PORT_W-1:0]             deq_output,
+  input  logic        [           NUM_PORTS-1:0][       TS_W-1:0]             deq_head_ts,
+  input  logic        [           NUM_PORTS-1:0]                              flush_valid,
+  input  logic        [           NUM_PORTS-1:0][     PORT_W-1:0]             flush_output,
+  input  logic        [           NUM_PORTS-1:0][  NUM_PORTS-1:0][ELIG_W-1:0] elig,
+  input  logic        [           NUM_PORTS-1:0][NUM_CLASSES-1:0]             blocked,
+  output grant_kind_e [           NUM_PORTS-1:0]                              grant_kind,
+  output logic        [           NUM_PORTS-1:0][     PORT_W-1:0]             grant_output,
+  output logic        [           NUM_PORTS-1:0]                              grant_free,
+  input  logic        [           NUM_PORTS-1:0]                              mchead_cur_valid,
+  input  logic        [           NUM_PORTS-1:0][    CLASS_W-1:0]             mchead_cur_class,
+  input  logic        [           NUM_PORTS-1:0][  NUM_PORTS-1:0]             mchead_cur_fanout,
+  input  logic        [           NUM_PORTS-1:0][       TS_W-1:0]             mchead_cur_ts,
+  input  logic        [           NUM_PORTS-1:0]                              mchead_next_valid,
+  input  logic        [           NUM_PORTS-1:0][    CLASS_W-1:0]             mchead_next_class,
+  input  logic        [           NUM_PORTS-1:0][  NUM_PORTS-1:0]             mchead_next_fanout,
+  input  logic        [           NUM_PORTS-1:0][       TS_W-1:0]             mchead_next_ts,
+  input  logic        [           NUM_PORTS-1:0]                              credit_ret,
+  output logic        [           NUM_PORTS-1:0]                              stat_no_credit,
+  output logic        [           NUM_PORTS-1:0]                              credit_full,
+  output logic        [           NUM_PORTS-1:0]                              select_valid,
+  output logic        [           NUM_PORTS-1:0][     PORT_W-1:0]             select_input
 );
 
   localparam int NUM_CANDIDATES = NUM_SEARCHERS + 3;
@@ -54,7 +56,7 @@ module mps_syn_sched
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port[NUM_PORTS] ();
   mps_block_if #(.NUM_PORTS(NUM_PORTS)) block ();
 
-  assign block.blocked = '0;
+  assign block.blocked = blocked;
   mps_xsel_if #(.NUM_PORTS(NUM_PORTS)) xsel ();
   mps_sched_obs_if #(
     .NUM_PORTS     (NUM_PORTS),
@@ -81,6 +83,7 @@ module mps_syn_sched
     assign qevt[port_index].deq_head_ts   = deq_head_ts[port_index];
     assign qevt[port_index].flush_valid   = flush_valid[port_index];
     assign qevt[port_index].flush_output  = flush_output[port_index];
+    assign qevt[port_index].elig          = elig[port_index];
     assign grant_kind[port_index]         = grant[port_index].kind;
     assign grant_output[port_index]       = grant[port_index].output_port;
     assign grant_free[port_index]         = grant[port_index].free;

@@ -24,11 +24,14 @@ module mps_syn_wgt
   input  logic [           NUM_PORTS-1:0][     TS_W-1:0]               deq_head_ts,
   input  logic [           NUM_PORTS-1:0]                              flush_valid,
   input  logic [           NUM_PORTS-1:0][   PORT_W-1:0]               flush_output,
+  input  logic [           NUM_PORTS-1:0][NUM_PORTS-1:0][  ELIG_W-1:0] elig,
   input  logic [           NUM_PORTS-1:0]                              grant_valid,
   input  logic [           NUM_PORTS-1:0][   PORT_W-1:0]               grant_output,
   input  logic [           NUM_PORTS-1:0]                              credit_nonzero,
   output logic [           NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight,
-  output logic [           NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero
+  output logic [           NUM_PORTS-1:0][NUM_PORTS-1:0]               avail_nonzero,
+  output logic [           NUM_PORTS-1:0][NUM_PORTS-1:0][  ELIG_W-1:0] ledger_elig,
+  output logic [           NUM_PORTS-1:0][NUM_PORTS-1:0][         1:0] ledger_gif
 );
 
   mps_slot_if slot ();
@@ -57,6 +60,7 @@ module mps_syn_wgt
     assign qevt[port].deq_head_ts  = deq_head_ts[port];
     assign qevt[port].flush_valid  = flush_valid[port];
     assign qevt[port].flush_output = flush_output[port];
+    assign qevt[port].elig         = elig[port];
   end
 
   assign issue.grant_valid    = grant_valid;
@@ -69,13 +73,15 @@ module mps_syn_wgt
     .NUM_PORTS(NUM_PORTS),
     .NUM_CELLS(NUM_CELLS)
   ) u_wgt (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
-    .slot (slot),
-    .cfg  (cfg),
-    .qevt (qevt),
+    .slot(slot),
+    .cfg(cfg),
+    .qevt(qevt),
     .issue(issue),
-    .snap (snap)
+    .snap(snap),
+    .ledger_elig(ledger_elig),
+    .ledger_gif(ledger_gif)
   );
 
 endmodule
