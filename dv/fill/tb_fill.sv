@@ -38,6 +38,7 @@ module tb_fill;
   mps_credit_if                          credit [NUM_PORTS] ();
   mps_stat_if                            stat   [NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state [NUM_PORTS] ();
+  mps_block_if  #(.NUM_PORTS(NUM_PORTS)) block ();
   logic [NUM_PORTS-1:0]                credit_full;
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_credit_full
@@ -58,6 +59,9 @@ module tb_fill;
     .slot  (slot),
     .cfg   (cfg),
     .snap  (snap),
+    .ledger_elig(elig_d),
+    .ledger_gif(gif_d),
+    .block (block),
     .chosen(chosen),
     .issue (issue),
     .grant (grant),
@@ -80,6 +84,7 @@ module tb_fill;
   port_set_t                        credit_ret;
 
   logic                             head_valid_d [NUM_PORTS];
+  logic        [CLASS_W-1:0]        head_class_d [NUM_PORTS];
   port_set_t                        head_fanout_d[NUM_PORTS];
   logic        [TS_W-1:0]           head_ts_d    [NUM_PORTS];
   logic                             next_valid_d [NUM_PORTS];
@@ -93,7 +98,7 @@ module tb_fill;
     assign no_credit[p]          = stat[p].no_credit;
     assign credit[p].ret         = credit_ret[p];
     assign mchead[p].cur_valid   = head_valid_d[p];
-    assign mchead[p].cur_class   = '0;
+    assign mchead[p].cur_class   = head_class_d[p];
     assign mchead[p].cur_fanout  = head_fanout_d[p];
     assign mchead[p].cur_ts      = head_ts_d[p];
     assign mchead[p].next_valid  = next_valid_d[p];
@@ -105,13 +110,23 @@ module tb_fill;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] avail_d;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] avail_next;
 
+  // Eligible counts and grants in flight of the ledger, and the blocked
+  // matrix, which changes at the start of phase 6
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ELIG_W-1:0] elig_d;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ELIG_W-1:0] elig_next;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][1:0]        gif_d;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][1:0]        gif_next;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]           blocked_d;
+
   assign snap.weight        = '0;
   assign snap.avail_nonzero = avail_d;
+  assign block.blocked      = blocked_d;
 
   // --------------------------------------------------------------------------
   // Buffer manager and egress state of the testbench
   // --------------------------------------------------------------------------
   port_set_t queue_fanout[NUM_PORTS][$];
+  int        queue_class [NUM_PORTS][$];
   int        queue_ts    [NUM_PORTS][$];
   int        owed        [NUM_PORTS];
   int        return_percent[NUM_PORTS];
@@ -156,6 +171,9 @@ module tb_fill;
   int count_release, count_reserved, count_held_max, count_aged_max, count_dropped, count_no_credit;
   int count_inactive_clears, count_credit_full;
   int count_disabled_input;
+  int count_ineligible_drop, count_ineligible_request, count_blocked_partial, count_blocked_wait;
+  int count_blocked_unreserved;
+  int block_percent;
 
   // Held age after an input disable
   bit age_disable_run;
@@ -190,8 +208,19 @@ module tb_fill;
     port_set_t copies       [NUM_PORTS];
     int        output_grant [NUM_PORTS];
     int        accepted     [NUM_PORTS];
+    port_set_t eligible     [NUM_PORTS];
+    port_set_t head_blocked [NUM_PORTS];
 
     for (int j = 0; j < NUM_PORTS; j++) has_credit[j] = ref_credit[j] > 0;
+
+    // An edge is eligible while e exceeds its grants in flight, and an
+    // output is blocked for a head when B(output, class of the head) is set
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        eligible[i][j]     = int'(elig_d[i][j]) > int'(gif_d[i][j]);
+        head_blocked[i][j] = blocked_d[j][head_class_d[i]];
+      end
+    end
 
     // 1. Residuals
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -221,8 +250,10 @@ module tb_fill;
       ref_held_max[i] = head_valid_d[i] && age == 16'hFFFF;
       aged[i] = ledger_input_enable[i] && head_valid_d[i] && ref_residual[i] != '0
              && age >= ledger_threshold;
-      reserving[i] = aged[i] && (ref_residual[i] & has_credit) != '0;
-      if (reserving[i]) reserved |= ref_residual[i] & has_credit;
+      reserving[i] = aged[i] && (ref_residual[i] & has_credit & ~head_blocked[i]) != '0;
+      if (reserving[i]) reserved |= ref_residual[i] & has_credit & ~head_blocked[i];
+      if (aged[i] && (ref_residual[i] & has_credit & head_blocked[i]) != '0)
+        count_blocked_unreserved++;
       if (aged[i] && ledger_threshold == 16'hFFFF) count_aged_max++;
     end
     if (reserved != '0) count_reserved++;
@@ -232,8 +263,11 @@ module tb_fill;
     for (int i = 0; i < NUM_PORTS; i++) begin
       int j = chosen_ref[i];
       kept[i] = ledger_input_enable[i] && !release_input[i] && !reserving[i]
-             && ledger_output_enable[j] && has_credit[j] && !reserved[j] && ledger_avail[i][j];
+             && ledger_output_enable[j] && has_credit[j] && !reserved[j] && ledger_avail[i][j]
+             && eligible[i][j];
       if (kept[i]) kept_output[j] = 1'b1;
+      if (ledger_input_enable[i] && ledger_avail[i][j] && !eligible[i][j])
+        count_ineligible_drop++;
     end
 
     // 5. Round
@@ -245,7 +279,9 @@ module tb_fill;
     for (int j = 0; j < NUM_PORTS; j++) begin
       port_set_t requests = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        requests[i] = input_free[i] && output_free[j] && ledger_avail[i][j];
+        requests[i] = input_free[i] && output_free[j] && ledger_avail[i][j] && eligible[i][j];
+        if (input_free[i] && output_free[j] && ledger_avail[i][j] && !eligible[i][j])
+          count_ineligible_request++;
       end
       output_grant[j] = first_from(requests, ref_grant_ptr[j]);
     end
@@ -274,7 +310,8 @@ module tb_fill;
       if (!ledger_output_enable[j] || !has_credit[j] || unicast_output[j]) continue;
       for (int i = 0; i < NUM_PORTS; i++) begin
         candidates[i] = ledger_input_enable[i] && head_valid_d[i] && ref_residual[i] != '0
-                     && !release_input[i] && !unicast_input[i] && ref_residual[i][j];
+                     && !release_input[i] && !unicast_input[i] && ref_residual[i][j]
+                     && !head_blocked[i][j];
         aged_candidates[i] = candidates[i] && aged[i];
       end
       winner = first_from(aged_candidates, ref_mcast_ptr[j]);
@@ -311,11 +348,15 @@ module tb_fill;
           count_free++;
         end else begin
           count_partial++;
+          if ((ref_residual[i] & head_blocked[i]) != '0) count_blocked_partial++;
         end
         count_multicast++;
         count_copies += $countones(copies[i]);
       end else begin
         expect_kind[i] = GRANT_NONE;
+        if (ledger_input_enable[i] && head_valid_d[i] && ref_residual[i] != '0
+            && (ref_residual[i] & ~head_blocked[i]) == '0)
+          count_blocked_wait++;
       end
       if (expect_kind[i] == GRANT_RELEASE || expect_free[i]) ref_held_max[i] = 1'b0;
       if (expect_output[i] >= 0) expect_source[expect_output[i]] = i;
@@ -353,11 +394,13 @@ module tb_fill;
       default: cfg.mc_age_threshold <= 16'd40;
     endcase
     cfg.output_enable <= chance(50) ? '1 : ~random_set(15);
+    block_percent = chance(30) ? 0 : (chance(30) ? 60 : 15);
     cfg.input_enable  <= chance(60) ? '1 : ~random_set(15);
     for (int j = 0; j < NUM_PORTS; j++) begin
       return_percent[j] = chance(20) ? $urandom_range(3, 0) : $urandom_range(90, 30);
     end
     if (wrap_period) begin
+      block_percent = 0;
       cfg.mc_age_threshold <= 16'hFFFF;
       cfg.output_enable    <= '1;
       cfg.input_enable     <= '1;
@@ -389,6 +432,7 @@ module tb_fill;
           errors++;
         end else begin
           void'(queue_fanout[i].pop_front());
+          void'(queue_class[i].pop_front());
           void'(queue_ts[i].pop_front());
         end
       end
@@ -407,9 +451,11 @@ module tb_fill;
           stamp = slot_t;
         end
         queue_fanout[i].push_back(fanout);
+        queue_class[i].push_back($urandom_range(NUM_CLASSES - 1, 0));
         queue_ts[i].push_back(stamp);
       end
       head_valid_d[i]  <= queue_ts[i].size() > 0;
+      head_class_d[i]  <= (queue_ts[i].size() > 0) ? CLASS_W'(queue_class[i][0]) : '0;
       head_fanout_d[i] <= (queue_ts[i].size() > 0) ? queue_fanout[i][0] : '0;
       head_ts_d[i]     <= (queue_ts[i].size() > 0) ? TS_W'(queue_ts[i][0]) : '0;
       next_valid_d[i]  <= queue_ts[i].size() > 1;
@@ -544,8 +590,36 @@ module tb_fill;
             ledger_avail[i] = (i == RIVAL_INPUT) ? port_set_t'(1) << AGED_OUTPUT : '0;
           end
           avail_next[i] = ledger_avail[i];
+          for (int j = 0; j < NUM_PORTS; j++) begin
+            int gif_draw;
+            int elig_draw;
+            gif_draw = chance(30) ? 1 : (chance(3) ? $urandom_range(3, 2) : 0);
+            if (ledger_avail[i][j]) begin
+              elig_draw = chance(80) ? $urandom_range(3, (gif_draw < 3) ? gif_draw + 1 : 3)
+                                     : $urandom_range(gif_draw, 0);
+            end else begin
+              elig_draw = $urandom_range(gif_draw, 0);
+            end
+            if (age_disable_run) begin
+              gif_draw  = 0;
+              elig_draw = ledger_avail[i][j] ? 3 : 0;
+            end
+            gif_next[i][j]  = 2'(gif_draw);
+            elig_next[i][j] = ELIG_W'(elig_draw);
+          end
         end
         avail_d <= avail_next;
+        elig_d  <= elig_next;
+        gif_d   <= gif_next;
+      end
+
+      // Blocked matrix, changing at the start of phase 6
+      if (phase == int'(PHASE_EVENT) - 1) begin
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            blocked_d[o][c] <= !age_disable_run && chance(block_percent);
+          end
+        end
       end
 
       // Configuration, away from the update
@@ -571,6 +645,7 @@ module tb_fill;
   task automatic reset_state();
     for (int p = 0; p < NUM_PORTS; p++) begin
       queue_fanout[p].delete();
+      queue_class[p].delete();
       queue_ts[p].delete();
       owed[p]              = 0;
       returns_seen[p]      = 0;
@@ -585,6 +660,7 @@ module tb_fill;
       select_history[0][p] = -1;
       select_history[1][p] = -1;
       head_valid_d[p]      = 1'b0;
+      head_class_d[p]      = '0;
       head_fanout_d[p]     = '0;
       head_ts_d[p]         = '0;
       next_valid_d[p]      = 1'b0;
@@ -599,6 +675,10 @@ module tb_fill;
     ledger_output_enable = '0;
     ledger_threshold     = 0;
     avail_d              = '0;
+    elig_d               = '0;
+    gif_d                = '0;
+    blocked_d            = '0;
+    block_percent        = 0;
     chosen.valid         = 1'b0;
     chosen.perm          = '0;
   endtask
@@ -635,6 +715,7 @@ module tb_fill;
     // A head stamped two slots ahead is 65,535 slots old at once
     next_slot_phase2();
     queue_fanout[AGED_INPUT].push_back(port_set_t'(1) << AGED_OUTPUT);
+    queue_class[AGED_INPUT].push_back(0);
     queue_ts[AGED_INPUT].push_back((int'(slot.slot) + 2) & 16'hFFFF);
     repeat (6) next_slot_phase2();
     if (!ref_held_max[AGED_INPUT] || queue_ts[AGED_INPUT].size() != 1) begin
@@ -649,9 +730,11 @@ module tb_fill;
     // Flush, enable and a fresh head in one slot
     cfg.input_enable[AGED_INPUT] = 1'b1;
     queue_fanout[AGED_INPUT].delete();
+    queue_class[AGED_INPUT].delete();
     queue_ts[AGED_INPUT].delete();
     age_stamp = int'(slot.slot);
     queue_fanout[AGED_INPUT].push_back(port_set_t'(1) << AGED_OUTPUT);
+    queue_class[AGED_INPUT].push_back(0);
     queue_ts[AGED_INPUT].push_back(age_stamp);
     return_percent[AGED_OUTPUT] = 100;
     age_grant_slot   = -1;
@@ -722,6 +805,11 @@ module tb_fill;
              count_dropped, count_inactive_clears, count_credit_full);
     $display("no-credit events %0d, heads at disabled inputs %0d", count_no_credit,
              count_disabled_input);
+    $display("ineligible chosen edges %0d, ineligible round requests %0d", count_ineligible_drop,
+             count_ineligible_request);
+    $display("partial grants with blocked outputs left %0d, heads waiting on blocked outputs %0d",
+             count_blocked_partial, count_blocked_wait);
+    $display("aged heads with blocked outputs left unreserved %0d", count_blocked_unreserved);
     if (age_disable_run) begin
       if (age_grant_slot < 0) begin
         $error("the fresh head was never granted");
@@ -731,7 +819,9 @@ module tb_fill;
         || count_release == 0 || count_reserved == 0 || count_held_max == 0
         || count_aged_max == 0
         || count_dropped == 0 || count_no_credit == 0 || count_disabled_input == 0
-        || count_inactive_clears == 0 || count_credit_full == 0) begin
+        || count_inactive_clears == 0 || count_credit_full == 0 || count_ineligible_drop == 0
+        || count_ineligible_request == 0 || count_blocked_partial == 0 || count_blocked_wait == 0
+        || count_blocked_unreserved == 0) begin
       $error("stimulus missed a case");
       errors++;
     end

@@ -74,6 +74,7 @@ module tb_quality #(
   logic [NUM_PORTS-1:0]             credit_ret;
   grant_kind_e                      grant_kind   [NUM_PORTS];
   logic [PORT_W-1:0]                grant_output [NUM_PORTS];
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ELIG_W-1:0] elig;
 
   for (genvar g = 0; g < NUM_PORTS; g++) begin : g_port
     assign qevt_if[g].enq_valid   = enq_valid[g];
@@ -85,6 +86,7 @@ module tb_quality #(
     assign qevt_if[g].deq_head_ts = deq_head_ts[g];
     assign qevt_if[g].flush_valid  = 1'b0;
     assign qevt_if[g].flush_output = '0;
+    assign qevt_if[g].elig        = elig[g];
     assign credit_if[g].ret       = credit_ret[g];
     assign grant_kind[g]          = grant_if[g].kind;
     assign grant_output[g]        = grant_if[g].output_port;
@@ -178,6 +180,13 @@ module tb_quality #(
       for (int i = 0; i < NUM_PORTS; i++) begin
         enq_head_ts[i] = head_ts(i, int'(enq_output[i]));
         deq_head_ts[i] = head_ts(i, int'(deq_output[i]));
+      end
+
+      // Eligible counts after the events, with no class blocked
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          elig[i][o] = ELIG_W'((stamp_q[i][o].size() < ELIG_MAX) ? stamp_q[i][o].size() : ELIG_MAX);
+        end
       end
     end
   endtask
@@ -300,6 +309,7 @@ module tb_quality #(
     cfg_if.seed_load        = 1'b0;
     enq_valid               = '0;
     deq_valid               = '0;
+    elig                    = '0;
     credit_ret              = '0;
     repeat (4) @(posedge clk);
     #1;

@@ -31,6 +31,10 @@ module tb_wgt;
   mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead [NUM_PORTS] ();
   mps_stat_if                            stat   [NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state [NUM_PORTS] ();
+  mps_block_if  #(.NUM_PORTS(NUM_PORTS)) block ();
+
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ELIG_W-1:0] ledger_elig;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][1:0]        ledger_gif;
 
   mps_slot_timer u_timer (
     .clk   (clk),
@@ -48,7 +52,9 @@ module tb_wgt;
     .cfg   (cfg),
     .qevt  (qevt),
     .issue (issue),
-    .snap  (snap)
+    .snap  (snap),
+    .ledger_elig (ledger_elig),
+    .ledger_gif  (ledger_gif)
   );
 
   mps_fill #(
@@ -59,6 +65,9 @@ module tb_wgt;
     .slot   (slot),
     .cfg    (cfg),
     .snap   (snap),
+    .ledger_elig (ledger_elig),
+    .ledger_gif  (ledger_gif),
+    .block  (block),
     .chosen (chosen),
     .issue  (issue),
     .grant  (grant),
@@ -94,6 +103,8 @@ module tb_wgt;
   logic [NUM_PORTS-1:0][PORT_W-1:0] deq_output;
   logic [NUM_PORTS-1:0][TS_W-1:0]   deq_head_ts;
   logic [NUM_PORTS-1:0]             credit_ret;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][ELIG_W-1:0] elig;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]           blocked;
   grant_kind_e [NUM_PORTS-1:0]      grant_kind;
   logic [NUM_PORTS-1:0][PORT_W-1:0] grant_port;
 
@@ -107,16 +118,21 @@ module tb_wgt;
     assign qevt[p].deq_head_ts = deq_head_ts[p];
     assign qevt[p].flush_valid  = flush_valid[p];
     assign qevt[p].flush_output = flush_output[p];
+    assign qevt[p].elig         = elig[p];
     assign credit[p].ret       = credit_ret[p];
     assign grant_kind[p]       = grant[p].kind;
     assign grant_port[p]       = grant[p].output_port;
   end
+
+  // No multicast here, so the blocked matrix must not change a unicast grant
+  assign block.blocked = blocked;
 
   // --------------------------------------------------------------------------
   // Reference ledger, written from the specification
   // --------------------------------------------------------------------------
   int                   occ      [NUM_PORTS][NUM_PORTS];
   int                   gif      [NUM_PORTS][NUM_PORTS];
+  int                   elig_s   [NUM_PORTS][NUM_PORTS];
   logic [TS_W-1:0]      ts       [NUM_PORTS][NUM_PORTS];
   logic [TS_W-1:0]      ts_before[NUM_PORTS][NUM_PORTS];
   bit                   saturated[NUM_PORTS][NUM_PORTS];
@@ -157,6 +173,10 @@ module tb_wgt;
   longint               saturations_cleared;
   longint               flushes;
   longint               flushes_below_gif;
+  longint               ineligible_empty;
+  longint               ineligible_in_flight;
+  longint               eligible_partial;
+  longint               ineligible_chosen;
 
   function automatic int compress_ref(int x);
     if (x < 64) return x;
@@ -170,9 +190,11 @@ module tb_wgt;
     return (x > 255) ? 255 : x;
   endfunction
 
+  // An edge is eligible while its eligible count e exceeds its grants in
+  // flight
   function automatic bit edge_open(int i, int j);
     return input_enable_s[i] && output_enable_s[j] && (occ[i][j] - gif[i][j] > 0)
-        && (credits[j] > 0);
+        && (elig_s[i][j] > gif[i][j]) && (credits[j] > 0);
   endfunction
 
   function automatic logic [WEIGHT_W-1:0] weight_ref(int i, int j);
@@ -183,6 +205,12 @@ module tb_wgt;
     if (avail <= 0 || !input_enable_s[i] || !output_enable_s[j] || credits[j] == 0) begin
       return '0;
     end
+    if (elig_s[i][j] <= gif[i][j]) begin
+      if (elig_s[i][j] == 0) ineligible_empty++;
+      else ineligible_in_flight++;
+      return '0;
+    end
+    if (elig_s[i][j] < 3 && elig_s[i][j] < occ[i][j]) eligible_partial++;
     if (saturated[i][j]) begin
       if (age != 32'hFFFF) held_ages++;
       age = 32'hFFFF;
@@ -201,6 +229,7 @@ module tb_wgt;
       for (int j = 0; j < NUM_PORTS; j++) begin
         occ[i][j]           = 0;
         gif[i][j]           = 0;
+        elig_s[i][j]        = 0;
         ts[i][j]            = '0;
         saturated[i][j]     = 1'b0;
         snapshot[i][j]      = '0;
@@ -281,6 +310,9 @@ module tb_wgt;
             if (gif[i][flush_output[i]] > 0) flushes_below_gif++;
           end
         end
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          for (int j = 0; j < NUM_PORTS; j++) elig_s[i][j] = int'(elig[i][j]);
+        end
         chosen_seen     = 1'b0;
         input_enable_s  = cfg.input_enable;
         output_enable_s = cfg.output_enable;
@@ -346,6 +378,9 @@ module tb_wgt;
           int j;
           j = chosen_perm[i];
           kept_exp[i] = chosen_seen && edge_open(i, j);
+          if (chosen_seen && input_enable_s[i] && occ[i][j] - gif[i][j] > 0
+              && elig_s[i][j] <= gif[i][j])
+            ineligible_chosen++;
           if (kept_exp[i]) output_taken[j] = 1;
         end
         for (int i = 0; i < NUM_PORTS; i++) begin
@@ -476,6 +511,21 @@ module tb_wgt;
                                                      : PORT_W'($urandom_range(0, NUM_PORTS - 1));
       if (i == 0 && flush_output[i] == 0) flush_valid[i] = 1'b0;
     end
+
+    // Eligible counts after the events: min(3, cells) unless some cells sit
+    // in blocked classes, never above the cells of the edge
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        int cells;
+        int full;
+        cells = occ[i][j] + int'(enq_valid[i] && enq_output[i] == PORT_W'(j))
+              - int'(deq_valid[i] && !deq_null[i] && deq_output[i] == PORT_W'(j));
+        if (flush_valid[i] && flush_output[i] == PORT_W'(j)) cells = 0;
+        full = (cells < 3) ? cells : 3;
+        elig[i][j] = ELIG_W'(($urandom_range(0, 99) < 25) ? $urandom_range(0, full) : full);
+      end
+    end
+    for (int o = 0; o < NUM_PORTS; o++) blocked[o] = NUM_CLASSES'($urandom());
   endtask
 
   task automatic drive_noise();
@@ -489,6 +539,7 @@ module tb_wgt;
       deq_head_ts[i] = TS_W'($urandom());
       flush_valid[i]  = 1'($urandom());
       flush_output[i] = PORT_W'($urandom());
+      for (int j = 0; j < NUM_PORTS; j++) elig[i][j] = ELIG_W'($urandom());
     end
   endtask
 
@@ -562,6 +613,10 @@ module tb_wgt;
     saturations_cleared = 0;
     flushes = 0;
     flushes_below_gif = 0;
+    ineligible_empty = 0;
+    ineligible_in_flight = 0;
+    eligible_partial = 0;
+    ineligible_chosen = 0;
     round_grants = 0;
     parked = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -593,6 +648,7 @@ module tb_wgt;
     chosen.valid         = 1'b0;
     chosen.perm          = '0;
     credit_ret           = '0;
+    blocked              = '0;
     drive_noise();
     model_reset();
 
@@ -645,10 +701,14 @@ module tb_wgt;
              saturations_cleared);
     $display("flushes %0d, with grants in flight %0d, round grants %0d", flushes,
              flushes_below_gif, round_grants);
+    $display("ineligible weights: e of 0 %0d, e at gif %0d; eligible below min(3, occ) %0d",
+             ineligible_empty, ineligible_in_flight, eligible_partial);
+    $display("chosen edges dropped as ineligible %0d", ineligible_chosen);
     if (grants_seen == 0 || zero_credit_cycles == 0 || saturated_weights == 0
         || boosted_weights == 0 || age_mode_weights == 0 || held_ages == 0
-        || saturations_cleared == 0 || flushes_below_gif == 0) begin
-      $error("stimulus missed a case: grants, credit, saturation, boost, age mode, held age or flush");
+        || saturations_cleared == 0 || flushes_below_gif == 0 || ineligible_empty == 0
+        || ineligible_in_flight == 0 || eligible_partial == 0 || ineligible_chosen == 0) begin
+      $error("stimulus missed a case: grants, credit, saturation, boost, age mode, held age, flush or eligibility");
       errors++;
     end
     if (errors == 0) begin
