@@ -16,7 +16,7 @@ kind: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang --top fv_fill mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_snap_if.sv mps_match_if.sv mps_issue_if.sv mps_grant_if.sv mps_xsel_if.sv mps_credit_if.sv mps_mchead_if.sv mps_stat_if.sv mps_port_if.sv mps_fill_arb.sv mps_fill_round.sv mps_fill_mcast.sv mps_fill.sv fv_fill.sv
+read_slang --top fv_fill mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_snap_if.sv mps_match_if.sv mps_issue_if.sv mps_grant_if.sv mps_xsel_if.sv mps_credit_if.sv mps_mchead_if.sv mps_stat_if.sv mps_port_if.sv mps_block_if.sv mps_fill_arb.sv mps_fill_round.sv mps_fill_mcast.sv mps_fill.sv fv_fill.sv
 prep -top fv_fill
 
 [files]
@@ -32,6 +32,7 @@ prep -top fv_fill
 ../../../rtl/if/mps_mchead_if.sv
 ../../../rtl/if/mps_stat_if.sv
 ../../../rtl/if/mps_port_if.sv
+../../../rtl/if/mps_block_if.sv
 ../../../rtl/sched/mps_fill_arb.sv
 ../../../rtl/sched/mps_fill_round.sv
 ../../../rtl/sched/mps_fill_mcast.sv

@@ -8,10 +8,14 @@ module fv_fill (
   input  logic [3:0]           input_enable,
   input  logic [3:0]           output_enable,
   input  logic [3:0][3:0]      avail_in,
+  input  logic [3:0][3:0][1:0] elig_in,
+  input  logic [3:0][3:0][1:0] gif_in,
+  input  logic [3:0][3:0]      blocked_in,
   input  logic                 chosen_valid,
   input  logic [3:0][1:0]      chosen_perm,
   input  logic [3:0]           credit_return,
   input  logic [3:0]           head_valid_in,
+  input  logic [3:0][1:0]      head_class_in,
   input  logic [3:0][3:0]      head_fanout_in,
   input  logic [3:0][15:0]     head_ts_in,
   input  logic [15:0]          mc_age_threshold
@@ -64,6 +68,7 @@ module fv_fill (
   mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead [NUM_PORTS] ();
   mps_stat_if                            stat   [NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state [NUM_PORTS] ();
+  mps_block_if  #(.NUM_PORTS(NUM_PORTS)) block ();
 
   assign cfg.input_enable     = input_enable;
   assign cfg.output_enable    = output_enable;
@@ -80,13 +85,36 @@ module fv_fill (
 
   // Availability is free, but like the ledger it changes only at the end of
   // phase 6. Its start value is free as well.
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] avail_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]      avail_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][1:0] elig_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][1:0] gif_q;
 
   always_ff @(posedge clk) begin
     if (slot.phase == PHASE_EVENT) begin
       avail_q <= avail_in;
+      elig_q  <= elig_in;
+      gif_q   <= gif_in;
     end
   end
+
+  // The blocked matrix is free too and changes only at the start of phase 6.
+  // blocked_s holds the copy that the grants of phase 6 were computed under.
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_s;
+
+  always_ff @(posedge clk) begin
+    if (slot.phase == PHASE_BLOCK - 3'd1) begin
+      blocked_q <= blocked_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (slot.phase == PHASE_EVENT)) begin
+      blocked_s <= blocked_q;
+    end
+  end
+
+  assign block.blocked = blocked_q;
 
   assign snap.weight        = '0;
   assign snap.avail_nonzero = avail_q;
@@ -101,6 +129,9 @@ module fv_fill (
     .slot   (slot),
     .cfg    (cfg),
     .snap   (snap),
+    .ledger_elig (elig_q),
+    .ledger_gif  (gif_q),
+    .block  (block),
     .chosen (chosen),
     .issue  (issue),
     .grant  (grant),
@@ -114,12 +145,14 @@ module fv_fill (
   // Multicast heads are free, but change only at the end of phase 6 like the
   // buffer manager's fields. Their start value is free as well.
   logic [NUM_PORTS-1:0]                 head_valid_q;
+  logic [NUM_PORTS-1:0][1:0]            head_class_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0]  head_fanout_q;
   logic [NUM_PORTS-1:0][15:0]           head_ts_q;
 
   always_ff @(posedge clk) begin
     if (slot.phase == PHASE_EVENT) begin
       head_valid_q  <= head_valid_in;
+      head_class_q  <= head_class_in;
       head_fanout_q <= head_fanout_in;
       head_ts_q     <= head_ts_in;
     end
@@ -127,7 +160,7 @@ module fv_fill (
 
   for (genvar h = 0; h < NUM_PORTS; h++) begin : g_mchead
     assign mchead[h].cur_valid   = head_valid_q[h];
-    assign mchead[h].cur_class   = '0;
+    assign mchead[h].cur_class   = head_class_q[h];
     assign mchead[h].cur_fanout  = head_fanout_q[h];
     assign mchead[h].cur_ts      = head_ts_q[h];
     assign mchead[h].next_valid  = 1'b0;
@@ -227,22 +260,31 @@ module fv_fill (
   logic [NUM_PORTS-1:0]             credited;
   logic [NUM_PORTS-1:0]             chosen_open;
   logic [NUM_PORTS-1:0][PORT_W-1:0] chosen_source;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] eligible;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_blocked;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] open_residual;
 
   always_comb begin
     reserved      = '0;
     chosen_source = '0;
     credited = issue.credit_nonzero;
     for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        eligible[i][j]     = elig_q[i][j] > gif_q[i][j];
+        head_blocked[i][j] = blocked_s[j][head_class_q[i]];
+      end
+      open_residual[i] = u_fill.residual_q[i] & ~head_blocked[i];
       releasing[i] = input_enable_s[i] && head_valid_q[i] && (u_fill.residual_q[i] == '0);
-      reserving[i] = u_fill.aged_q[i] && ((u_fill.residual_q[i] & credited) != '0);
+      reserving[i] = u_fill.aged_q[i] && ((open_residual[i] & credited) != '0);
       if (reserving[i]) begin
-        reserved = reserved | (u_fill.residual_q[i] & credited);
+        reserved = reserved | (open_residual[i] & credited);
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       chosen_open[i] = input_enable_s[i] && !releasing[i] && !reserving[i]
                     && output_enable_s[chosen_s[i]] && credited[chosen_s[i]]
-                    && !reserved[chosen_s[i]] && avail_q[i][chosen_s[i]];
+                    && !reserved[chosen_s[i]] && avail_q[i][chosen_s[i]]
+                    && eligible[i][chosen_s[i]];
       chosen_source[chosen_s[i]] = PORT_W'(i);
     end
   end
@@ -269,6 +311,7 @@ module fv_fill (
           assert (input_enable_s[i]);
           assert (output_enable_s[grant_output[i]]);
           assert (avail_q[i][grant_output[i]]);
+          assert (eligible[i][grant_output[i]]);
           assert (issue.credit_nonzero[grant_output[i]]);
           assert (u_fill.output_granted_q[grant_output[i]]);
           assert (u_fill.output_source_q[grant_output[i]] == PORT_W'(i));
@@ -301,6 +344,13 @@ module fv_fill (
         // Every output takes at most one source
         if ((slot.phase == 3'd5) && u_fill.round_valid_q) begin
           assert ((u_fill.output_source_set[j] & (u_fill.output_source_set[j] - 4'd1)) == '0);
+        end
+
+        // No copy to an output that is blocked for the class of the head
+        if (u_fill.output_granted_q[j]
+            && (grant_kind[u_fill.output_source_q[j]] == GRANT_MULTICAST)) begin
+          assert (!head_blocked[u_fill.output_source_q[j]][j]);
+          assert (u_fill.residual_q[u_fill.output_source_q[j]][j]);
         end
 
         // Every copy and unicast grant takes an enabled output with credit
@@ -347,6 +397,13 @@ module fv_fill (
       cover (grant_kind[2] == GRANT_RELEASE);
       cover (u_fill.credit_full[1] && (u_fill.residual_q[0] != '0));
       cover ((reserved != '0) && (grant_kind[3] == GRANT_MULTICAST) && !grant[3].free);
+      cover ((grant_kind[1] == GRANT_MULTICAST) && !grant[1].free
+             && ((u_fill.residual_q[1] & head_blocked[1]) != '0));
+      cover ((slot.phase == PHASE_EVENT) && input_enable_s[2] && head_valid_q[2]
+             && (u_fill.residual_q[2] != '0) && (open_residual[2] == '0)
+             && (grant_kind[2] == GRANT_UNICAST));
+      cover ((grant_kind[0] == GRANT_UNICAST) && (grant_output[0] != chosen_s[0])
+             && avail_q[0][chosen_s[0]] && !eligible[0][chosen_s[0]]);
     end
   end
 
