@@ -72,6 +72,7 @@ module mps_wgt_chk #(
   edge_bits_t negative_before;
   edge_bits_t flush_left;
   edge_bits_t gif_outside;
+  edge_bits_t gif_above_one;
   edge_bits_t occ_underflow;
   edge_bits_t surplus_outside;
   edge_bits_t avail_differs;
@@ -97,6 +98,7 @@ module mps_wgt_chk #(
         negative_before[i][j] = occ_before < 0;
         flush_left[i][j] = flush_hit[i][j] && int'($signed(surplus_next[i][j])) != -gif_after;
         gif_outside[i][j] = gif_after < 0 || gif_after > GIF_MAX;
+        gif_above_one[i][j] = gif_after > 1;
         occ_underflow[i][j] = occ_events < 0;
         surplus_outside[i][j] = surplus_after < -GIF_MAX || surplus_after > AVAIL_MAX;
         avail_differs[i][j] = avail_q[i][j] !=
@@ -131,6 +133,12 @@ module mps_wgt_chk #(
   gif_range :
   assert property (@(posedge clk) disable iff (!rst_n) event_phase |-> gif_outside == '0)
   else $error("gif of edge %0d (input * N + output) leaves its range", first_edge(gif_outside));
+
+  // A grant is answered by its dequeue event one slot later, so e = min(3,
+  // cells) never meets more than one grant in flight
+  gif_at_most_one :
+  assert property (@(posedge clk) disable iff (!rst_n) event_phase |-> gif_above_one == '0)
+  else $error("edge %0d (input * N + output) has two grants in flight", first_edge(gif_above_one));
 
   occ_nonnegative :
   assert property (@(posedge clk) disable iff (!rst_n) event_phase |-> occ_underflow == '0)
