@@ -66,6 +66,21 @@ RESET_CONFIG = {
     'search_seed':      0x9E3779B9,
 }
 
+# Priority flow control
+ELIG_MAX             = 3
+PFC_K                = 3      # cells of one output and class granted or in flight when B rises
+PFC_R                = 6      # credits that one class needs for full rate
+CLASS_LIMIT_MAX      = (RESET_CREDITS - PFC_R) // 3 - PFC_K
+CLASS_LIMIT_RESET    = CLASS_LIMIT_MAX
+XOFF_THRESHOLD_RESET = 96
+XON_THRESHOLD_RESET  = 64
+PAUSE_BOUND_CYCLES   = 20     # pause rising at the port to the last beat of its class
+NULL_WINDOW_SLOTS    = 1      # slots after a rise of B in which a grant may pick a null cell
+
+for _cls in range(NUM_CLASSES):
+    RESET_CONFIG[f'xoff_threshold{_cls}'] = XOFF_THRESHOLD_RESET
+    RESET_CONFIG[f'xon_threshold{_cls}'] = XON_THRESHOLD_RESET
+
 CONFIG_KEYS = tuple(RESET_CONFIG) + ('seed_load',)
 NUM_GROUPS = 64
 AGE_MAX = TS_MOD - 1
@@ -246,7 +261,7 @@ def compress_array(value):
         255)
 
 
-def edge_weights(avail, ts, credit, config, slot_count, saturated=None):
+def edge_weights(avail, ts, credit, config, slot_count, saturated=None, eligible=None):
     ports = avail.shape[0]
     in_en = np.array([(config['in_en'] >> i) & 1 for i in range(ports)], bool)
     out_en = np.array([(config['out_en'] >> j) & 1 for j in range(ports)], bool)
@@ -259,6 +274,8 @@ def edge_weights(avail, ts, credit, config, slot_count, saturated=None):
     else:
         weight = np.minimum(1 + compress_array(age), WEIGHT_MAX)
     live = (avail > 0) & in_en[:, None] & out_en[None, :] & (credit > 0)[None, :]
+    if eligible is not None:
+        live &= eligible
     return np.where(live, weight, 0).astype(np.int64)
 
 # =============================================================================
@@ -454,20 +471,48 @@ class BufferManagers:
                     best = (age, queue[0])
         return best[1] % TS_MOD if best else 0
 
-    def pick(self, i, j, class_weight):
+    def pick(self, i, j, class_weight, blocked=(False,) * NUM_CLASSES):
+        """Class served by a grant on edge (i, j), or None for a null cell."""
         queues = self.fifo[i][j]
+        ready = [bool(queues[c]) and not blocked[c] for c in range(NUM_CLASSES)]
         current = int(self.pointer[i, j])
         weight = (class_weight >> (4 * current)) & 0xF or 1
-        if queues[current] and self.count[i, j] < weight:
+        if ready[current] and self.count[i, j] < weight:
             self.count[i, j] += 1
             return current
         for step in (1, 2, 3, 4):
             candidate = (current + step) % NUM_CLASSES
-            if queues[candidate]:
+            if ready[candidate]:
                 self.pointer[i, j] = candidate
                 self.count[i, j] = 1
                 return candidate
         return None
+
+    def queue_cells(self):
+        """Cells of every unicast queue, indexed input, output, class."""
+        return np.array([[[len(queue) for queue in edge] for edge in row] for row in self.fifo],
+                        np.int64).reshape(self.ports, self.ports, NUM_CLASSES)
+
+    def class_cells(self, cells):
+        """Cells of every class held by every input, unicast and multicast."""
+        held = cells.sum(axis=1)
+        for i in range(self.ports):
+            for cls, queue in enumerate(self.mqueue[i]):
+                held[i, cls] += len(queue)
+        return held
+
+
+def eligible_counts(cells, blocked):
+    """e(i, o) from the queue cells and the blocked matrix of the same slot."""
+    return np.minimum(ELIG_MAX, (cells * ~np.asarray(blocked, bool)[None, :, :]).sum(axis=2))
+
+
+def xoff_update(xoff, held, config, in_en):
+    """XOFF per input and class after the update of one slot."""
+    rise = np.array([config[f'xoff_threshold{c}'] for c in range(NUM_CLASSES)])
+    fall = np.array([config[f'xon_threshold{c}'] for c in range(NUM_CLASSES)])
+    level = np.where(xoff, held > fall[None, :], held >= rise[None, :])
+    return level & np.asarray(in_en, bool)[:, None]
 
 
 def port_bits(mask, ports):
@@ -486,12 +531,14 @@ class Fill:
         self.mcast_pointer = np.zeros(ports, np.int64)
         self.age_held = np.zeros(ports, bool)
 
-    def run(self, chosen, avail, credit, config, heads, slot_count):
+    def run(self, chosen, avail, credit, config, heads, slot_count, blocked=None):
         """Grants of one computation.
 
         heads holds the current multicast head of every input (None or a dict
-        with 'fanout' and the absolute enqueue 'slot'), and slot_count is the
-        absolute slot counter T of the slot after the computation.
+        with 'fanout', 'cls' and the absolute enqueue 'slot'), and slot_count
+        is the absolute slot counter T of the slot after the computation. avail
+        is zero on edges that are not eligible, and blocked is the N x 4 matrix
+        B of the ledger.
         """
         n = self.ports
         rows = np.arange(n)
@@ -501,6 +548,13 @@ class Fill:
         credited = np.asarray(credit) > 0
         nonzero = np.asarray(avail) > 0
         valid = np.array([head is not None for head in heads], bool)
+
+        # Outputs blocked for the class of each head
+        head_blocked = np.zeros((n, n), bool)
+        if blocked is not None:
+            blocked = np.asarray(blocked, bool)
+            for i in np.flatnonzero(valid):
+                head_blocked[i] = blocked[:, heads[i]['cls']]
 
         # Head age, held at AGE_MAX once a computation finds it there. The
         # flush of an inactive input clears the held age with its head, so the
@@ -525,7 +579,7 @@ class Fill:
 
         # Aged heads and reservations
         aged = in_en & valid & holding & (age >= config['mc_age_threshold'])
-        reservation = self.residual & aged[:, None] & credited[None, :]
+        reservation = self.residual & aged[:, None] & credited[None, :] & ~head_blocked
         reserving = reservation.any(axis=1)
         reserved = reservation.any(axis=0)
 
@@ -561,7 +615,7 @@ class Fill:
         granted_output[unicast[unicast >= 0]] = True
         remaining = out_en & credited & ~granted_output
         candidate = in_en & valid & holding & ~released & (unicast < 0)
-        hold = self.residual & candidate[:, None] & remaining[None, :]
+        hold = self.residual & candidate[:, None] & remaining[None, :] & ~head_blocked
         rank = (rows[:, None] - self.mcast_pointer[None, :]) % n + np.where(aged, 0, n)[:, None]
         rank = np.where(hold, rank, 2 * n)
         served = hold.any(axis=0)
@@ -591,6 +645,8 @@ class Fill:
             'stolen': int(stolen.sum()),
             'preempted': int(preempted.sum()),
             'creditless_aged': int((aged & ~reserving).sum()),
+            'blocked_waits': int((self.residual & head_blocked & candidate[:, None]
+                                  & remaining[None, :]).any(axis=1).sum()),
         }
 
 
@@ -616,8 +672,11 @@ class SchedulerModel:
         self.random_matching = list(self.identity)
         self.fill = Fill(ports)
         self.heads = [None] * ports
+        self.elig = None
+        self.blocked = np.zeros((ports, NUM_CLASSES), bool)
 
-    def ledger_update(self, slot, enq, deq, grants, returns, config, flush=None):
+    def ledger_update(self, slot, enq, deq, grants, returns, config, flush=None, elig=None,
+                      blocked=None):
         previous_ts = self.ts.copy()
         for i, event in enumerate(enq):
             if event is not None:
@@ -642,6 +701,9 @@ class SchedulerModel:
             if j is not None:
                 self.occ[i, j] = 0
         self.config = config
+        self.elig = None if elig is None else np.asarray(elig, np.int64)
+        self.blocked = np.zeros((self.ports, NUM_CLASSES), bool) if blocked is None \
+            else np.asarray(blocked, bool)
         assert (self.occ >= 0).all() and (self.gif >= 0).all(), f'negative count in slot {slot}'
         avail = self.avail()
         assert (self.credit >= 0).all() and (self.credit <= RESET_CREDITS).all()
@@ -651,11 +713,17 @@ class SchedulerModel:
         self.age_saturated = (((self.age_saturated & (self.ts == previous_ts)) | (age == AGE_MAX))
                               & (avail > 0))
         return edge_weights(avail, self.ts, self.credit, config, slot % TS_MOD,
-                            self.age_saturated)
+                            self.age_saturated, self.eligible())
 
     def avail(self):
         # A flush can leave occ below gif until the null dequeues arrive
         return np.maximum(self.occ - self.gif, 0)
+
+    def eligible(self):
+        # Without eligible counts every edge is eligible, as before the blocked matrix
+        if self.elig is None:
+            return np.ones((self.ports, self.ports), bool)
+        return self.elig > self.gif
 
     def compute(self, slot, next_snapshot):
         ports = self.ports
@@ -683,8 +751,8 @@ class SchedulerModel:
         chosen = candidates[chosen_index]
 
         # Fill against ledger k and the heads after the update of slot k
-        fill = self.fill.run(chosen, self.avail(), self.credit, self.config,
-                             self.heads, slot + 1)
+        fill = self.fill.run(chosen, np.where(self.eligible(), self.avail(), 0), self.credit,
+                             self.config, self.heads, slot + 1, self.blocked)
         grants = fill['grants']
 
         result = {
@@ -728,6 +796,7 @@ def make_arrivals(args, rng, ports, slots, timeline=None):
     groups = sorted(int(item.split('=')[0]) for item in args.groups.split(',')) \
         if args.groups else [0]
     packet = [None] * ports
+    flows = cell_flows(args, ports) if args.traffic == 'flows' else None
     for slot in range(slots):
         row = []
         draw = rng.random(ports)
@@ -740,6 +809,9 @@ def make_arrivals(args, rng, ports, slots, timeline=None):
             mcast_cells = rng.integers(1, args.mcast_cells + 1, ports)
             table = timeline.line(slot)['value']['groups']
         for i in range(ports):
+            if args.traffic == 'flows':
+                row.append(flow_cell(flows[i], slot, draw[i]))
+                continue
             if draw[i] >= args.load:
                 row.append(None)
                 continue
@@ -773,6 +845,61 @@ def make_arrivals(args, rng, ports, slots, timeline=None):
             row.append((j, cls))
         offered.append(row)
     return offered
+
+
+def cell_flows(args, ports):
+    """--cell-flow INPUT:OUTPUT:CLASS:LOAD[:START:END], unicast cells per input."""
+    flows = [[] for _ in range(ports)]
+    for item in args.cell_flow or []:
+        parts = item.split(':')
+        if len(parts) not in (4, 6):
+            raise SystemExit(f'--cell-flow {item} is malformed')
+        source, dest, cls = (int(x, 0) for x in parts[:3])
+        load = float(parts[3])
+        start, end = (int(parts[4]), int(parts[5])) if len(parts) == 6 else (0, 1 << 62)
+        if not (0 <= source < ports and 0 <= dest < ports and 0 <= cls < NUM_CLASSES
+                and 0.0 <= load <= 1.0):
+            raise SystemExit(f'--cell-flow {item} is out of range')
+        flows[source].append((start, end, load, dest, cls))
+    return flows
+
+
+def flow_cell(flows, slot, draw):
+    """Cell of the first flow whose share of the unit interval holds draw."""
+    total = 0.0
+    for start, end, load, dest, cls in flows:
+        if start <= slot < end:
+            total += load
+            if draw < total:
+                return (dest, cls)
+    if total > 1.0 + 1e-9:
+        raise SystemExit(f'cell flows of one input offer {total} in slot {slot}')
+    return None
+
+
+def make_block(args, ports, slots):
+    """Blocked matrix B of every slot, indexed slot, output, class."""
+    block = np.zeros((slots + 3, ports, NUM_CLASSES), bool)
+    for item in args.block or []:
+        parts = item.split(':')
+        if len(parts) != 4:
+            raise SystemExit(f'--block {item} is malformed')
+        out, cls, start, end = (int(x, 0) for x in parts)
+        if not (0 <= out < ports and 0 <= cls < NUM_CLASSES and 0 <= start <= end):
+            raise SystemExit(f'--block {item} is out of range')
+        block[start:end, out, cls] = True
+    if args.block_toggle > 0:
+        # A generator of its own keeps the arrivals of a seed as they were
+        rng = np.random.default_rng(args.seed + 0xB10C)
+        outputs = port_bits(parse_int(args.block_outputs), ports) if args.block_outputs \
+            else np.ones(ports, bool)
+        classes = port_bits(parse_int(args.block_classes), NUM_CLASSES)
+        mask = outputs[:, None] & classes[None, :]
+        state = np.zeros((ports, NUM_CLASSES), bool)
+        for slot in range(slots):
+            state ^= (rng.random((ports, NUM_CLASSES)) < args.block_toggle) & mask
+            block[slot] |= state
+    return block
 
 
 def harness_arrivals(args, ports, slots):
@@ -828,6 +955,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
     else:
         offered = make_arrivals(args, rng, ports, slots, timeline)
     drain, return_phase = make_egress(args, rng, ports, slots)
+    block = make_block(args, ports, slots)
     cells_cap = args.cells or CELLS_PER_INPUT[ports]
 
     bm = BufferManagers(ports)
@@ -852,10 +980,13 @@ def run_scheduler(args, ports, slots, rng, sink=None):
              'release_while_matched': 0, 'creditless_aged': 0, 'group_changed_in_packet': 0,
              'discarded': 0, 'flushes': 0, 'flushed_cells': 0, 'flushed_mc_cells': 0,
              'input_disables': 0,
-             'output_disables': 0}
+             'output_disables': 0, 'null_blocked': 0, 'null_flushed': 0,
+             'null_outside_window': 0, 'blocked_waits': 0, 'xoff_slots': 0,
+             'xoff_rises': 0}
     active_in = np.ones(ports, bool)
     active_out = np.ones(ports, bool)
     discarding = [False] * ports
+    xoff = np.zeros((ports, NUM_CLASSES), bool)
 
     for slot in range(slots + 3):
         line = timeline.line(slot)
@@ -941,12 +1072,13 @@ def run_scheduler(args, ports, slots, rng, sink=None):
             bm.pending[i] = None
             if pending is None:
                 continue
-            j, cls = pending
+            j, cls, blocked_null = pending
             if cls is not None and not bm.fifo[i][j][cls]:
                 cls = None
             if cls is None:
                 deq_edges[i] = (j, 1)
                 stats['null'] += 1
+                stats['null_blocked' if blocked_null else 'null_flushed'] += 1
             else:
                 bm.fifo[i][j][cls].popleft()
                 bm.stored[i] -= 1
@@ -966,11 +1098,23 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 stats['flushes'] += 1
                 stats['flushed_cells'] += stored - int(bm.stored[i])
 
-        # Class pick for the grants of this slot
+        # Eligible counts of the events of this slot
+        cells = bm.queue_cells()
+        elig = eligible_counts(cells, block[slot])
+
+        # Class pick for the grants of this slot, over the unblocked classes
+        picks = [None] * ports
         for i, j in enumerate(presented):
             if j is not None:
-                bm.pending[i] = (j, bm.pick(i, j, ledger_config['class_weight']))
+                cls = bm.pick(i, j, ledger_config['class_weight'], block[slot][j])
+                blocked_null = cls is None and cells[i, j].any()
+                bm.pending[i] = (j, cls, blocked_null)
+                picks[i] = (j, cls, blocked_null)
                 stats['grants'] += 1
+                # Only a class blocked since the previous slot can leave a counted edge empty
+                risen = block[slot][j] & ~block[slot - 1][j] if slot else block[slot][j]
+                if blocked_null and not (risen & (cells[i, j] > 0)).any():
+                    stats['null_outside_window'] += 1
 
         # Multicast heads after the update, and the credits of multicast copies
         for i in range(ports):
@@ -993,9 +1137,17 @@ def run_scheduler(args, ports, slots, rng, sink=None):
         sched.heads = list(bm.current)
         heads = [(bm.current[i], bm.next[i]) for i in range(ports)]
 
+        # XOFF from the cells of each class after the update
+        held = bm.class_cells(cells)
+        rising = xoff_update(xoff, held, ledger_config, in_en) & ~xoff
+        xoff = xoff_update(xoff, held, ledger_config, in_en)
+        if in_range:
+            stats['xoff_slots'] += int(xoff.any(axis=1).sum())
+            stats['xoff_rises'] += int(rising.sum())
+
         # Ledger, snapshot k + 1 and computation k
         next_snapshot = sched.ledger_update(slot, enq, deq, presented, returns, ledger_config,
-                                            flush)
+                                            flush, elig, block[slot])
         credit_zero = [int(c == 0) for c in sched.credit]
         snapshot = sched.snapshot
         result = sched.compute(slot, next_snapshot)
@@ -1021,6 +1173,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
             stats['reserved_from_matching'] += fill['stolen']
             stats['release_while_matched'] += fill['preempted']
             stats['creditless_aged'] += fill['creditless_aged']
+            stats['blocked_waits'] += fill['blocked_waits']
             stats['mc_grants'] += fill['kind'].count(GRANT_MULTICAST)
             stats['releases'] += fill['kind'].count(GRANT_RELEASE)
             stats['mc_free'] += sum(fill['free'])
@@ -1056,6 +1209,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
             'xsel': xsel, 'snapshot': snapshot, 'result': result, 'line': line,
             'credit_events': credit_events, 'credit_zero': credit_zero,
             'stored': int(bm.stored.sum()),
+            'block': block[slot], 'elig': elig, 'picks': picks, 'xoff': xoff,
+            'held': held,
             'offered': sum(cell is not None for cell in offered[slot]) if in_range else 0,
         }
         if sink is None:
@@ -1183,6 +1338,27 @@ def write_sched_vectors(run, out):
     hex_lines(os.path.join(out, 'compute.hex'), compute, 64)
     hex_lines(os.path.join(out, 'compute_row.hex'), compute_row, 32)
 
+    # Blocked matrix, eligible counts, class picks and XOFF
+    block = []
+    elig = []
+    picks = []
+    xoff = []
+    for record in records:
+        block.append(sum(1 << (NUM_CLASSES * o + c) for o, c in zip(*np.nonzero(record['block']))))
+        for i in range(ports):
+            elig.append(sum(int(e) << (2 * o) for o, e in enumerate(record['elig'][i])))
+            pick = record['picks'][i]
+            if pick is None:
+                picks.append(0)
+            else:
+                _, cls, _ = pick
+                picks.append(1 | ((cls or 0) << 1) | ((cls is None) << 3))
+            xoff.append(sum(int(bit) << c for c, bit in enumerate(record['xoff'][i])))
+    hex_lines(os.path.join(out, 'block.hex'), block, ports)
+    hex_lines(os.path.join(out, 'elig.hex'), elig, max(1, ports // 2))
+    hex_lines(os.path.join(out, 'pick.hex'), picks, 1)
+    hex_lines(os.path.join(out, 'xoff.hex'), xoff, 1)
+
     stats = run['stats']
     with open(os.path.join(out, 'summary.txt'), 'w') as handle:
         for key in sorted(stats):
@@ -1239,6 +1415,15 @@ NUM_GROUPS = 64
 ADDR_OUTPUT_ENABLE_LO = 0x0048
 ADDR_OUTPUT_ENABLE_HI = 0x004C
 ADDR_GROUP = 0x0800
+ADDR_PAUSE_ENABLE_LO = 0x0070
+ADDR_PAUSE_ENABLE_HI = 0x0074
+ADDR_CLASS_LIMIT     = 0x0078
+ADDR_WATCHDOG_SLOTS  = 0x007C
+ADDR_XOFF_THRESHOLD  = 0x0080
+ADDR_XON_THRESHOLD   = 0x0084
+PFC_ADDRESSES = ((ADDR_PAUSE_ENABLE_LO, ADDR_PAUSE_ENABLE_HI, ADDR_CLASS_LIMIT, ADDR_WATCHDOG_SLOTS)
+                 + tuple(ADDR_XOFF_THRESHOLD + 8 * c for c in range(NUM_CLASSES))
+                 + tuple(ADDR_XON_THRESHOLD + 8 * c for c in range(NUM_CLASSES)))
 
 
 def length_sampler(spec, rng):
@@ -1327,9 +1512,20 @@ def single_flows(args, ports):
     return flows
 
 
+def class_destinations(args, ports):
+    """--class-dest CLASS:OUTPUT, unicast packets of a class sent to one output."""
+    table = {}
+    for item in args.class_dest or []:
+        cls, dest = (int(x, 0) for x in item.split(':'))
+        if not (0 <= cls < NUM_CLASSES and 0 <= dest < ports):
+            raise SystemExit(f'--class-dest {item} is out of range')
+        table[cls] = dest
+    return table
+
+
 def make_packets(args, rng, ports):
     length = length_sampler(args.lengths, rng)
-    flows = single_flows(args, ports)
+    single = single_flows(args, ports)
     disabled = set(port_list(args.disable_output, ports))
     held = set(port_list(args.held_output, ports))
     senders = port_list(args.inputs, ports) if args.inputs else list(range(ports))
@@ -1338,6 +1534,12 @@ def make_packets(args, rng, ports):
         else list(range(NUM_GROUPS))
     bytes_per_cycle = args.load * PORT_BYTES_PER_CYCLE
     budget = args.slots * SLOT_CYCLES
+    class_dest = class_destinations(args, ports)
+    flows = cell_flows(args, ports) if args.traffic == 'flows' else None
+    if flows is not None:
+        senders = [p for p in range(ports) if flows[p]]
+        if any(start for row in flows for start, *_ in row):
+            raise SystemExit('top-level cell flows all start with the traffic')
     packets = []
     for p in senders:
         cycles = 0
@@ -1347,7 +1549,20 @@ def make_packets(args, rng, ports):
         while cycles < budget:
             size = length()
             beats = -(-size // BEAT_BYTES)
-            if args.traffic == 'uniform':
+            if flows is not None:
+                # The input sends at the summed load of its open flows and stops after the last
+                active = [flow for flow in flows[p] if flow[0] <= cycles // SLOT_CYCLES < flow[1]]
+                if not active:
+                    break
+                total = sum(flow[2] for flow in active)
+                bytes_per_cycle = total * PORT_BYTES_PER_CYCLE
+                draw = rng.random() * total
+                for _, _, load, flow_dest, flow_cls in active:
+                    dest, flow_class = flow_dest, flow_cls
+                    if draw < load:
+                        break
+                    draw -= load
+            elif args.traffic == 'uniform':
                 dest = int(rng.integers(0, ports))
             elif args.traffic == 'permutation':
                 # Each input walks a fresh random permutation of the outputs
@@ -1363,9 +1578,13 @@ def make_packets(args, rng, ports):
                 dest = args.hot % ports if rng.random() < 0.5 else int(rng.integers(0, ports))
             else:
                 raise SystemExit(f'traffic {args.traffic} has no top-level form')
-            if p in flows:
-                dest = flows[p]
+            if p in single:
+                dest = single[p]
             cls = int(rng.integers(0, NUM_CLASSES)) if args.classes == 'all' else int(args.classes)
+            if flows is not None:
+                cls = flow_class
+            elif cls in class_dest:
+                dest = class_dest[cls]
             mcast = 0
             error_beat = 0xFF
             # The error beat field holds beats 0 to 254, 0xFF meaning none
@@ -1537,6 +1756,8 @@ def run_top(args, ports, rng):
             old = written.get(group, groups.get(group, 0))
             shift = 32 if address & 4 else 0
             written[group] = (old & ~(MASK32 << shift)) | (data << shift)
+        elif address in PFC_ADDRESSES:
+            pass
         elif address in (ADDR_OUTPUT_ENABLE_LO, ADDR_OUTPUT_ENABLE_HI):
             base = 32 if address == ADDR_OUTPUT_ENABLE_HI else 0
             for j in range(base, min(base + 32, ports)):
@@ -1680,8 +1901,15 @@ def run_top(args, ports, rng):
         if p in cut_outputs:
             low[p][index['EGR_FIFO_HWM']] = 0
             high[p][index['TX_NO_CREDIT_SLOTS']] = MASK32
+    # Null cells of blocked classes, for the vector sets that use flow control
+    pfc = pfc_expectations(args, ports, packets, outcomes, writes, cut_inputs, cut_outputs)
+    if pfc['active']:
+        for p in range(ports):
+            high[p][index['TX_NULL_CELLS']] = max(high[p][index['TX_NULL_CELLS']],
+                                                  pfc['nulls'][p])
     counters = [[(high[p][k] << 32) | low[p][k] for k in range(len(COUNTER_NAMES))]
                 for p in range(ports)]
+    args.pfc = pfc
     return packets, expected, counters, disabled, groups, writes, sequences
 
 
@@ -1726,6 +1954,7 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, groups
             value = (groups[group] >> (32 * half)) & MASK32
             if value:
                 regs.append((ADDR_GROUP + 8 * group + 4 * half) | (value << 32))
+    regs.extend(address | (data << 32) for address, data in args.pfc['regs'])
     write('regs.hex', regs)
 
     # Writes at a cycle counted from the start of traffic
@@ -1735,6 +1964,8 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, groups
     # Port disables: cycle from the start of traffic, port, kind, enable delay
     write('disables.hex', [cycle | (port << 32) | (kind << 40) | (after << 48)
                            for cycle, kind, port, after in sequences])
+
+    write_pfc_vectors(args.pfc, ports, write)
 
     offered = sum(p['length'] for p in packets)
     with open(os.path.join(out, 'top_summary.txt'), 'w') as handle:
@@ -1746,6 +1977,197 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, groups
         handle.write(f'tx_errors                {sum(c[3] & MASK32 for c in counters)}\n')
 
 # =============================================================================
+# Priority flow control at the top level
+# =============================================================================
+#
+# Every top-level vector set also holds pause.hex and pfc.hex, each a count
+# line and then one 64-bit word per line, like the other files of a set.
+#
+# pause.hex   one interval in which pfc_pause[o][c] is high, in order of start
+#             [27:0]   first cycle high, counted from the start of traffic
+#             [55:28]  first cycle low again, counted in the same way
+#             [61:56]  output o
+#             [63:62]  class c
+#
+# pfc.hex     word 0   PAUSE_ENABLE written before traffic, bit o
+#             word 1   [7:0] class limit L as the register holds it, [15:8] K,
+#                      [23:16] R, [47:32] pause bound in cycles, [55:48]
+#                      null-cell window in slots
+#             word 2   XOFF thresholds, class c in [16c+10:16c]
+#             word 3   XON thresholds, same layout
+#             word 4   [15:0] WATCHDOG_SLOTS
+#             word 5   inputs whose source honours XOFF, bit p
+#             word 6+p output p: [31:0] most null cells of blocked classes
+#                      (0xFFFFFFFF where a class can reach the class limit),
+#                      [35:32] classes whose watchdog must fire, [39:36]
+#                      classes whose watchdog may fire
+#             word 6+N+2p      TX_PAUSED_SLOTS of port p, [31:0] least, [63:32] most
+#             word 6+N+2p+1    RX_XOFF_SLOTS of port p, same layout
+#
+# The writes of PAUSE_ENABLE, CLASS_LIMIT, WATCHDOG_SLOTS and the thresholds
+# that differ from reset are appended to regs.hex, and counters.hex carries the
+# null-cell range above for a set that uses flow control.
+
+
+def pause_intervals(args, ports):
+    """Merged pause intervals in slots from the start of traffic, per (output, class)."""
+    raw = {}
+    for item in args.pause or []:
+        parts = item.split(':')
+        if len(parts) != 4:
+            raise SystemExit(f'--pause {item} is malformed')
+        out, cls, start, end = (int(x, 0) for x in parts)
+        if not (0 <= out < ports and 0 <= cls < NUM_CLASSES and 0 <= start < end <= args.slots):
+            raise SystemExit(f'--pause {item} is out of range')
+        raw.setdefault((out, cls), []).append((start, end))
+    if args.pause_random > 0:
+        rng = np.random.default_rng(args.seed + 0x9A05E)
+        outputs = port_bits(parse_int(args.pause_outputs), ports) if args.pause_outputs \
+            else np.ones(ports, bool)
+        classes = port_bits(parse_int(args.pause_classes), NUM_CLASSES)
+        for out in range(ports):
+            for cls in range(NUM_CLASSES):
+                if not (outputs[out] and classes[cls]):
+                    continue
+                slot = 0
+                while True:
+                    slot += int(rng.geometric(args.pause_random))
+                    length = int(rng.integers(1, args.pause_max + 1))
+                    if slot + length > args.slots:
+                        break
+                    raw.setdefault((out, cls), []).append((slot, slot + length))
+                    slot += length
+    merged = {}
+    for key, items in raw.items():
+        items.sort()
+        joined = [list(items[0])]
+        for start, end in items[1:]:
+            if start <= joined[-1][1]:
+                joined[-1][1] = max(joined[-1][1], end)
+            else:
+                joined.append([start, end])
+        merged[key] = [tuple(item) for item in joined]
+    return merged
+
+
+def class_value(items, reset, name):
+    values = [reset] * NUM_CLASSES
+    for item in items or []:
+        cls, value = (int(x, 0) for x in item.split(':'))
+        if not (0 <= cls < NUM_CLASSES and 0 <= value < 1 << 11):
+            raise SystemExit(f'--{name} {item} is out of range')
+        values[cls] = value
+    return values
+
+
+def pfc_expectations(args, ports, packets, outcomes, writes, cut_inputs, cut_outputs):
+    intervals = pause_intervals(args, ports)
+    if args.pause_enable:
+        enable = parse_int(args.pause_enable) & ((1 << ports) - 1)
+    else:
+        enable = sum(1 << out for out, _ in intervals)
+    limit = CLASS_LIMIT_RESET if args.class_limit is None else args.class_limit
+    limit = min(limit, CLASS_LIMIT_MAX)
+    xoff = class_value(args.xoff_threshold, XOFF_THRESHOLD_RESET, 'xoff-threshold')
+    xon = class_value(args.xon_threshold, XON_THRESHOLD_RESET, 'xon-threshold')
+    honour = parse_int(args.honour_xoff) & ((1 << ports) - 1) if args.honour_xoff else 0
+    enable_written = any(address in (ADDR_PAUSE_ENABLE_LO, ADDR_PAUSE_ENABLE_HI)
+                         for _, address, _ in writes)
+    active = bool(intervals or enable or args.class_limit is not None or args.xoff_threshold
+                  or args.xon_threshold or args.watchdog or honour
+                  or any(address in PFC_ADDRESSES for _, address, _ in writes))
+
+    regs = []
+    for address, value in ((ADDR_PAUSE_ENABLE_LO, enable & MASK32),
+                           (ADDR_PAUSE_ENABLE_HI, enable >> 32)):
+        if value:
+            regs.append((address, value))
+    if args.class_limit is not None:
+        regs.append((ADDR_CLASS_LIMIT, args.class_limit))
+    if args.watchdog:
+        regs.append((ADDR_WATCHDOG_SLOTS, args.watchdog))
+    for cls in range(NUM_CLASSES):
+        if xoff[cls] != XOFF_THRESHOLD_RESET:
+            regs.append((ADDR_XOFF_THRESHOLD + 8 * cls, xoff[cls]))
+        if xon[cls] != XON_THRESHOLD_RESET:
+            regs.append((ADDR_XON_THRESHOLD + 8 * cls, xon[cls]))
+
+    # Cells of each class per input and per output, at most
+    cells_in = np.zeros((ports, NUM_CLASSES), np.int64)
+    cells_out = np.zeros((ports, NUM_CLASSES), np.int64)
+    for packet, (fate, _, size, _, outputs) in zip(packets, outcomes):
+        if fate != 'pass':
+            continue
+        cells = -(-size // PAYLOAD_BYTES) + 1
+        cells_in[packet['port'], packet['cls']] += cells
+        for out in set().union(*outputs):
+            cells_out[out, packet['cls']] += cells
+
+    # Null cells: one per rise of an enabled pause, unbounded where the class
+    # limit or a flush can also raise B
+    nulls = []
+    watchdog = []
+    paused_slots = []
+    for out in range(ports):
+        on = (enable >> out) & 1 or enable_written
+        rises = sum(len(intervals.get((out, cls), [])) for cls in range(NUM_CLASSES)) if on else 0
+        unbounded = (cells_out[out] >= limit).any() or cut_inputs or out in cut_outputs
+        nulls.append(MASK32 if unbounded else rises)
+        must = may = 0
+        for cls in range(NUM_CLASSES):
+            lengths = [end - start for start, end in intervals.get((out, cls), [])] if on else []
+            if args.watchdog and any(d >= args.watchdog + 2 for d in lengths) \
+                    and (enable >> out) & 1 and not enable_written:
+                must |= 1 << cls
+            if args.watchdog and any(d >= args.watchdog - 1 for d in lengths):
+                may |= 1 << cls
+        watchdog.append((must, may))
+        union = []
+        for start, end in sorted(item for cls in range(NUM_CLASSES)
+                                 for item in intervals.get((out, cls), [])):
+            if union and start <= union[-1][1]:
+                union[-1][1] = max(union[-1][1], end)
+            else:
+                union.append([start, end])
+        least = sum(max(0, end - start - 2) for start, end in union)
+        most = sum(end - start + 2 for start, end in union)
+        if enable_written:
+            least = 0
+        elif not (enable >> out) & 1:
+            least = most = 0
+        paused_slots.append((least, most))
+    xoff_slots = [(0, MASK32 if any(cells_in[p, c] >= xoff[c] for c in range(NUM_CLASSES))
+                   else 0) for p in range(ports)]
+
+    return {'active': active, 'intervals': intervals, 'enable': enable, 'limit': limit,
+            'xoff': xoff, 'xon': xon, 'watchdog_slots': args.watchdog, 'honour': honour,
+            'regs': regs, 'nulls': nulls, 'watchdog': watchdog, 'paused_slots': paused_slots,
+            'xoff_slots': xoff_slots}
+
+
+def write_pfc_vectors(pfc, ports, write):
+    pauses = []
+    for (out, cls), items in pfc['intervals'].items():
+        for start, end in items:
+            pauses.append((start * SLOT_CYCLES) | ((end * SLOT_CYCLES) << 28) | (out << 56)
+                          | (cls << 62))
+    write('pause.hex', sorted(pauses, key=lambda word: word & ((1 << 28) - 1)))
+    words = [pfc['enable'],
+             pfc['limit'] | (PFC_K << 8) | (PFC_R << 16) | (PAUSE_BOUND_CYCLES << 32)
+             | (NULL_WINDOW_SLOTS << 48),
+             sum(value << (16 * c) for c, value in enumerate(pfc['xoff'])),
+             sum(value << (16 * c) for c, value in enumerate(pfc['xon'])),
+             pfc['watchdog_slots'],
+             pfc['honour']]
+    for p in range(ports):
+        must, may = pfc['watchdog'][p]
+        words.append(pfc['nulls'][p] | (must << 32) | (may << 36))
+    for p in range(ports):
+        for least, most in (pfc['paused_slots'][p], pfc['xoff_slots'][p]):
+            words.append(least | (most << 32))
+    write('pfc.hex', words)
+
+# =============================================================================
 # Command line
 # =============================================================================
 
@@ -1755,7 +2177,7 @@ def build_parser():
     parser.add_argument('--ports', type=int, default=16, choices=sorted(STAGE_LENGTHS))
     parser.add_argument('--traffic', default='uniform',
                         choices=['uniform', 'diagonal', 'incast', 'single', 'permutation',
-                                 'hotspot'])
+                                 'hotspot', 'flows'])
     parser.add_argument('--load', type=float, default=0.9)
     parser.add_argument('--slots', type=int, default=4000)
     parser.add_argument('--seed', type=int, default=1)
@@ -1787,6 +2209,23 @@ def build_parser():
     parser.add_argument('--held-output', default='')
     parser.add_argument('--disable', action='append', metavar='KIND:PORT:CYCLE:AFTER')
     parser.add_argument('--flow', action='append', metavar='INPUT:OUTPUT')
+    parser.add_argument('--cell-flow', action='append', metavar='IN:OUT:CLASS:LOAD[:START:END]')
+    parser.add_argument('--block', action='append', metavar='OUT:CLASS:START:END')
+    parser.add_argument('--block-toggle', type=float, default=0.0, metavar='RATE')
+    parser.add_argument('--block-outputs', default='', metavar='HEX')
+    parser.add_argument('--block-classes', default='f', metavar='HEX')
+    parser.add_argument('--class-dest', action='append', metavar='CLASS:OUTPUT')
+    parser.add_argument('--pause', action='append', metavar='OUT:CLASS:START:END')
+    parser.add_argument('--pause-random', type=float, default=0.0, metavar='RATE')
+    parser.add_argument('--pause-max', type=int, default=400, metavar='SLOTS')
+    parser.add_argument('--pause-outputs', default='', metavar='HEX')
+    parser.add_argument('--pause-classes', default='f', metavar='HEX')
+    parser.add_argument('--pause-enable', default='', metavar='HEX')
+    parser.add_argument('--class-limit', type=int, default=None)
+    parser.add_argument('--xoff-threshold', action='append', metavar='CLASS:CELLS')
+    parser.add_argument('--xon-threshold', action='append', metavar='CLASS:CELLS')
+    parser.add_argument('--watchdog', type=int, default=0, metavar='SLOTS')
+    parser.add_argument('--honour-xoff', default='', metavar='HEX')
     return parser
 
 

@@ -1277,6 +1277,410 @@ def test_top_format_error_beat_fits_its_field():
     errors = [beat for beat in beats if beat != 0xFF]
     assert errors and max(errors) < 0xFF and max(errors) > 200
 
+# =============================================================================
+# Priority flow control at the slot level
+# =============================================================================
+
+
+def _edge_events(run, ports):
+    """Cells of every (input, output, class) after each slot, rebuilt from the
+    arrivals, the class picks and the flushes of the records."""
+    cells = np.zeros((ports, ports, model.NUM_CLASSES), np.int64)
+    picked = [None] * ports
+    after = []
+    for record in run['records']:
+        for i in range(ports):
+            cell = record['arrivals'][i]
+            if record['enq'][i] is not None:
+                cells[i, cell[0], cell[1]] += 1
+            event = record['deq'][i]
+            if event is not None and not event[1]:
+                j, cls = picked[i]
+                assert j == event[0]
+                cells[i, j, cls] -= 1
+            j = record['flush'][i]
+            if j is not None:
+                cells[i, j] = 0
+        picked = [None if pick is None else (pick[0], pick[1]) for pick in record['picks']]
+        after.append(cells.copy())
+    return after
+
+
+def test_class_pick_skips_blocked_classes():
+    bm = model.BufferManagers(2)
+    for cls in (0, 0, 1, 2, 3):
+        bm.fifo[0][1][cls].append(5)
+    weights = 0x1112
+    blocked = (True, False, True, False)
+    picks = []
+    for _ in range(2):
+        cls = bm.pick(0, 1, weights, blocked)
+        picks.append(cls)
+        bm.fifo[0][1][cls].popleft()
+    assert picks == [1, 3]
+    # Only blocked classes left: a null cell, pointer and count unchanged
+    pointer, count = int(bm.pointer[0, 1]), int(bm.count[0, 1])
+    assert bm.pick(0, 1, weights, blocked) is None
+    assert (int(bm.pointer[0, 1]), int(bm.count[0, 1])) == (pointer, count)
+    # Unblocked again, the round robin goes on from class 3
+    assert bm.pick(0, 1, weights) == 0
+    assert bm.pick(0, 1, weights) == 0
+    assert bm.pick(0, 1, weights) == 2
+    # The weighted stay on a class ends when it becomes blocked
+    bm = model.BufferManagers(2)
+    for cls in (0, 0, 0, 1):
+        bm.fifo[1][0][cls].append(1)
+    assert bm.pick(1, 0, 0x0003) == 0
+    bm.fifo[1][0][0].popleft()
+    assert bm.pick(1, 0, 0x0003, (True, False, False, False)) == 1
+
+
+def test_eligible_count_rule():
+    cells = np.zeros((2, 2, 4), np.int64)
+    cells[0, 1] = (5, 1, 0, 2)
+    cells[1, 0] = (0, 0, 1, 0)
+    blocked = np.zeros((2, 4), bool)
+    assert model.eligible_counts(cells, blocked).tolist() == [[0, 3], [1, 0]]
+    blocked[1, 0] = True
+    assert model.eligible_counts(cells, blocked).tolist() == [[0, 3], [1, 0]]
+    blocked[1, 3] = True
+    assert model.eligible_counts(cells, blocked).tolist() == [[0, 1], [1, 0]]
+    blocked[0, 2] = True
+    assert model.eligible_counts(cells, blocked).tolist() == [[0, 1], [0, 0]]
+
+
+def test_eligible_count_with_grants_in_flight():
+    ports = 4
+    config = _config(ports)
+    sched = model.SchedulerModel(ports, config)
+    none = [None] * ports
+    returns = np.zeros(ports, np.int64)
+    blocked = np.zeros((ports, 4), bool)
+    blocked[2, 1] = True
+    elig = np.zeros((ports, ports), np.int64)
+
+    # Edge (0, 2): 40 cells of blocked class 1 and one of class 0, so e = 1
+    sched.occ[0, 2] = 40
+    elig[0, 2] = 1
+    weights = sched.ledger_update(0, none, none, none, returns, config, none, elig, blocked)
+    assert weights[0, 2] == model.compress(41) or weights[0, 2] == model.compress(40)
+    assert int(weights[0, 2]) == model.compress(int(sched.avail()[0, 2]))
+
+    # Granted once: e = 1 does not exceed one grant in flight, so it weighs 0
+    grant = [2, None, None, None]
+    weights = sched.ledger_update(1, none, none, grant, returns, config, none, elig, blocked)
+    assert sched.gif[0, 2] == 1 and sched.avail()[0, 2] > 0 and weights[0, 2] == 0
+
+    # The fill treats it as empty: neither kept from the matching nor taken in the round
+    sched.snapshot = weights
+    result = sched.compute(1, weights)
+    assert result['grants'][0] is None and result['fill']['round'] == 0
+
+    # A second unblocked cell makes it eligible with the grant in flight
+    elig[0, 2] = 2
+    weights = sched.ledger_update(2, none, none, none, returns, config, none, elig, blocked)
+    assert weights[0, 2] == model.compress(int(sched.avail()[0, 2])) and weights[0, 2] > 0
+    sched.snapshot = weights
+    assert sched.compute(2, weights)['grants'][0] == 2
+
+    # The eligible count saturates at 3
+    cells = np.zeros((ports, ports, 4), np.int64)
+    cells[3, 0, 0] = 9
+    assert model.eligible_counts(cells, np.zeros((ports, 4), bool))[3, 0] == model.ELIG_MAX
+
+
+def test_p1_blocked_input_beside_second_input():
+    # Input 0 holds about 100 cells of class 1, blocked at output 2, and a
+    # trickle of class 0 every third slot; input 1 offers 0.5 of class 0
+    slots = 20000
+    argv = ['--mode', 'sched', '--ports', '4', '--traffic', 'flows', '--slots', str(slots),
+            '--seed', '41',
+            '--cell-flow', '0:2:1:0.65:0:150', '--cell-flow', '0:2:0:0.3333',
+            '--cell-flow', '1:2:0:0.5', '--block', f'2:1:0:{slots}']
+    rises = [3000 + 1500 * k for k in range(10)]
+    for start in rises:
+        argv += ['--block', f'2:0:{start}:{start + 3}']
+    run = _scheduler_records(argv)
+    stats = run['stats']
+    served = [0, 0]
+    offered = [0, 0]
+    for record in run['records']:
+        for i in (0, 1):
+            offered[i] += record['arrivals'][i] is not None
+            event = record['deq'][i]
+            served[i] += event is not None and not event[1]
+    held = int(run['records'][-1]['held'][0, 1])
+    assert 85 <= held <= 115, held
+    assert served[1] >= 0.99 * offered[1], (served, offered)
+    # Null cells only from grants picked in a slot in which a class of output
+    # 2 became blocked, at most one per rise
+    assert stats['null_outside_window'] == 0 and stats['null_flushed'] == 0
+    assert 0 < stats['null_blocked'] <= len(rises), stats['null_blocked']
+
+    # Counted over every class, as in the finding, the second input falls short
+    eligible_counts = model.eligible_counts
+    model.eligible_counts = lambda cells, blocked: np.minimum(model.ELIG_MAX, cells.sum(axis=2))
+    try:
+        plain = _scheduler_records(argv[:7] + ['3000'] + argv[8:])
+    finally:
+        model.eligible_counts = eligible_counts
+    lost = [0, 0]
+    for record in plain['records']:
+        event = record['deq'][1]
+        lost[0] += record['arrivals'][1] is not None
+        lost[1] += event is not None and not event[1]
+    assert lost[1] < 0.9 * lost[0] and plain['stats']['null_blocked'] > 500
+
+
+def test_vectors_carry_eligible_counts_and_picks():
+    ports = 8
+    run = _scheduler_records(['--mode', 'sched', '--ports', str(ports), '--traffic', 'uniform',
+                              '--load', '0.9', '--slots', '800', '--seed', '12',
+                              '--stall-prob', '0.05', '--block-toggle', '0.03',
+                              '--block-outputs', '3c', '--event', '400:3:in_en=ef'])
+    stats = run['stats']
+    assert stats['null_blocked'] > 0 and stats['null_outside_window'] == 0
+    cells = _edge_events(run, ports)
+    for slot, record in enumerate(run['records']):
+        blocked = record['block']
+        unblocked = (cells[slot] * ~blocked[None, :, :]).sum(axis=2)
+        assert (record['elig'] == np.minimum(3, unblocked)).all(), slot
+        for i, pick in enumerate(record['picks']):
+            assert (pick is None) == (record['grants'][i] is None)
+            if pick is None:
+                continue
+            j, cls, blocked_null = pick
+            ready = [c for c in range(4) if cells[slot][i, j, c] and not blocked[j, c]]
+            assert (cls is None) == (not ready), (slot, i)
+            assert cls is None or cls in ready
+            assert blocked_null == (cls is None and cells[slot][i, j].any())
+    folder = tempfile.mkdtemp()
+    model.write_sched_vectors(run, folder)
+    block = [int(x, 16) for x in open(os.path.join(folder, 'block.hex')).read().split()]
+    elig = [int(x, 16) for x in open(os.path.join(folder, 'elig.hex')).read().split()]
+    picks = [int(x, 16) for x in open(os.path.join(folder, 'pick.hex')).read().split()]
+    assert len(block) == 800 and len(elig) == len(picks) == 800 * ports
+    for slot in (0, 377, 799):
+        record = run['records'][slot]
+        assert block[slot] == sum(int(record['block'][o, c]) << (4 * o + c)
+                                  for o in range(ports) for c in range(4))
+        for i in range(ports):
+            word = elig[slot * ports + i]
+            assert [(word >> (2 * o)) & 3 for o in range(ports)] == list(record['elig'][i])
+            pick = record['picks'][i]
+            assert (picks[slot * ports + i] & 1) == (pick is not None)
+
+
+def test_xoff_hysteresis():
+    config = _config(2, xoff_threshold0=5, xon_threshold0=2, xoff_threshold2=0x7FF,
+                     xon_threshold2=0)
+    xoff = np.zeros((2, 4), bool)
+    levels = []
+    for count in (0, 3, 4, 5, 6, 4, 3, 2, 3, 4, 5, 9, 0):
+        held = np.zeros((2, 4), np.int64)
+        held[0, 0] = count
+        held[0, 2] = 1000
+        xoff = model.xoff_update(xoff, held, config, [True, True])
+        levels.append(int(xoff[0, 0]))
+        assert not xoff[0, 2] and not xoff[1].any()
+    assert levels == [0, 0, 0, 1, 1, 1, 1, 0, 0, 0, 1, 1, 0]
+    # Low while the input is inactive, and it rises afresh when active
+    held = np.zeros((2, 4), np.int64)
+    held[:, 0] = 8
+    xoff = model.xoff_update(xoff, held, config, [True, True])
+    assert xoff[:, 0].all()
+    xoff = model.xoff_update(xoff, held, config, [False, True])
+    assert not xoff[0].any() and xoff[1, 0]
+    held[:, 0] = 4
+    xoff = model.xoff_update(xoff, held, config, [True, True])
+    assert not xoff[0, 0] and xoff[1, 0]
+
+
+def test_xoff_follows_blocked_class_only():
+    ports = 4
+    run = _scheduler_records(['--mode', 'sched', '--ports', str(ports), '--traffic', 'flows',
+                              '--slots', '1500', '--seed', '7',
+                              '--cell-flow', '0:1:2:0.4', '--cell-flow', '0:3:0:0.4',
+                              '--cell-flow', '2:1:2:0.3:0:600', '--cell-flow', '3:2:0:0.5',
+                              '--block', '1:2:100:900',
+                              '--event', '0:0:xoff_threshold2=28',
+                              '--event', '0:0:xon_threshold2=1e',
+                              '--event', '0:0:xoff_threshold0=28',
+                              '--event', '0:0:xon_threshold0=1e',
+                              '--event', '1000:2:in_en=e', '--event', '1010:2:in_en=f'])
+    xoff = np.zeros((ports, 4), bool)
+    config = _config(ports, xoff_threshold2=40, xon_threshold2=30, xoff_threshold0=40,
+                     xon_threshold0=30)
+    rose = set()
+    for slot, record in enumerate(run['records']):
+        active = [not (1000 <= slot < 1010 and i == 0) for i in range(ports)]
+        xoff = model.xoff_update(xoff, record['held'], config, active)
+        assert (record['xoff'] == xoff).all(), slot
+        rose.update((i, c) for i, c in zip(*np.nonzero(xoff)))
+    assert rose == {(0, 2), (2, 2)}, rose
+    assert not run['records'][1005]['xoff'][0].any()
+    assert run['stats']['xoff_slots'] > 300
+
+
+def test_multicast_blocked_output_stays_in_residual():
+    fill = model.Fill(4)
+    avail = np.zeros((4, 4), int)
+    heads = [None, {'fanout': 0b1010, 'slot': 0, 'cls': 2}, None, None]
+    blocked = np.zeros((4, 4), bool)
+    blocked[3, 2] = True
+    blocked[1, 0] = True
+    result = fill.run([0, 1, 2, 3], avail, np.full(4, 64), _config(4), heads, 1, blocked)
+    assert result['copies'][1] == 0b0010 and result['free'][1] == 0
+    assert list(fill.residual[1]) == [0, 0, 0, 1] and result['blocked_waits'] == 1
+    # Still blocked: the head waits and gets no release
+    result = fill.run([0, 1, 2, 3], avail, np.full(4, 64), _config(4), heads, 2, blocked)
+    assert result['kind'][1] == model.GRANT_NONE and list(fill.residual[1]) == [0, 0, 0, 1]
+    blocked[3, 2] = False
+    result = fill.run([0, 1, 2, 3], avail, np.full(4, 64), _config(4), heads, 3, blocked)
+    assert result['copies'][1] == 0b1000 and result['free'][1] == 1
+
+    # An aged head reserves only its unblocked outputs, so input 3 keeps output 3
+    fill = model.Fill(4)
+    avail = np.eye(4, dtype=int)
+    heads = [{'fanout': 0b1010, 'slot': 0, 'cls': 1}, None, None, None]
+    blocked = np.zeros((4, 4), bool)
+    blocked[3, 1] = True
+    result = fill.run([0, 1, 2, 3], avail, np.full(4, 64), _config(4, mc_age_threshold=10),
+                      heads, 50, blocked)
+    assert result['aged'] == 1 and result['reserved'] == 1 and result['stolen'] == 1
+    assert result['grants'] == [None, None, 2, 3] and result['copies'][0] == 0b0010
+    # Every residual output blocked: it reserves nothing and keeps its unicast edge
+    blocked[1, 1] = True
+    fill = model.Fill(4)
+    result = fill.run([0, 1, 2, 3], avail, np.full(4, 64), _config(4, mc_age_threshold=10),
+                      heads, 50, blocked)
+    assert result['reserved'] == 0 and result['grants'] == [0, 1, 2, 3]
+    assert result['copies'] == [0, 0, 0, 0]
+
+
+def test_multicast_run_with_blocked_outputs_conserves_copies():
+    ports = 8
+    run = _scheduler_records(['--mode', 'sched', '--ports', str(ports), '--traffic', 'uniform',
+                              '--load', '0.6', '--slots', '1200', '--seed', '3',
+                              '--stall-prob', '0.05', '--mcast-rate', '0.05',
+                              '--mcast-cells', '3', '--groups', '1=ff,2=0c,3=81',
+                              '--block-toggle', '0.05', '--block-outputs', '0f',
+                              '--event', '0:0:mc_age_threshold=30'])
+    stats = run['stats']
+    assert stats['blocked_waits'] > 0 and stats['mc_free'] > 50
+    for k, record in enumerate(run['records'][:-1]):
+        fill = record['result']['fill']
+        for i in range(ports):
+            head = record['heads'][i][0]
+            for j in range(ports):
+                if (fill['copies'][i] >> j) & 1:
+                    assert not record['block'][j, head['cls']], (k, i, j)
+
+
+# =============================================================================
+# Priority flow control at the top level
+# =============================================================================
+
+
+def _pfc_words(folder, ports):
+    words = _words(folder, 'pfc.hex')
+    assert len(words) == 6 + 3 * ports
+    return words
+
+
+def test_top_pause_keeps_every_packet_and_writes_schedule():
+    base = ['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.7',
+            '--slots', '1500', '--seed', '61', '--lengths', 'imix']
+    plain = _run(base)
+    paused = _run(base + ['--pause', '5:2:300:900', '--pause', '5:2:850:1000',
+                          '--pause', '9:0:0:40'])
+    # Lossless: pause changes no expected packet, order or stimulus
+    for name in ('stim.hex', 'expect.hex'):
+        assert _words(plain, name) == _words(paused, name)
+    pauses = _words(paused, 'pause.hex')
+    decoded = [(w & ((1 << 28) - 1), (w >> 28) & ((1 << 28) - 1), (w >> 56) & 0x3F, w >> 62)
+               for w in pauses]
+    assert decoded == [(0, 320, 9, 0), (2400, 8000, 5, 2)]
+    words = _pfc_words(paused, 16)
+    assert words[0] == (1 << 5) | (1 << 9)
+    assert words[1] & 0xFF == model.CLASS_LIMIT_RESET
+    assert (words[1] >> 32) & 0xFFFF == model.PAUSE_BOUND_CYCLES
+    paused_slots = words[6 + 16 + 2 * 5]
+    assert paused_slots & MASK == 698 and paused_slots >> 32 == 702
+    assert words[6 + 16 + 2 * 4] == 0
+    regs = _words(paused, 'regs.hex')
+    assert (model.ADDR_PAUSE_ENABLE_LO | (0x220 << 32)) in regs
+    assert _words(plain, 'pause.hex') == [] and _pfc_words(plain, 16)[0] == 0
+    # Without flow control options the counter ranges are those of before
+    assert _words(plain, 'counters.hex') == _words(_run(base), 'counters.hex')
+
+
+MASK = 0xFFFFFFFF
+
+
+def test_top_pause_enable_and_registers():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.3',
+                   '--slots', '600', '--seed', '5', '--lengths', 'imix', '--classes', '0',
+                   '--pause', '3:1:100:200', '--pause-enable', '0', '--class-limit', '40',
+                   '--xoff-threshold', '2:300', '--xon-threshold', '2:200',
+                   '--xoff-threshold', '0:2000', '--watchdog', '50'])
+    words = _pfc_words(folder, 16)
+    # The class limit register stores at most the rule's maximum
+    assert words[0] == 0 and words[1] & 0xFF == model.CLASS_LIMIT_MAX
+    assert (words[2] >> 32) & 0x7FF == 300 and (words[3] >> 32) & 0x7FF == 200
+    assert words[4] == 50
+    # A pause of a disabled output is never seen
+    assert words[6 + 16 + 6] == 0 and (words[6 + 3] >> 32) == 0
+    regs = _words(folder, 'regs.hex')
+    for address, value in ((model.ADDR_CLASS_LIMIT, 40), (model.ADDR_WATCHDOG_SLOTS, 50),
+                           (model.ADDR_XOFF_THRESHOLD + 16, 300),
+                           (model.ADDR_XON_THRESHOLD + 16, 200)):
+        assert address | (value << 32) in regs
+    # Class 0 only, and fewer cells per input than its XOFF threshold: XOFF never rises
+    assert all(words[6 + 16 + 2 * p + 1] == 0 for p in range(16))
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.3',
+                   '--slots', '600', '--seed', '5', '--lengths', 'imix', '--classes', '0',
+                   '--pause', '3:1:100:200'])
+    words = _pfc_words(folder, 16)
+    assert all(words[6 + 16 + 2 * p + 1] == MASK << 32 for p in range(16))
+
+
+def test_top_watchdog_expectations():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.5',
+                   '--slots', '8000', '--seed', '69', '--lengths', 'imix', '--watchdog', '1000',
+                   '--pause', '2:0:2000:4000', '--pause', '9:3:5000:5500',
+                   '--pause', '9:3:6000:6900', '--pause', '11:1:100:1100'])
+    words = _pfc_words(folder, 16)
+    must = [(words[6 + p] >> 32) & 0xF for p in range(16)]
+    may = [(words[6 + p] >> 36) & 0xF for p in range(16)]
+    assert must[2] == 1 and may[2] == 1
+    assert must[9] == 0 and may[9] == 0
+    assert must[11] == 0 and may[11] == 2
+    assert sum(must) == 1
+
+
+def test_top_cell_flows_and_class_destinations():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'flows', '--slots', '4000',
+                   '--seed', '63', '--lengths', 'fixed:240',
+                   '--cell-flow', '0:2:1:0.65:0:157', '--cell-flow', '0:2:0:0.3333',
+                   '--cell-flow', '1:2:0:0.5', '--pause', '2:1:0:4000'])
+    stim = _words(folder, 'stim.hex')
+    ports = [(w >> 32) & 0xFF for w in stim]
+    tuser = [(w >> 16) & 0xFFFF for w in stim]
+    assert set(ports) == {0, 1} and all(t & 0x3F == 2 for t in tuser)
+    blocked = sum(1 for p, t in zip(ports, tuser) if p == 0 and (t >> 6) & 3 == 1)
+    assert 85 <= blocked <= 115, blocked
+    trickle = sum(1 for p, t in zip(ports, tuser) if p == 0 and (t >> 6) & 3 == 0)
+    steady = sum(1 for p in ports if p == 1)
+    assert abs(trickle / steady - 0.3333 / 0.5) < 0.1
+    # Packets of one class sent to one output by every input
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.2',
+                   '--slots', '600', '--seed', '62', '--lengths', 'imix', '--class-dest', '1:3'])
+    for word in _words(folder, 'stim.hex'):
+        user = (word >> 16) & 0xFFFF
+        if (user >> 6) & 3 == 1:
+            assert user & 0x3F == 3
+
 if __name__ == '__main__':
     failures = 0
     for name, function in sorted(globals().items()):
