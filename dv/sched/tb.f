@@ -1,1 +1,2 @@
++define+MPS_SCHED_NO_BLOCK
 dv/sched/tb_sched.sv

@@ -34,6 +34,9 @@ module tb_sched #(
   mps_mchead_if    #(.NUM_PORTS(NUM_PORTS))                           mchead_if [NUM_PORTS] ();
   mps_stat_if                                                         stat_if [NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_if [NUM_PORTS] ();
+`ifndef MPS_SCHED_NO_BLOCK
+  mps_block_if     #(.NUM_PORTS(NUM_PORTS))                           block_if ();
+`endif
   mps_xsel_if      #(.NUM_PORTS(NUM_PORTS))                           xsel_if ();
   mps_sched_obs_if #(.NUM_PORTS(NUM_PORTS), .NUM_CANDIDATES(NUM_CANDIDATES)) obs_if ();
 
@@ -49,11 +52,23 @@ module tb_sched #(
     .grant  (grant_if),
     .mchead (mchead_if),
     .credit (credit_if),
+`ifndef MPS_SCHED_NO_BLOCK
+    .block  (block_if),
+`endif
     .stat   (stat_if),
     .port   (port_if),
     .xsel   (xsel_if),
     .obs    (obs_if)
   );
+
+  // Blocked matrix and eligible counts, both changed at the start of phase 6
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_now;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_before;
+  logic [NUM_PORTS-1:0][ELIG_W-1:0]      elig_now [NUM_PORTS];
+
+`ifndef MPS_SCHED_NO_BLOCK
+  assign block_if.blocked = blocked_now;
+`endif
 
   // Multicast heads as the model's buffer managers present them
   logic [255:0] head_word [NUM_PORTS];
@@ -97,6 +112,9 @@ module tb_sched #(
     assign qevt_if[g].deq_head_ts = deq_head_ts[g];
     assign qevt_if[g].flush_valid  = flush_valid[g];
     assign qevt_if[g].flush_output = flush_output[g];
+`ifndef MPS_SCHED_NO_BLOCK
+    assign qevt_if[g].elig         = elig_now[g];
+`endif
     assign credit_if[g].ret       = credit_ret[g];
     assign grant_kind[g]          = grant_if[g].kind;
     assign grant_output[g]        = grant_if[g].output_port;
@@ -118,6 +136,9 @@ module tb_sched #(
   logic [ROW_W-1:0] snapshot_mem    [0:ROWS-1];
   logic [255:0]     compute_mem     [0:MAX_SLOTS-1];
   logic [127:0]     compute_row_mem [0:ROWS-1];
+  logic [255:0]     block_mem       [0:MAX_SLOTS-1];
+  logic [127:0]     elig_mem        [0:ROWS-1];
+  logic [3:0]       pick_mem        [0:ROWS-1];
 
   // --------------------------------------------------------------------------
   // Buffer manager and egress state
@@ -149,6 +170,9 @@ module tb_sched #(
   int          release_grants;
   int          flush_events;
   int          null_dequeues;
+  int          blocked_nulls;
+  int          blocked_grants;
+  int          min_blocked_nulls;
   int          no_credit_seen   [NUM_PORTS];
   int          no_credit_model  [NUM_PORTS];
   int          no_credit_last   [NUM_PORTS];
@@ -202,6 +226,26 @@ module tb_sched #(
     return best;
   endfunction
 
+  function automatic bit class_ready(int i, int j, int c);
+    return stamp_q[i][j][c].size() != 0 && !blocked_now[j][c];
+  endfunction
+
+  function automatic int edge_cells(int i, int j);
+    int cells;
+    cells = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) cells += stamp_q[i][j][c].size();
+    return cells;
+  endfunction
+
+  function automatic int eligible_count(int i, int j);
+    int cells;
+    cells = 0;
+    for (int c = 0; c < NUM_CLASSES; c++)
+      if (!blocked_now[j][c]) cells += stamp_q[i][j][c].size();
+    return (cells > ELIG_MAX) ? ELIG_MAX : cells;
+  endfunction
+
+  // Nonempty unblocked classes only, and -1 for a null cell with the pointer unchanged
   function automatic int pick(int i, int j, logic [15:0] weights);
     int current;
     int weight;
@@ -209,13 +253,13 @@ module tb_sched #(
     current = class_pointer[i][j];
     weight  = int'(weights[4*current +: 4]);
     if (weight == 0) weight = 1;
-    if (stamp_q[i][j][current].size() != 0 && class_count[i][j] < weight) begin
+    if (class_ready(i, j, current) && class_count[i][j] < weight) begin
       class_count[i][j]++;
       return current;
     end
     for (int step = 1; step <= NUM_CLASSES; step++) begin
       candidate = (current + step) % NUM_CLASSES;
-      if (stamp_q[i][j][candidate].size() != 0) begin
+      if (class_ready(i, j, candidate)) begin
         class_pointer[i][j] = candidate;
         class_count[i][j]   = 1;
         return candidate;
@@ -236,10 +280,13 @@ module tb_sched #(
       pick_class[i]     = 0;
       egress_count[i]   = 0;
       egress_arrival[i] = 0;
+      elig_now[i]       = '0;
       no_credit_seen[i]  = 0;
       no_credit_model[i] = 0;
       no_credit_last[i]  = 0;
     end
+    blocked_now    = '0;
+    blocked_before = '0;
     for (int k = 0; k < MAX_SLOTS; k++) snap_seen[k] = -1;
     result_count      = 0;
     results_this_slot = 0;
@@ -268,8 +315,10 @@ module tb_sched #(
     deq_null                 = '0;
     flush_valid              = '0;
     credit_ret               = '0;
+    blocked_now              = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       head_word[i]    = '0;
+      elig_now[i]     = '0;
       enq_output[i]   = PORT_W'($urandom);
       enq_head_ts[i]  = TS_W'($urandom);
       deq_output[i]   = PORT_W'($urandom);
@@ -355,6 +404,8 @@ module tb_sched #(
       flush_valid = NUM_PORTS'({$urandom, $urandom});
     end
     if (phase == int'(PHASE_EVENT)) begin
+      blocked_before = blocked_now;
+      blocked_now    = block_mem[slot][NUM_PORTS*NUM_CLASSES-1:0];
       for (int i = 0; i < NUM_PORTS; i++) begin
         row     = slot * NUM_PORTS + i;
         arrival = arrival_mem[row];
@@ -410,6 +461,15 @@ module tb_sched #(
           flush_events++;
         end
       end
+
+      // Eligible counts after the events and flushes, against the blocked matrix of the slot
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        elig_now[i] = elig_mem[slot * NUM_PORTS + i][NUM_PORTS*ELIG_W-1:0];
+        for (int o = 0; o < NUM_PORTS; o++)
+          if (int'(elig_now[i][o]) != eligible_count(i, o))
+            env_fail($sformatf("slot %0d edge (%0d, %0d) eligible count %0d, model %0d", slot, i,
+                               o, eligible_count(i, o), elig_now[i][o]));
+      end
     end
   endtask
 
@@ -431,6 +491,9 @@ module tb_sched #(
     bit          select_any;
     grant_kind_e expected_kind;
     int          k;
+    int          j;
+    bit          rising;
+    logic [3:0]  picked;
 
     phase = cycle % SLOT_CYCLES;
     slot  = cycle / SLOT_CYCLES;
@@ -520,9 +583,27 @@ module tb_sched #(
         if (expected_kind == GRANT_MULTICAST) multicast_grants++;
         if (expected_kind == GRANT_RELEASE) release_grants++;
         if (grant_kind[i] == GRANT_UNICAST) begin
+          j              = int'(grant_output[i]);
           pick_valid[i]  = 1;
-          pick_output[i] = int'(grant_output[i]);
-          pick_class[i]  = pick(i, int'(grant_output[i]), cfg_if.class_weight);
+          pick_output[i] = j;
+          pick_class[i]  = pick(i, j, cfg_if.class_weight);
+          if (blocked_now[j] != '0) blocked_grants++;
+          if (pick_class[i] < 0 && edge_cells(i, j) != 0) begin
+            blocked_nulls++;
+            rising = 0;
+            for (int c = 0; c < NUM_CLASSES; c++)
+              if (blocked_now[j][c] && !blocked_before[j][c] && stamp_q[i][j][c].size() != 0)
+                rising = 1;
+            if (!rising)
+              fail($sformatf("slot %0d input %0d: grant to %0d finds only blocked classes that were blocked in the slot before",
+                             slot, i, j));
+          end
+          picked = pick_mem[row];
+          if (expected_kind == GRANT_UNICAST && grant_output[i] == PORT_W'(expected[7:0])
+              && (!picked[0] || picked[3] != (pick_class[i] < 0)
+                  || (pick_class[i] >= 0 && int'(picked[2:1]) != pick_class[i])))
+            env_fail($sformatf("slot %0d input %0d class pick %0d, model %h", slot, i,
+                               pick_class[i], picked));
         end
       end
     end
@@ -617,6 +698,8 @@ module tb_sched #(
     release_grants   = 0;
     flush_events     = 0;
     null_dequeues    = 0;
+    blocked_nulls    = 0;
+    blocked_grants   = 0;
     latency_min   = 1 << 30;
     latency_max   = -1;
     latency_count = 0;
@@ -637,6 +720,7 @@ module tb_sched #(
       if (!$value$plusargs("min_searcher_wins=%d", min_searcher_wins)) min_searcher_wins = 0;
       if (!$value$plusargs("min_null_dequeues=%d", min_null_dequeues)) min_null_dequeues = 0;
       if (!$value$plusargs("min_release_grants=%d", min_release_grants)) min_release_grants = 0;
+      if (!$value$plusargs("min_blocked_nulls=%d", min_blocked_nulls)) min_blocked_nulls = 0;
       slots = int'(meta_mem[1]);
       if (slots > MAX_SLOTS || slots < 8)
         $fatal(1, "TEST FAILED: %0d slots outside the testbench range", slots);
@@ -648,6 +732,9 @@ module tb_sched #(
       compute_row_mem[slots * NUM_PORTS - 1] = '1;
       grant_mem[slots * NUM_PORTS - 1]       = '1;
       mchead_mem[slots * NUM_PORTS - 1]      = '1;
+      elig_mem[slots * NUM_PORTS - 1]        = '1;
+      pick_mem[slots * NUM_PORTS - 1]        = '1;
+      block_mem[slots - 1]                   = '1;
       $readmemh({vector_dir, "/config.hex"}, config_mem);
       $readmemh({vector_dir, "/arrivals.hex"}, arrival_mem);
       $readmemh({vector_dir, "/qevt.hex"}, qevt_mem);
@@ -658,8 +745,14 @@ module tb_sched #(
       $readmemh({vector_dir, "/snapshot.hex"}, snapshot_mem);
       $readmemh({vector_dir, "/compute.hex"}, compute_mem);
       $readmemh({vector_dir, "/compute_row.hex"}, compute_row_mem);
+      $readmemh({vector_dir, "/block.hex"}, block_mem);
+      $readmemh({vector_dir, "/elig.hex"}, elig_mem);
+      $readmemh({vector_dir, "/pick.hex"}, pick_mem);
+      // Below 64 ports a line of eligible counts never fills its word
       if (compute_row_mem[slots * NUM_PORTS - 1] == '1 || grant_mem[slots * NUM_PORTS - 1] == '1
-          || mchead_mem[slots * NUM_PORTS - 1] == '1)
+          || mchead_mem[slots * NUM_PORTS - 1] == '1 || pick_mem[slots * NUM_PORTS - 1] == '1
+          || block_mem[slots - 1] == '1
+          || (NUM_PORTS < 64 && elig_mem[slots * NUM_PORTS - 1] == '1))
         $fatal(1, "TEST FAILED: vector files of %s are short", vector_dir);
 
       drive_reset_values();
@@ -684,6 +777,8 @@ module tb_sched #(
                searcher_wins, wins[RANDOM_INDEX], wins[GREEDY_INDEX]);
       $display("multicast grants %0d, release grants %0d", multicast_grants, release_grants);
       $display("flush events %0d, null dequeues %0d", flush_events, null_dequeues);
+      $display("grants to outputs with a blocked class %0d, null cells of blocked classes %0d",
+               blocked_grants, blocked_nulls);
       for (int o = 0; o < NUM_PORTS; o++)
         if (no_credit_seen[o] < no_credit_last[o] || no_credit_seen[o] > no_credit_model[o])
           fail($sformatf("output %0d: %0d no-credit events, expected %0d to %0d", o,
@@ -693,6 +788,9 @@ module tb_sched #(
                        min_searcher_wins));
       if (null_dequeues < min_null_dequeues)
         fail($sformatf("%0d null dequeues, the run needs %0d", null_dequeues, min_null_dequeues));
+      if (blocked_nulls < min_blocked_nulls)
+        fail($sformatf("%0d null cells of blocked classes, the run needs %0d", blocked_nulls,
+                       min_blocked_nulls));
       if (release_grants < min_release_grants)
         fail($sformatf("%0d release grants, the run needs %0d", release_grants,
                        min_release_grants));
