@@ -67,19 +67,23 @@ RESET_CONFIG = {
 }
 
 # Priority flow control
-ELIG_MAX             = 3
-PFC_K                = 3      # cells of one output and class granted or in flight when B rises
-PFC_R                = 6      # credits that one class needs for full rate
-CLASS_LIMIT_MAX      = (RESET_CREDITS - PFC_R) // 3 - PFC_K
-CLASS_LIMIT_RESET    = CLASS_LIMIT_MAX
-XOFF_THRESHOLD_RESET = 96
-XON_THRESHOLD_RESET  = 64
-PAUSE_BOUND_CYCLES   = 20     # pause rising at the port to the last beat of its class
-NULL_WINDOW_SLOTS    = 1      # slots after a rise of B in which a grant may pick a null cell
+ELIG_MAX           = 3
+PFC_K              = 3      # cells of one output and class not yet counted when B rises
+PFC_R              = 5      # credits that one class needs for one cell per slot
+CLASS_LIMIT_MAX    = (RESET_CREDITS - PFC_R) // 3 - PFC_K
+CLASS_LIMIT_RESET  = CLASS_LIMIT_MAX
+PAUSE_BOUND_CYCLES = 29     # sample of the pause to the last beat of its class
+NULLS_PER_RISE     = 2      # null cells at one output for one rise of B in the copy
+
+
+def threshold_resets(cells):
+    """XOFF and XON thresholds after reset for a buffer of the given cells."""
+    return cells // 8, cells // 16
+
 
 for _cls in range(NUM_CLASSES):
-    RESET_CONFIG[f'xoff_threshold{_cls}'] = XOFF_THRESHOLD_RESET
-    RESET_CONFIG[f'xon_threshold{_cls}'] = XON_THRESHOLD_RESET
+    RESET_CONFIG[f'xoff_threshold{_cls}'], RESET_CONFIG[f'xon_threshold{_cls}'] = \
+        threshold_resets(512)
 
 CONFIG_KEYS = tuple(RESET_CONFIG) + ('seed_load',)
 NUM_GROUPS = 64
@@ -331,6 +335,9 @@ class ConfigTimeline:
         base = dict(RESET_CONFIG)
         base['in_en'] = (1 << ports) - 1
         base['out_en'] = (1 << ports) - 1
+        for cls in range(NUM_CLASSES):
+            base[f'xoff_threshold{cls}'], base[f'xon_threshold{cls}'] = \
+                threshold_resets(CELLS_PER_INPUT[ports])
         base['groups'] = tuple(groups or [0] * NUM_GROUPS)
         self.lines = []
         value = dict(base)
@@ -508,11 +515,11 @@ def eligible_counts(cells, blocked):
 
 
 def xoff_update(xoff, held, config, in_en):
-    """XOFF per input and class after the update of one slot."""
-    rise = np.array([config[f'xoff_threshold{c}'] for c in range(NUM_CLASSES)])
-    fall = np.array([config[f'xon_threshold{c}'] for c in range(NUM_CLASSES)])
-    level = np.where(xoff, held > fall[None, :], held >= rise[None, :])
-    return level & np.asarray(in_en, bool)[:, None]
+    """XOFF per input and class loaded at the end of phase 7 of one slot."""
+    rise = np.array([config[f'xoff_threshold{c}'] for c in range(NUM_CLASSES)])[None, :]
+    fall = np.array([config[f'xon_threshold{c}'] for c in range(NUM_CLASSES)])[None, :]
+    level = (held >= rise) | (xoff & (held > fall))
+    return level & (rise != 0) & np.asarray(in_en, bool)[:, None]
 
 
 def port_bits(mask, ports):
@@ -1098,9 +1105,10 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 stats['flushes'] += 1
                 stats['flushed_cells'] += stored - int(bm.stored[i])
 
-        # Eligible counts of the events of this slot
+        # Eligible counts of the events of this slot, with the copy of the slot before
         cells = bm.queue_cells()
-        elig = eligible_counts(cells, block[slot])
+        previous = block[slot - 1] if slot else np.zeros((ports, NUM_CLASSES), bool)
+        elig = eligible_counts(cells, previous)
 
         # Class pick for the grants of this slot, over the unblocked classes
         picks = [None] * ports
@@ -1111,8 +1119,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 bm.pending[i] = (j, cls, blocked_null)
                 picks[i] = (j, cls, blocked_null)
                 stats['grants'] += 1
-                # Only a class blocked since the previous slot can leave a counted edge empty
-                risen = block[slot][j] & ~block[slot - 1][j] if slot else block[slot][j]
+                # Only a class blocked since the copy two slots back can leave a counted edge empty
+                risen = block[slot][j] & ~block[slot - 2][j] if slot >= 2 else block[slot][j]
                 if blocked_null and not (risen & (cells[i, j] > 0)).any():
                     stats['null_outside_window'] += 1
 
@@ -1139,8 +1147,9 @@ def run_scheduler(args, ports, slots, rng, sink=None):
 
         # XOFF from the cells of each class after the update
         held = bm.class_cells(cells)
-        rising = xoff_update(xoff, held, ledger_config, in_en) & ~xoff
-        xoff = xoff_update(xoff, held, ledger_config, in_en)
+        level = xoff_update(xoff, held, line['value'], in_en)
+        rising = level & ~xoff
+        xoff = level
         if in_range:
             stats['xoff_slots'] += int(xoff.any(axis=1).sum())
             stats['xoff_rises'] += int(rising.sum())
@@ -1901,12 +1910,11 @@ def run_top(args, ports, rng):
         if p in cut_outputs:
             low[p][index['EGR_FIFO_HWM']] = 0
             high[p][index['TX_NO_CREDIT_SLOTS']] = MASK32
-    # Null cells of blocked classes, for the vector sets that use flow control
+    # Null cells of blocked classes, from pauses and from the class limit that
+    # every output has
     pfc = pfc_expectations(args, ports, packets, outcomes, writes, cut_inputs, cut_outputs)
-    if pfc['active']:
-        for p in range(ports):
-            high[p][index['TX_NULL_CELLS']] = max(high[p][index['TX_NULL_CELLS']],
-                                                  pfc['nulls'][p])
+    for p in range(ports):
+        high[p][index['TX_NULL_CELLS']] = max(high[p][index['TX_NULL_CELLS']], pfc['nulls'][p])
     counters = [[(high[p][k] << 32) | low[p][k] for k in range(len(COUNTER_NAMES))]
                 for p in range(ports)]
     args.pfc = pfc
@@ -1991,8 +1999,8 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, groups
 #
 # pfc.hex     word 0   PAUSE_ENABLE written before traffic, bit o
 #             word 1   [7:0] class limit L as the register holds it, [15:8] K,
-#                      [23:16] R, [47:32] pause bound in cycles, [55:48]
-#                      null-cell window in slots
+#                      [23:16] R, [47:32] pause bound in cycles from the
+#                      sample of the pause, [55:48] null cells per rise of B
 #             word 2   XOFF thresholds, class c in [16c+10:16c]
 #             word 3   XON thresholds, same layout
 #             word 4   [15:0] WATCHDOG_SLOTS
@@ -2006,7 +2014,7 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, groups
 #
 # The writes of PAUSE_ENABLE, CLASS_LIMIT, WATCHDOG_SLOTS and the thresholds
 # that differ from reset are appended to regs.hex, and counters.hex carries the
-# null-cell range above for a set that uses flow control.
+# null-cell range above.
 
 
 def pause_intervals(args, ports):
@@ -2050,6 +2058,11 @@ def pause_intervals(args, ports):
     return merged
 
 
+def stored_limit(value):
+    """CLASS_LIMIT as the register stores a write."""
+    return min(max(value & 0x7F, 1), CLASS_LIMIT_MAX)
+
+
 def class_value(items, reset, name):
     values = [reset] * NUM_CLASSES
     for item in items or []:
@@ -2066,17 +2079,13 @@ def pfc_expectations(args, ports, packets, outcomes, writes, cut_inputs, cut_out
         enable = parse_int(args.pause_enable) & ((1 << ports) - 1)
     else:
         enable = sum(1 << out for out, _ in intervals)
-    limit = CLASS_LIMIT_RESET if args.class_limit is None else args.class_limit
-    limit = min(limit, CLASS_LIMIT_MAX)
-    xoff = class_value(args.xoff_threshold, XOFF_THRESHOLD_RESET, 'xoff-threshold')
-    xon = class_value(args.xon_threshold, XON_THRESHOLD_RESET, 'xon-threshold')
+    limit = CLASS_LIMIT_RESET if args.class_limit is None else stored_limit(args.class_limit)
+    xoff_reset, xon_reset = threshold_resets(CELLS_PER_INPUT[ports])
+    xoff = class_value(args.xoff_threshold, xoff_reset, 'xoff-threshold')
+    xon = class_value(args.xon_threshold, xon_reset, 'xon-threshold')
     honour = parse_int(args.honour_xoff) & ((1 << ports) - 1) if args.honour_xoff else 0
     enable_written = any(address in (ADDR_PAUSE_ENABLE_LO, ADDR_PAUSE_ENABLE_HI)
                          for _, address, _ in writes)
-    active = bool(intervals or enable or args.class_limit is not None or args.xoff_threshold
-                  or args.xon_threshold or args.watchdog or honour
-                  or any(address in PFC_ADDRESSES for _, address, _ in writes))
-
     regs = []
     for address, value in ((ADDR_PAUSE_ENABLE_LO, enable & MASK32),
                            (ADDR_PAUSE_ENABLE_HI, enable >> 32)):
@@ -2087,9 +2096,9 @@ def pfc_expectations(args, ports, packets, outcomes, writes, cut_inputs, cut_out
     if args.watchdog:
         regs.append((ADDR_WATCHDOG_SLOTS, args.watchdog))
     for cls in range(NUM_CLASSES):
-        if xoff[cls] != XOFF_THRESHOLD_RESET:
+        if xoff[cls] != xoff_reset:
             regs.append((ADDR_XOFF_THRESHOLD + 8 * cls, xoff[cls]))
-        if xon[cls] != XON_THRESHOLD_RESET:
+        if xon[cls] != xon_reset:
             regs.append((ADDR_XON_THRESHOLD + 8 * cls, xon[cls]))
 
     # Cells of each class per input and per output, at most
@@ -2103,8 +2112,8 @@ def pfc_expectations(args, ports, packets, outcomes, writes, cut_inputs, cut_out
         for out in set().union(*outputs):
             cells_out[out, packet['cls']] += cells
 
-    # Null cells: one per rise of an enabled pause, unbounded where the class
-    # limit or a flush can also raise B
+    # Null cells: two per rise of an enabled pause, unbounded where the class
+    # limit or a flush can also make them
     nulls = []
     watchdog = []
     paused_slots = []
@@ -2112,7 +2121,7 @@ def pfc_expectations(args, ports, packets, outcomes, writes, cut_inputs, cut_out
         on = (enable >> out) & 1 or enable_written
         rises = sum(len(intervals.get((out, cls), [])) for cls in range(NUM_CLASSES)) if on else 0
         unbounded = (cells_out[out] >= limit).any() or cut_inputs or out in cut_outputs
-        nulls.append(MASK32 if unbounded else rises)
+        nulls.append(MASK32 if unbounded else NULLS_PER_RISE * rises)
         must = may = 0
         for cls in range(NUM_CLASSES):
             lengths = [end - start for start, end in intervals.get((out, cls), [])] if on else []
@@ -2139,7 +2148,7 @@ def pfc_expectations(args, ports, packets, outcomes, writes, cut_inputs, cut_out
     xoff_slots = [(0, MASK32 if any(cells_in[p, c] >= xoff[c] for c in range(NUM_CLASSES))
                    else 0) for p in range(ports)]
 
-    return {'active': active, 'intervals': intervals, 'enable': enable, 'limit': limit,
+    return {'intervals': intervals, 'enable': enable, 'limit': limit,
             'xoff': xoff, 'xon': xon, 'watchdog_slots': args.watchdog, 'honour': honour,
             'regs': regs, 'nulls': nulls, 'watchdog': watchdog, 'paused_slots': paused_slots,
             'xoff_slots': xoff_slots}
@@ -2154,7 +2163,7 @@ def write_pfc_vectors(pfc, ports, write):
     write('pause.hex', sorted(pauses, key=lambda word: word & ((1 << 28) - 1)))
     words = [pfc['enable'],
              pfc['limit'] | (PFC_K << 8) | (PFC_R << 16) | (PAUSE_BOUND_CYCLES << 32)
-             | (NULL_WINDOW_SLOTS << 48),
+             | (NULLS_PER_RISE << 48),
              sum(value << (16 * c) for c, value in enumerate(pfc['xoff'])),
              sum(value << (16 * c) for c, value in enumerate(pfc['xon'])),
              pfc['watchdog_slots'],

@@ -1122,7 +1122,9 @@ def test_top_multicast_fanout_and_group_drop():
         assert c['RX_DROP_GROUP'] == (group_drops[port],) * 2
         assert c['RX_DROPS'][0] == sum(c[k][0] for k in ('RX_DROP_DEST', 'RX_DROP_FORMAT',
                                                          'RX_DROP_DISABLED', 'RX_DROP_GROUP'))
-        assert c['BUF_CELLS'] == (0, 0) and c['TX_NULL_CELLS'] == (0, 0)
+        # Every output takes more than the class limit of cells of some class,
+        # so the class limit can turn grants into null cells
+        assert c['BUF_CELLS'] == (0, 0) and c['TX_NULL_CELLS'] == (0, model.MASK32)
         assert c['RX_CELLS'][0] <= c['RX_CELLS'][1]
         assert c['EGR_FIFO_HWM'][1] == 64 and c['BUF_HWM'][1] <= 512
     assert counters[0]['TX_MCAST_PACKETS'][0] == sum(1 for s in copies.values() if 0 in s)
@@ -1412,10 +1414,10 @@ def test_p1_blocked_input_beside_second_input():
     held = int(run['records'][-1]['held'][0, 1])
     assert 85 <= held <= 115, held
     assert served[1] >= 0.99 * offered[1], (served, offered)
-    # Null cells only from grants picked in a slot in which a class of output
-    # 2 became blocked, at most one per rise
+    # Null cells only from grants picked within two slots of a rise of a class
+    # of output 2, at most two per rise
     assert stats['null_outside_window'] == 0 and stats['null_flushed'] == 0
-    assert 0 < stats['null_blocked'] <= len(rises), stats['null_blocked']
+    assert 0 < stats['null_blocked'] <= model.NULLS_PER_RISE * len(rises), stats['null_blocked']
 
     # Counted over every class, as in the finding, the second input falls short
     eligible_counts = model.eligible_counts
@@ -1441,10 +1443,12 @@ def test_vectors_carry_eligible_counts_and_picks():
     stats = run['stats']
     assert stats['null_blocked'] > 0 and stats['null_outside_window'] == 0
     cells = _edge_events(run, ports)
+    previous = np.zeros((ports, 4), bool)
     for slot, record in enumerate(run['records']):
         blocked = record['block']
-        unblocked = (cells[slot] * ~blocked[None, :, :]).sum(axis=2)
+        unblocked = (cells[slot] * ~previous[None, :, :]).sum(axis=2)
         assert (record['elig'] == np.minimum(3, unblocked)).all(), slot
+        previous = blocked
         for i, pick in enumerate(record['picks']):
             assert (pick is None) == (record['grants'][i] is None)
             if pick is None:
@@ -1494,6 +1498,18 @@ def test_xoff_hysteresis():
     held[:, 0] = 4
     xoff = model.xoff_update(xoff, held, config, [True, True])
     assert not xoff[0, 0] and xoff[1, 0]
+    # An XON threshold at or above the XOFF threshold: XOFF falls below XOFF_THRESHOLD
+    equal = _config(1, xoff_threshold1=4, xon_threshold1=6, xoff_threshold3=0,
+                    xon_threshold3=0)
+    xoff = np.zeros((1, 4), bool)
+    levels = []
+    for count in (3, 4, 5, 6, 7, 6, 4, 3, 5):
+        held = np.array([[0, count, 0, count]], np.int64)
+        xoff = model.xoff_update(xoff, held, equal, [True])
+        levels.append(int(xoff[0, 1]))
+        # A threshold of 0 keeps XOFF low
+        assert not xoff[0, 3]
+    assert levels == [0, 1, 1, 1, 1, 1, 1, 0, 1]
 
 
 def test_xoff_follows_blocked_class_only():
@@ -1611,8 +1627,10 @@ def test_top_pause_keeps_every_packet_and_writes_schedule():
     regs = _words(paused, 'regs.hex')
     assert (model.ADDR_PAUSE_ENABLE_LO | (0x220 << 32)) in regs
     assert _words(plain, 'pause.hex') == [] and _pfc_words(plain, 16)[0] == 0
-    # Without flow control options the counter ranges are those of before
-    assert _words(plain, 'counters.hex') == _words(_run(base), 'counters.hex')
+    # Reset thresholds of the small build, and the rule's limit
+    assert words[2] == 0x0040004000400040 and words[3] == 0x0020002000200020
+    assert model.CLASS_LIMIT_MAX == 16 and 3 * (16 + model.PFC_K) + model.PFC_R <= 64
+    assert 3 * (17 + model.PFC_K) + model.PFC_R > 64
 
 
 MASK = 0xFFFFFFFF
@@ -1625,8 +1643,9 @@ def test_top_pause_enable_and_registers():
                    '--xoff-threshold', '2:300', '--xon-threshold', '2:200',
                    '--xoff-threshold', '0:2000', '--watchdog', '50'])
     words = _pfc_words(folder, 16)
-    # The class limit register stores at most the rule's maximum
+    # The class limit register stores at most the rule's maximum, and at least 1
     assert words[0] == 0 and words[1] & 0xFF == model.CLASS_LIMIT_MAX
+    assert [model.stored_limit(v) for v in (0, 1, 9, 16, 17, 0x80, 0x85)] == [1, 1, 9, 16, 16, 1, 5]
     assert (words[2] >> 32) & 0x7FF == 300 and (words[3] >> 32) & 0x7FF == 200
     assert words[4] == 50
     # A pause of a disabled output is never seen
@@ -1680,6 +1699,28 @@ def test_top_cell_flows_and_class_destinations():
         user = (word >> 16) & 0xFFFF
         if (user >> 6) & 3 == 1:
             assert user & 0x3F == 3
+
+
+def test_top_null_cells_from_pause_rises_and_class_limit():
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.05',
+                   '--slots', '120', '--seed', '8', '--lengths', 'fixed:64', '--classes', '2',
+                   '--inputs', '0,1',
+                   '--pause', '4:2:10:20', '--pause', '4:1:30:40', '--pause', '4:2:60:61',
+                   '--pause', '7:0:5:100', '--pause-enable', '0x0010'])
+    counters = _counters(folder, 16)
+    words = _pfc_words(folder, 16)
+    busy = [p for p in range(16) if words[6 + p] & MASK == MASK]
+    # Few cells per output: only the class limit of a busy output leaves the count open
+    assert 4 not in busy and 7 not in busy
+    for p in range(16):
+        nulls = counters[p]['TX_NULL_CELLS']
+        if p in busy:
+            assert nulls == (0, MASK)
+        elif p == 4:
+            assert nulls == (0, 3 * model.NULLS_PER_RISE)
+        else:
+            # Output 7 is paused without its enable
+            assert nulls == (0, 0), (p, nulls)
 
 if __name__ == '__main__':
     failures = 0

@@ -19,6 +19,8 @@ module tb_sched #(
   localparam int ROW_W          = NUM_PORTS * WEIGHT_W;
   localparam int HALF_PERIOD    = 5;
   localparam int MAX_REPORTS    = 30;
+  localparam int ELIGIBLE_W     = 2;
+  localparam int ELIGIBLE_MAX   = 3;
 
   // --------------------------------------------------------------------------
   // Clock, reset and the unit under test
@@ -61,10 +63,12 @@ module tb_sched #(
     .obs    (obs_if)
   );
 
-  // Blocked matrix and eligible counts, both changed at the start of phase 6
+  // Copies B_s, B_(s-1) and B_(s-2) of the blocked matrix, and the eligible
+  // counts, all changed at the start of phase 6
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_now;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_before;
-  logic [NUM_PORTS-1:0][ELIG_W-1:0]      elig_now [NUM_PORTS];
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_older;
+  logic [NUM_PORTS-1:0][ELIGIBLE_W-1:0]      elig_now [NUM_PORTS];
 
 `ifndef MPS_SCHED_NO_BLOCK
   assign block_if.blocked = blocked_now;
@@ -237,12 +241,13 @@ module tb_sched #(
     return cells;
   endfunction
 
+  // Counted with the copy of the slot before
   function automatic int eligible_count(int i, int j);
     int cells;
     cells = 0;
     for (int c = 0; c < NUM_CLASSES; c++)
-      if (!blocked_now[j][c]) cells += stamp_q[i][j][c].size();
-    return (cells > ELIG_MAX) ? ELIG_MAX : cells;
+      if (!blocked_before[j][c]) cells += stamp_q[i][j][c].size();
+    return (cells > ELIGIBLE_MAX) ? ELIGIBLE_MAX : cells;
   endfunction
 
   // Nonempty unblocked classes only, and -1 for a null cell with the pointer unchanged
@@ -287,6 +292,7 @@ module tb_sched #(
     end
     blocked_now    = '0;
     blocked_before = '0;
+    blocked_older  = '0;
     for (int k = 0; k < MAX_SLOTS; k++) snap_seen[k] = -1;
     result_count      = 0;
     results_this_slot = 0;
@@ -404,6 +410,7 @@ module tb_sched #(
       flush_valid = NUM_PORTS'({$urandom, $urandom});
     end
     if (phase == int'(PHASE_EVENT)) begin
+      blocked_older  = blocked_before;
       blocked_before = blocked_now;
       blocked_now    = block_mem[slot][NUM_PORTS*NUM_CLASSES-1:0];
       for (int i = 0; i < NUM_PORTS; i++) begin
@@ -462,9 +469,9 @@ module tb_sched #(
         end
       end
 
-      // Eligible counts after the events and flushes, against the blocked matrix of the slot
+      // Eligible counts after the events and flushes
       for (int i = 0; i < NUM_PORTS; i++) begin
-        elig_now[i] = elig_mem[slot * NUM_PORTS + i][NUM_PORTS*ELIG_W-1:0];
+        elig_now[i] = elig_mem[slot * NUM_PORTS + i][NUM_PORTS*ELIGIBLE_W-1:0];
         for (int o = 0; o < NUM_PORTS; o++)
           if (int'(elig_now[i][o]) != eligible_count(i, o))
             env_fail($sformatf("slot %0d edge (%0d, %0d) eligible count %0d, model %0d", slot, i,
@@ -592,10 +599,10 @@ module tb_sched #(
             blocked_nulls++;
             rising = 0;
             for (int c = 0; c < NUM_CLASSES; c++)
-              if (blocked_now[j][c] && !blocked_before[j][c] && stamp_q[i][j][c].size() != 0)
+              if (blocked_now[j][c] && !blocked_older[j][c] && stamp_q[i][j][c].size() != 0)
                 rising = 1;
             if (!rising)
-              fail($sformatf("slot %0d input %0d: grant to %0d finds only blocked classes that were blocked in the slot before",
+              fail($sformatf("slot %0d input %0d: grant to %0d finds only classes blocked two slots before",
                              slot, i, j));
           end
           picked = pick_mem[row];
