@@ -24,8 +24,10 @@ module mps_apb_master #(
   int unsigned errors;
   int unsigned accesses;
   int unsigned reset_high_edges;
+  bit          owned;
 
   initial begin
+    owned            = 1'b0;
     errors           = 0;
     accesses         = 0;
     reset_high_edges = 0;
@@ -70,6 +72,9 @@ module mps_apb_master #(
     int unsigned waits;
     logic        ready;
     logic        slverr;
+    // Processes that run side by side take turns, one access each
+    while (owned) @(posedge clk);
+    owned = 1'b1;
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -104,6 +109,7 @@ module mps_apb_master #(
       $error("apb: unknown prdata or pslverr at %h", address);
     end
     accesses++;
+    owned = 1'b0;
   endtask
 
   task automatic write(input logic [ADDR_W-1:0] address, input logic [31:0] wdata,

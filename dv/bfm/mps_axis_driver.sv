@@ -11,6 +11,7 @@ module mps_axis_driver
   input  logic              clk,
   input  logic              hold,
   input  logic              flush,
+  input  logic [3:0]        xoff,
   output logic              tvalid,
   input  logic              tready,
   output logic [255:0]      tdata,
@@ -27,6 +28,8 @@ module mps_axis_driver
   int unsigned  pause_max;
   int unsigned  random_state;
   bit           junk_enable;
+  bit           honour_xoff;
+  int unsigned  xoff_response;
 
   longint       cycle;
   longint       first_beat_cycle;
@@ -36,10 +39,16 @@ module mps_axis_driver
   longint       accepted_bytes;
   longint       stall_cycles;
   longint       pauses;
+  longint       xoff_wait_cycles;
+  longint       xoff_passes;
   int unsigned  packets_done;
   bit           in_packet;
 
   axis_packet_t queue[$];
+  longint       starts[$];
+  longint       plan_origin;
+  longint       plan_base;
+  longint       packet_start;
   axis_packet_t packet;
   bit           active;
   bit           loaded;
@@ -47,6 +56,11 @@ module mps_axis_driver
   int unsigned  beat;
   int unsigned  beats;
   int unsigned  wait_cycles;
+
+  // XOFF as the source sees it, xoff_response cycles late
+  localparam int XOFF_HISTORY = 4096;
+  logic [3:0]   xoff_history[XOFF_HISTORY];
+  logic [3:0]   xoff_seen;
 
   function automatic int unsigned next_random();
     random_state = random_step(random_state);
@@ -59,7 +73,13 @@ module mps_axis_driver
     pause_max    = 1;
     random_state = random_seed(1, PORT);
     junk_enable  = 1'b1;
+    honour_xoff  = 1'b0;
+    xoff_response = 0;
+    xoff_seen    = '0;
+    foreach (xoff_history[i]) xoff_history[i] = '0;
     cycle        = 0;
+    plan_origin  = 0;
+    plan_base    = 0;
     clear_statistics();
     active       = 1'b0;
     loaded       = 1'b0;
@@ -85,6 +105,15 @@ module mps_axis_driver
     pause_max      = (longest == 0) ? 1 : longest;
   endtask
 
+  // A source that honours XOFF starts no packet of a class whose XOFF it sees,
+  // and sees XOFF only after its response time. It sends every other packet no
+  // earlier than its planned start, so the classes that run keep the planned
+  // rate, and keeps the packets of each class in order.
+  task automatic configure_xoff(input bit honour, input int unsigned response);
+    honour_xoff   = honour;
+    xoff_response = (response >= XOFF_HISTORY) ? XOFF_HISTORY - 1 : response;
+  endtask
+
   task automatic clear_statistics();
     first_beat_cycle = -1;
     last_beat_cycle  = -1;
@@ -93,12 +122,19 @@ module mps_axis_driver
     accepted_bytes   = 0;
     stall_cycles     = 0;
     pauses           = 0;
+    xoff_wait_cycles = 0;
+    xoff_passes      = 0;
     packets_done     = 0;
     in_packet        = 1'b0;
   endtask
 
   task automatic put(input axis_packet_t item);
+    if (queue.size() == 0 && !active) begin
+      plan_origin = cycle + 1;
+      plan_base   = planned_cycles;
+    end
     queue.push_back(item);
+    starts.push_back(plan_origin + planned_cycles - plan_base + longint'(item.idle));
     planned_cycles += longint'(item.idle) + longint'(beat_count(item.length));
   endtask
 
@@ -150,8 +186,11 @@ module mps_axis_driver
 
   always @(posedge clk) begin
     cycle++;
+    xoff_history[cycle % XOFF_HISTORY] = xoff;
+    xoff_seen = xoff_history[(cycle + XOFF_HISTORY - xoff_response) % XOFF_HISTORY];
     if (flush) begin
       queue.delete();
+      starts.delete();
       active      = 1'b0;
       loaded      = 1'b0;
       in_packet   = 1'b0;
@@ -184,16 +223,45 @@ module mps_axis_driver
       end
 
       if (!loaded && !active && queue.size() != 0) begin
-        packet      = queue.pop_front();
-        active      = 1'b1;
-        beat        = 0;
-        beats       = beat_count(packet.length);
-        wait_cycles = packet.idle;
+        if (!honour_xoff) begin
+          packet       = queue.pop_front();
+          packet_start = starts.pop_front();
+          active       = 1'b1;
+          wait_cycles  = packet.idle;
+        end else begin
+          // Oldest packet of a class that XOFF does not stop
+          for (int k = 0; k < queue.size(); k++) begin
+            if (!xoff_seen[queue[k].user[7:6]]) begin
+              packet       = queue[k];
+              packet_start = starts[k];
+              queue.delete(k);
+              starts.delete(k);
+              active       = 1'b1;
+              wait_cycles  = (packet_start > cycle) ? int'(packet_start - cycle) : 0;
+              if (k != 0) xoff_passes++;
+              break;
+            end
+          end
+          if (!active) xoff_wait_cycles++;
+        end
+        if (active) begin
+          beat  = 0;
+          beats = beat_count(packet.length);
+        end
       end
 
       if (!loaded && active) begin
-        if (wait_cycles != 0) wait_cycles--;
-        else present_beat();
+        if (wait_cycles != 0) begin
+          wait_cycles--;
+        end else if (beat == 0 && honour_xoff && xoff_seen[packet.user[7:6]]) begin
+          // XOFF rose while the packet waited: it goes back unstarted
+          queue.push_front(packet);
+          starts.push_front(packet_start);
+          active = 1'b0;
+          xoff_wait_cycles++;
+        end else begin
+          present_beat();
+        end
       end
     end
     valid_q <= loaded;
