@@ -438,7 +438,9 @@ holds the writes of ``--write`` in the same form, with the cycle in [31:16].
 port, [40] 1 for an output, and [63:48] the cycles from the disable to the
 enable write, 0xFFFF for an enable after DONE or 0xFFFE for none.
 ``top_summary.txt`` counts packets, multicast packets, delivered copies,
-offered bytes, drops and errors.
+offered bytes, drops and errors. ``pause.hex``, where a set has one, holds
+the changes of ``pfc_pause``, [31:0] cycle counted from the start of traffic,
+[39:32] output and [43:40] the level of the four classes from that cycle on.
 
 3. Scheduler Testbench
 ======================

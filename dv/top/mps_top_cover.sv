@@ -16,6 +16,8 @@ module mps_top_cover #(
   input logic [NUM_PORTS-1:0]        m_axis_tready,
   input logic [NUM_PORTS-1:0]        m_axis_tlast,
   input logic [NUM_PORTS-1:0][8:0]   m_axis_tid,
+  input logic [NUM_PORTS-1:0][3:0]   pfc_pause,
+  input logic [NUM_PORTS-1:0][3:0]   pfc_xoff,
   input logic                        psel,
   input logic                        penable,
   input logic                        pwrite,
@@ -41,6 +43,15 @@ module mps_top_cover #(
   localparam logic [15:0] ADDR_INPUT_DONE_LO    = 16'h0060;
   localparam logic [15:0] ADDR_OUTPUT_DONE_LO   = 16'h0068;
   localparam logic [15:0] ADDR_GROUP            = 16'h0800;
+  localparam logic [15:0] ADDR_INT_STATUS       = 16'h0030;
+  localparam logic [15:0] ADDR_PAUSE_ENABLE_LO  = 16'h0070;
+  localparam logic [15:0] ADDR_PAUSE_ENABLE_HI  = 16'h0074;
+  localparam logic [15:0] ADDR_WATCHDOG_STATUS  = 16'h0640;
+  localparam logic [15:0] ADDR_EXTENDED         = 16'h1000;
+  localparam int          TX_NULL_CELLS_OFFSET  = 16'h3C;
+  localparam int          INT_WATCHDOG          = 6;
+  localparam int          LIMIT_HOLD            = 512;
+  localparam int          LIMIT_BYTES           = 64 * PAYLOAD_BYTES;
 
   // --------------------------------------------------------------------------
   // Register shadows from the APB accesses
@@ -464,6 +475,109 @@ module mps_top_cover #(
   end
 
   // --------------------------------------------------------------------------
+  // Priority flow control
+  // --------------------------------------------------------------------------
+  // A class counts as held at its limit when its pause has lasted LIMIT_HOLD
+  // cycles, more than a full egress buffer of its cells has been taken for the
+  // output meanwhile, and other classes still leave the output: the buffer
+  // then cannot hold them all, so the class limit stops the class.
+  logic [63:0] pause_enable;
+  logic        paused[NUM_PORTS][4];
+  longint      paused_cycles[NUM_PORTS][4];
+  longint      paused_bytes_in[NUM_PORTS][4];
+  longint      other_beat_at[NUM_PORTS][4];
+  logic [8:0]  pfc_in_user[NUM_PORTS];
+  logic        pfc_in_open[NUM_PORTS];
+  logic        pfc_rst_q;
+  logic [3:0]  xoff_q[NUM_PORTS];
+  logic [3:0]  ev_pfc_paused;
+  logic        ev_pfc_limit;
+  logic        ev_pfc_null;
+  logic        ev_pfc_watchdog;
+  logic [3:0]  ev_pfc_xoff;
+  logic        ev_pfc_after_reset;
+
+  initial begin
+    pause_enable = '0;
+    pfc_rst_q    = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pfc_in_open[p] = 1'b0;
+      pfc_in_user[p] = '0;
+      xoff_q[p]      = '0;
+      for (int c = 0; c < 4; c++) begin
+        paused[p][c]          = 1'b0;
+        paused_cycles[p][c]   = 0;
+        paused_bytes_in[p][c] = 0;
+        other_beat_at[p][c]   = -1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    logic [8:0] user;
+    ev_pfc_paused      = '0;
+    ev_pfc_limit       = 1'b0;
+    ev_pfc_null        = 1'b0;
+    ev_pfc_watchdog    = 1'b0;
+    ev_pfc_xoff        = '0;
+    ev_pfc_after_reset = rst_n && !pfc_rst_q && pfc_pause != '0;
+    if (!rst_n) begin
+      pause_enable = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        pfc_in_open[p] = 1'b0;
+        for (int c = 0; c < 4; c++) paused[p][c] = 1'b0;
+      end
+    end else begin
+      if (access && pwrite && paddr == ADDR_PAUSE_ENABLE_LO) pause_enable[31:0] = merge(pause_enable[31:0], pwdata, pstrb);
+      if (access && pwrite && paddr == ADDR_PAUSE_ENABLE_HI) pause_enable[63:32] = merge(pause_enable[63:32], pwdata, pstrb);
+      if (access && !pwrite) begin
+        if (paddr == ADDR_INT_STATUS && prdata[INT_WATCHDOG]) ev_pfc_watchdog = 1'b1;
+        if (paddr >= ADDR_WATCHDOG_STATUS && paddr < ADDR_WATCHDOG_STATUS + 16'h20 && prdata != 0)
+          ev_pfc_watchdog = 1'b1;
+        if (paddr >= ADDR_EXTENDED && paddr < ADDR_EXTENDED + 16'(64 * NUM_PORTS) &&
+            paddr[5:0] == 6'(TX_NULL_CELLS_OFFSET) && prdata != 0 &&
+            pause_enable[(paddr - ADDR_EXTENDED) / 64])
+          ev_pfc_null = 1'b1;
+      end
+
+      // Class-c bytes taken for each output while the class is paused there
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (s_axis_tvalid[i] && s_axis_tready[i]) begin
+          user = pfc_in_open[i] ? pfc_in_user[i] : s_axis_tuser[i];
+          if (!pfc_in_open[i]) pfc_in_user[i] = s_axis_tuser[i];
+          pfc_in_open[i] = !s_axis_tlast[i];
+          if (!user[8] && user[5:0] < NUM_PORTS && paused[user[5:0]][user[7:6]])
+            paused_bytes_in[user[5:0]][user[7:6]] += 32;
+        end
+        for (int c = 0; c < 4; c++) if (pfc_xoff[i][c] === 1'b1 && !xoff_q[i][c]) ev_pfc_xoff[c] = 1'b1;
+      end
+
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int c = 0; c < 4; c++) begin
+          if (pfc_pause[o][c] === 1'b1 && pause_enable[o]) begin
+            if (!paused[o][c]) begin
+              paused_cycles[o][c]   = 0;
+              paused_bytes_in[o][c] = 0;
+            end
+            paused[o][c] = 1'b1;
+            paused_cycles[o][c]++;
+          end else begin
+            paused[o][c] = 1'b0;
+          end
+          if (m_axis_tvalid[o] && m_axis_tready[o] && m_axis_tid[o][7:6] != 2'(c))
+            other_beat_at[o][c] = cycle;
+          if (paused[o][c] && m_axis_tvalid[o] && m_axis_tready[o]) ev_pfc_paused[c] = 1'b1;
+          if (paused[o][c] && paused_cycles[o][c] >= LIMIT_HOLD &&
+              paused_bytes_in[o][c] > LIMIT_BYTES && other_beat_at[o][c] == cycle)
+            ev_pfc_limit = 1'b1;
+        end
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) xoff_q[i] = rst_n ? pfc_xoff[i] : 4'h0;
+    pfc_rst_q = rst_n;
+  end
+
+  // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
   cov_input_disable_in_flight:  cover property (@(posedge clk) started && input_disable_in_packet);
@@ -489,11 +603,20 @@ module mps_top_cover #(
   cov_error_disabled_input:     cover property (@(posedge clk) started && ev_error_disabled_input);
   cov_error_format_first:       cover property (@(posedge clk) started && ev_error_format_first);
   cov_error_format_later:       cover property (@(posedge clk) started && ev_error_format_later);
+  cov_pfc_paused_class0:        cover property (@(posedge clk) started && ev_pfc_paused[0]);
+  cov_pfc_paused_class1:        cover property (@(posedge clk) started && ev_pfc_paused[1]);
+  cov_pfc_paused_class2:        cover property (@(posedge clk) started && ev_pfc_paused[2]);
+  cov_pfc_paused_class3:        cover property (@(posedge clk) started && ev_pfc_paused[3]);
+  cov_pfc_class_at_limit:       cover property (@(posedge clk) started && ev_pfc_limit);
+  cov_pfc_null_cell:            cover property (@(posedge clk) started && ev_pfc_null);
+  cov_pfc_watchdog:             cover property (@(posedge clk) started && ev_pfc_watchdog);
+  cov_pfc_xoff:                 cover property (@(posedge clk) started && ev_pfc_xoff != '0);
+  cov_pfc_pause_after_reset:    cover property (@(posedge clk) started && ev_pfc_after_reset);
 
   // --------------------------------------------------------------------------
   // Hits, printed at the end of the run
   // --------------------------------------------------------------------------
-  int unsigned hits[23];
+  int unsigned hits[32];
 
   always @(negedge clk) begin
     if (started) begin
@@ -520,20 +643,28 @@ module mps_top_cover #(
       hits[20] += ev_error_disabled_input;
       hits[21] += ev_error_format_first;
       hits[22] += ev_error_format_later;
+      for (int c = 0; c < 4; c++) hits[23+c] += ev_pfc_paused[c];
+      hits[27] += ev_pfc_limit;
+      hits[28] += ev_pfc_null;
+      hits[29] += ev_pfc_watchdog;
+      hits[30] += ev_pfc_xoff != '0;
+      hits[31] += ev_pfc_after_reset;
     end
   end
 
   initial foreach (hits[i]) hits[i] = 0;
 
   final begin
-    static string names[23] = '{
+    static string names[32] = '{
       "input_disable_in_flight", "output_disable_in_flight", "input_disable_done",
       "output_disable_done", "incast_backpressure", "mcast_all_diagonal", "output_long_hold",
       "reset_mid_packet", "reset_output_mid_packet", "reset_during_disable",
       "reset_partial_cell", "reset_mcast_split", "packet_spans_cells", "cell_two_ends",
       "cell_four_ends", "timeout_mid_packet", "timeout_idle", "error_dest", "error_group",
       "error_disabled_output", "error_disabled_input", "error_format_first",
-      "error_format_later"
+      "error_format_later", "pfc_paused_class0", "pfc_paused_class1", "pfc_paused_class2",
+      "pfc_paused_class3", "pfc_class_at_limit", "pfc_null_cell", "pfc_watchdog", "pfc_xoff",
+      "pfc_pause_after_reset"
     };
     string line;
     line = "cover:";

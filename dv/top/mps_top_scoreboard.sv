@@ -21,7 +21,7 @@ module mps_top_scoreboard
   localparam int NUM_TIDS     = 512;
   localparam int PRINT_LIMIT  = 40;
   localparam int FATAL_LIMIT  = 200;
-  localparam int STOP_BEATS   = 9;
+  localparam int STOP_BEATS   = 12;
 
   typedef struct {
     int unsigned bytes;

@@ -39,6 +39,16 @@ module tb_top
   localparam logic [15:0] ADDR_INPUT_DONE_HI    = 16'h0064;
   localparam logic [15:0] ADDR_OUTPUT_DONE_LO   = 16'h0068;
   localparam logic [15:0] ADDR_OUTPUT_DONE_HI   = 16'h006C;
+  localparam logic [15:0] ADDR_PAUSE_ENABLE_LO  = 16'h0070;
+  localparam logic [15:0] ADDR_PAUSE_ENABLE_HI  = 16'h0074;
+  localparam logic [15:0] ADDR_CLASS_LIMIT      = 16'h0078;
+  localparam logic [15:0] ADDR_WATCHDOG_SLOTS   = 16'h007C;
+  localparam logic [15:0] ADDR_XOFF_THRESHOLD   = 16'h0080;
+  localparam logic [15:0] ADDR_XON_THRESHOLD    = 16'h0084;
+  localparam logic [15:0] ADDR_PAUSE_STATUS     = 16'h0600;
+  localparam logic [15:0] ADDR_XOFF_STATUS      = 16'h0620;
+  localparam logic [15:0] ADDR_WATCHDOG_STATUS  = 16'h0640;
+  localparam logic [15:0] ADDR_PFC_STATISTICS   = 16'h2000;
   localparam logic [15:0] ADDR_STATISTICS       = 16'h0100;
   localparam logic [15:0] ADDR_GROUP            = 16'h0800;
   localparam logic [15:0] ADDR_EXTENDED         = 16'h1000;
@@ -60,7 +70,23 @@ module tb_top
   localparam int INT_DISABLED    = 3;
   localparam int INT_INPUT_DONE  = 4;
   localparam int INT_OUTPUT_DONE = 5;
-  localparam int INT_BITS        = 6;
+  localparam int INT_WATCHDOG    = 6;
+  localparam int INT_BITS        = 7;
+
+  // Priority flow control figures of the interface specification, section 13:
+  // the last beat of a paused class (13.7), at most two cells of 12 beats after
+  // the pause, two null cells per rise of a blocked bit (13.5), the source's
+  // XOFF response and the fall of XOFF after a disable (13.9), and the reset
+  // values of the class limit (13.3) and the thresholds (13.9)
+  localparam int PAUSE_BOUND_CYCLES   = 29;
+  localparam int PAUSED_BEATS_MAX     = 24;
+  localparam int NULL_CELLS_PER_RISE  = 2;
+  localparam int XOFF_RESPONSE_LIMIT  = 64;
+  localparam int XOFF_FALL_CYCLES     = 9;
+  localparam int CLASS_LIMIT_RESET    = 16;
+  localparam int CLASS_LIMIT_MAX      = 16;
+  localparam int XOFF_THRESHOLD_RESET = NUM_CELLS / 8;
+  localparam int XON_THRESHOLD_RESET  = NUM_CELLS / 16;
 
   // Port disable sequences
   localparam int ENABLE_AFTER_DONE = 16'hFFFF;
@@ -111,8 +137,6 @@ module tb_top
   logic [NUM_PORTS-1:0][0:0]   m_axis_tuser;
   logic [NUM_PORTS-1:0][3:0]   pfc_pause;
   logic [NUM_PORTS-1:0][3:0]   pfc_xoff;
-
-  assign pfc_pause = '0;
   logic                        psel;
   logic                        penable;
   logic                        pwrite;
@@ -207,6 +231,22 @@ module tb_top
   int          reset_dest;
   bit          strict_cuts;
 
+  // Priority flow control
+  bit          pfc_registers;
+  logic [31:0] int_enable_mask;
+  logic [NUM_PORTS-1:0] honour_xoff;
+  int unsigned xoff_response;
+  longint      resume_limit;
+  longint      null_check_at;
+  int unsigned null_extra;
+  int          watchdog_slots;
+  bit          done_in_pause;
+  longint      class_warmup;
+  longint      class_window;
+  longint      null_read[NUM_PORTS];
+  int unsigned status_polls;
+  longint      reset_pause_cycles;
+
   // --------------------------------------------------------------------------
   // Vectors
   // --------------------------------------------------------------------------
@@ -290,6 +330,8 @@ module tb_top
   int unsigned  driver_packets[NUM_PORTS];
   longint       input_stalls[NUM_PORTS];
   longint       input_beats[NUM_PORTS];
+  longint       driver_xoff_waits[NUM_PORTS];
+  longint       driver_xoff_passes[NUM_PORTS];
   int unsigned  monitor_errors[2*NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -303,6 +345,7 @@ module tb_top
       .clk   (clk),
       .hold  (in_hold[p]),
       .flush (in_flush[p]),
+      .xoff  (pfc_xoff[p]),
       .tvalid(s_axis_tvalid[p]),
       .tready(s_axis_tready[p]),
       .tdata (s_axis_tdata[p]),
@@ -387,6 +430,7 @@ module tb_top
         configured_generation = config_generation;
         u_driver.configure(gap_percent, seed, 1'b1);
         u_driver.configure_pauses(pause_permille, pause_max);
+        u_driver.configure_xoff(honour_xoff[p], xoff_response);
         u_ready.configure(ready_percent, stall_permille, stall_max, seed);
       end
       if (fed_generation != feed_generation) begin
@@ -409,6 +453,8 @@ module tb_top
       driver_planned[p]       = u_driver.planned_cycles;
       driver_bytes[p]         = u_driver.accepted_bytes;
       driver_packets[p]       = u_driver.packets_done;
+      driver_xoff_waits[p]    = u_driver.xoff_wait_cycles;
+      driver_xoff_passes[p]   = u_driver.xoff_passes;
       input_stalls[p]         = u_in_monitor.stall_cycles;
       input_beats[p]          = u_in_monitor.beats;
       monitor_errors[2*p]     = u_in_monitor.errors;
@@ -445,11 +491,48 @@ module tb_top
     .tuser (m_axis_tuser)
   );
 
+  mps_pfc_pause_driver #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_pause (
+    .clk  (clk),
+    .pause(pfc_pause)
+  );
+
+  mps_top_pfc_checker #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_pfc (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pfc_pause    (pfc_pause),
+    .pfc_xoff     (pfc_xoff),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tkeep (s_axis_tkeep),
+    .s_axis_tlast (s_axis_tlast),
+    .s_axis_tuser (s_axis_tuser),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tkeep (m_axis_tkeep),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tid   (m_axis_tid),
+    .m_axis_tuser (m_axis_tuser),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr),
+    .pwdata       (pwdata),
+    .pstrb        (pstrb),
+    .pready       (pready),
+    .pslverr      (pslverr)
+  );
+
   mps_top_cover #(
     .NUM_PORTS(NUM_PORTS)
   ) u_cover (
     .clk          (clk),
     .rst_n        (rst_n),
+    .pfc_pause    (pfc_pause),
+    .pfc_xoff     (pfc_xoff),
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .s_axis_tkeep (s_axis_tkeep),
@@ -767,7 +850,7 @@ module tb_top
     r = '{ADDR_RND_SEED,         32'h2545_F491,    32'hFFFF_FFFF, "RND_SEED"};            registers.push_back(r);
     r = '{ADDR_SEARCH_SEED,      32'h9E37_79B9,    32'hFFFF_FFFF, "SEARCH_SEED"};         registers.push_back(r);
     r = '{ADDR_INT_STATUS,       32'h0,            32'h0,         "INT_STATUS"};          registers.push_back(r);
-    r = '{ADDR_INT_ENABLE,       32'h0,            32'h3F,        "INT_ENABLE"};          registers.push_back(r);
+    r = '{ADDR_INT_ENABLE,       32'h0,            int_enable_mask, "INT_ENABLE"};        registers.push_back(r);
     r = '{ADDR_INPUT_ACTIVE_LO,  PORT_MASK,        32'h0,         "INPUT_ACTIVE_LO"};     registers.push_back(r);
     r = '{ADDR_INPUT_ACTIVE_HI,  PORT_MASK_HI,     32'h0,         "INPUT_ACTIVE_HI"};     registers.push_back(r);
     r = '{ADDR_OUTPUT_ACTIVE_LO, PORT_MASK,        32'h0,         "OUTPUT_ACTIVE_LO"};    registers.push_back(r);
@@ -780,6 +863,27 @@ module tb_top
     r = '{ADDR_INPUT_ENABLE_HI,  PORT_MASK_HI,     PORT_MASK_HI,  "INPUT_ENABLE_HI"};     registers.push_back(r);
     r = '{ADDR_OUTPUT_ENABLE_LO, PORT_MASK,        PORT_MASK,     "OUTPUT_ENABLE_LO"};    registers.push_back(r);
     r = '{ADDR_OUTPUT_ENABLE_HI, PORT_MASK_HI,     PORT_MASK_HI,  "OUTPUT_ENABLE_HI"};    registers.push_back(r);
+    if (pfc_registers) begin
+      r = '{ADDR_PAUSE_ENABLE_LO,  32'h0,          PORT_MASK,     "PAUSE_ENABLE_LO"};     registers.push_back(r);
+      r = '{ADDR_PAUSE_ENABLE_HI,  32'h0,          PORT_MASK_HI,  "PAUSE_ENABLE_HI"};     registers.push_back(r);
+      r = '{ADDR_WATCHDOG_SLOTS,   32'h0,          32'hFFFF,      "WATCHDOG_SLOTS"};      registers.push_back(r);
+      for (int c = 0; c < 4; c++) begin
+        r = '{ADDR_XOFF_THRESHOLD + 16'(8 * c), XOFF_THRESHOLD_RESET, 32'h7FF,
+              $sformatf("XOFF_THRESHOLD[%0d]", c)};
+        registers.push_back(r);
+        r = '{ADDR_XON_THRESHOLD + 16'(8 * c), XON_THRESHOLD_RESET, 32'h7FF,
+              $sformatf("XON_THRESHOLD[%0d]", c)};
+        registers.push_back(r);
+      end
+      for (int w = 0; w < (NUM_PORTS + 7) / 8; w++) begin
+        r = '{ADDR_PAUSE_STATUS + 16'(4 * w), 32'h0, 32'h0, $sformatf("PAUSE_STATUS[%0d]", w)};
+        registers.push_back(r);
+        r = '{ADDR_XOFF_STATUS + 16'(4 * w), 32'h0, 32'h0, $sformatf("XOFF_STATUS[%0d]", w)};
+        registers.push_back(r);
+        r = '{ADDR_WATCHDOG_STATUS + 16'(4 * w), 32'h0, 32'h0, $sformatf("WATCHDOG_STATUS[%0d]", w)};
+        registers.push_back(r);
+      end
+    end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       r = '{ADDR_GROUP + 16'(8 * g), 32'h0, PORT_MASK, $sformatf("GROUP_LO[%0d]", g)};
       registers.push_back(r);
@@ -842,6 +946,8 @@ module tb_top
       reg_write(registers[i].address, registers[i].reset_value);
     end
 
+    if (pfc_registers) pfc_register_test();
+
     // Clearing the enables started disable sequences, and the enables written
     // back waited for them: every port is active again, and both DONE bits of
     // INT_STATUS were set
@@ -859,11 +965,19 @@ module tb_top
 
     // Unmapped addresses, aliases of mapped ones included
     $display("register test: unmapped addresses");
-    unmapped = '{16'h002C, 16'h0038, 16'h003C, 16'h0070, 16'h00FC, 16'h0210, 16'h07FC,
+    unmapped = '{16'h002C, 16'h0038, 16'h003C, 16'h00A0, 16'h00FC, 16'h0210, 16'h07FC,
                  16'h0A00, 16'h0A04, 16'h0FFC, 16'h8000, 16'h8034, 16'hFFFC,
                  ADDR_STATISTICS + 16'(16 * NUM_PORTS), ADDR_STATISTICS + 16'(16 * NUM_PORTS + 12),
                  ADDR_EXTENDED + 16'(64 * NUM_PORTS), ADDR_EXTENDED + 16'(64 * NUM_PORTS + 4),
-                 ADDR_EXTENDED + 16'(64 * NUM_PORTS + 60), 16'h1FFC, 16'h2000};
+                 ADDR_EXTENDED + 16'(64 * NUM_PORTS + 60), 16'h1FFC,
+                 ADDR_PFC_STATISTICS + 16'(8 * NUM_PORTS), ADDR_PFC_STATISTICS + 16'(8 * NUM_PORTS + 4),
+                 16'h05FC, 16'h0660};
+    // Status words past the build's ports
+    if (NUM_PORTS < 64) begin
+      unmapped.push_back(ADDR_PAUSE_STATUS + 16'(4 * ((NUM_PORTS + 7) / 8)));
+      unmapped.push_back(ADDR_XOFF_STATUS + 16'(4 * ((NUM_PORTS + 7) / 8)));
+      unmapped.push_back(ADDR_WATCHDOG_STATUS + 16'(4 * ((NUM_PORTS + 7) / 8)));
+    end
     foreach (unmapped[i]) begin
       if (unmapped[i] >= ADDR_STATISTICS && unmapped[i] < ADDR_STATISTICS + 16'(16 * NUM_PORTS))
         continue;
@@ -1153,6 +1267,8 @@ module tb_top
       if (seen >= 0) begin
         $display("disable: %s DONE read 1 at cycle %0d, %0d cycles after the disable", name,
                  seen, seen - written);
+        if (done_in_pause)
+          check(any_pause_active(), {name, ": DONE waited for the pause to end"});
         if (is_output) begin
           check(!u_scoreboard.source_open(-1, port), {name, ": a packet is open at DONE"});
           u_scoreboard.output_closed[port] = 1'b1;
@@ -1342,6 +1458,8 @@ module tb_top
           check(again >= value[w], $sformatf("%s[%0d] fell between reads", counter_name(w), p));
         else check(again === value[w], $sformatf("%s[%0d] changed on read", counter_name(w), p));
       end
+
+      null_read[p] = value[TX_NULL_CELLS];
 
       // Model values or bounds
       for (int w = 0; w < NUM_COUNTERS; w++) begin
@@ -1595,9 +1713,17 @@ module tb_top
   task automatic release_reset();
     logic [31:0] data;
     bit          error;
+    string       text;
+    int          pause_outputs[$];
+    int          pause_classes[$];
     logic [NUM_PORTS-1:0] offered;
     logic [NUM_PORTS-1:0] loaded;
     for (int p = 0; p < NUM_PORTS; p++) loaded[p] = driver_busy[p];
+    if ($value$plusargs("reset_pause_after=%s", text)) begin
+      parse_pairs(text, pause_outputs, pause_classes);
+      foreach (pause_outputs[i])
+        u_pause.window(pause_outputs[i], pause_classes[i], u_pause.cycle + 1, reset_pause_cycles);
+    end
     @(posedge clk);
     rst_n   <= 1'b1;
     in_hold <= '0;
@@ -1606,13 +1732,18 @@ module tb_top
         @(negedge clk);
         offered = s_axis_tvalid;
       end
-      u_apb.read(ADDR_ID, data, error);
+      u_apb.read(pfc_registers ? ADDR_CLASS_LIMIT : ADDR_ID, data, error);
     join
     check(offered === loaded, $sformatf("beats offered after reset %h, expected %h", offered,
                                         loaded));
-    check(!error && data === ID_VALUE,
-          $sformatf("ID read from the first cycle after reset returned %h (pslverr %0b)", data,
-                    error));
+    if (pfc_registers)
+      check(!error && data === CLASS_LIMIT_RESET,
+            $sformatf("CLASS_LIMIT read from the first cycle after reset returned %h (pslverr %0b)",
+                      data, error));
+    else
+      check(!error && data === ID_VALUE,
+            $sformatf("ID read from the first cycle after reset returned %h (pslverr %0b)", data,
+                      error));
   endtask
 
   // Planned start of the first multicast packet of any input, with the first
@@ -1644,6 +1775,9 @@ module tb_top
     longint      released;
     longint      mcast_start;
     axis_packet_t item;
+    string       text;
+    int          pause_outputs[$];
+    int          pause_classes[$];
 
     if (reset_case == "mcast") begin
       mcast_start = first_multicast_start();
@@ -1717,6 +1851,15 @@ module tb_top
       default: ;
     endcase
 
+    // A pause held across the reset, set up with its enable before traffic
+    if ($value$plusargs("reset_pause=%s", text)) begin
+      parse_pairs(text, pause_outputs, pause_classes);
+      foreach (pause_outputs[i])
+        u_pause.window(pause_outputs[i], pause_classes[i], u_pause.cycle + 1, reset_pause_cycles);
+      repeat (200) @(posedge clk);
+      $display("reset: pause %s raised before the reset for %0d cycles", text, reset_pause_cycles);
+    end
+
     $display("reset: asserted at cycle %0d with %0d packets delivered, %0d outstanding", cycle,
              u_scoreboard.packets_delivered, u_scoreboard.outstanding);
     apply_reset(8);
@@ -1729,6 +1872,9 @@ module tb_top
     start_traffic(0, 1'b1);
     release_reset();
     released = cycle;
+
+    // Enables and thresholds are lost with the reset
+    pfc_setup();
 
     // The group table is lost with the reset, so it is written again before
     // the first multicast packet can start
@@ -1993,6 +2139,481 @@ module tb_top
   endtask
 
   // --------------------------------------------------------------------------
+  // Priority flow control
+  // --------------------------------------------------------------------------
+  function automatic void parse_pairs(input string text, output int first[$], output int second[$]);
+    string piece;
+    int    a;
+    int    b;
+    int    start;
+    first.delete();
+    second.delete();
+    start = 0;
+    for (int k = 0; k <= text.len(); k++) begin
+      if (k == text.len() || text[k] == ",") begin
+        piece = text.substr(start, k - 1);
+        if ($sscanf(piece, "%d:%d", a, b) != 2) $fatal(1, "TEST FAILED cannot read pair '%s'", piece);
+        first.push_back(a);
+        second.push_back(b);
+        start = k + 1;
+      end
+    end
+  endfunction
+
+  // Pause windows OUTPUT:CLASS:START:LENGTH, START counted from traffic start
+  // and a LENGTH of 0 for a pause that lasts to the end of traffic
+  task automatic schedule_pauses(input longint start);
+    string       text;
+    string       piece;
+    int          output_port;
+    int          cls;
+    longint      at;
+    longint      length;
+    int          begin_at;
+    logic [63:0] words[$];
+    int          fd;
+    int unsigned toggle_permille;
+    int unsigned toggle_min;
+    int unsigned toggle_max;
+    logic [63:0] toggle_outputs;
+    logic [3:0]  toggle_classes;
+    longint      toggle_until;
+
+    // Schedule of the vectors, when the set has one
+    fd = $fopen({vec_dir, "/pause.hex"}, "r");
+    if (fd != 0) begin
+      $fclose(fd);
+      read_words({vec_dir, "/pause.hex"}, words);
+      foreach (words[i]) begin
+        if (words[i][39:32] >= NUM_PORTS || words[i][63:44] != 0)
+          $fatal(1, "TEST FAILED pause.hex entry %0d malformed: %h", i, words[i]);
+        u_pause.schedule(words[i][39:32], start + longint'(words[i][31:0]), words[i][43:40]);
+      end
+      $display("pfc: %0d pause changes from the vectors", words.size());
+    end
+
+    if ($value$plusargs("pause=%s", text)) begin
+      begin_at = 0;
+      for (int k = 0; k <= text.len(); k++) begin
+        if (k == text.len() || text[k] == ",") begin
+          piece = text.substr(begin_at, k - 1);
+          if ($sscanf(piece, "%d:%d:%d:%d", output_port, cls, at, length) != 4 ||
+              output_port >= NUM_PORTS || cls > 3)
+            $fatal(1, "TEST FAILED +pause entry '%s' is not OUTPUT:CLASS:START:LENGTH", piece);
+          u_pause.window(output_port, cls, start + at, length);
+          $display("pfc: output %0d class %0d paused from cycle %0d for %0d cycles", output_port,
+                   cls, start + at, length);
+          begin_at = k + 1;
+        end
+      end
+    end
+
+    toggle_permille = 0;
+    void'($value$plusargs("pause_toggle=%d", toggle_permille));
+    if (toggle_permille != 0) begin
+      toggle_min     = 8;
+      toggle_max     = 2000;
+      toggle_outputs = build_mask();
+      toggle_classes = 4'hF;
+      toggle_until   = 0;
+      void'($value$plusargs("pause_toggle_min=%d", toggle_min));
+      void'($value$plusargs("pause_toggle_max=%d", toggle_max));
+      void'($value$plusargs("pause_toggle_outputs=%h", toggle_outputs));
+      void'($value$plusargs("pause_toggle_classes=%h", toggle_classes));
+      void'($value$plusargs("pause_toggle_until=%d", toggle_until));
+      if (toggle_until == 0) toggle_until = window_cycles;
+      u_pause.configure_toggle(toggle_permille, toggle_min, toggle_max, NUM_PORTS'(toggle_outputs),
+                               toggle_classes, start, start + toggle_until, seed);
+      $display("pfc: random pause toggling on outputs %h classes %b, %0d per mille, %0d to %0d cycles, until cycle %0d",
+               NUM_PORTS'(toggle_outputs), toggle_classes, toggle_permille, toggle_min, toggle_max,
+               start + toggle_until);
+    end
+  endtask
+
+  // Pause enables, class limit, thresholds and watchdog of the run
+  task automatic pfc_setup();
+    logic [63:0] enable;
+    int          value;
+    if ($value$plusargs("pause_enable=%h", enable)) begin
+      reg_write(ADDR_PAUSE_ENABLE_LO, enable[31:0]);
+      if (NUM_PORTS > 32) reg_write(ADDR_PAUSE_ENABLE_HI, enable[63:32]);
+    end
+    if ($value$plusargs("class_limit=%d", value)) reg_write(ADDR_CLASS_LIMIT, value);
+    if ($value$plusargs("xoff_threshold=%d", value))
+      for (int c = 0; c < 4; c++) reg_write(ADDR_XOFF_THRESHOLD + 16'(8 * c), value);
+    if ($value$plusargs("xon_threshold=%d", value))
+      for (int c = 0; c < 4; c++) reg_write(ADDR_XON_THRESHOLD + 16'(8 * c), value);
+    if (watchdog_slots >= 0) reg_write(ADDR_WATCHDOG_SLOTS, watchdog_slots);
+  endtask
+
+  // Reset values, write masks and the clamp of the class limit, the
+  // read-only status words, and the two statistics per port
+  task automatic pfc_register_test();
+    logic [31:0] data;
+    bit          error;
+    $display("register test: priority flow control");
+    reg_expect(ADDR_CLASS_LIMIT, CLASS_LIMIT_RESET, "CLASS_LIMIT after reset");
+    reg_write(ADDR_CLASS_LIMIT, 32'hFFFF_FFFF);
+    reg_expect(ADDR_CLASS_LIMIT, CLASS_LIMIT_MAX, "CLASS_LIMIT after writing ones");
+    reg_write(ADDR_CLASS_LIMIT, CLASS_LIMIT_MAX + 1);
+    reg_expect(ADDR_CLASS_LIMIT, CLASS_LIMIT_MAX, "CLASS_LIMIT after writing the maximum plus one");
+    reg_write(ADDR_CLASS_LIMIT, 32'h7F);
+    reg_expect(ADDR_CLASS_LIMIT, CLASS_LIMIT_MAX, "CLASS_LIMIT after writing 0x7F");
+    reg_write(ADDR_CLASS_LIMIT, 0);
+    reg_expect(ADDR_CLASS_LIMIT, 1, "CLASS_LIMIT after writing 0");
+    reg_write(ADDR_CLASS_LIMIT, 32'h80);
+    reg_expect(ADDR_CLASS_LIMIT, 1, "CLASS_LIMIT after writing 0x80");
+    reg_write(ADDR_CLASS_LIMIT, 32'hFFFF_FF91);
+    reg_expect(ADDR_CLASS_LIMIT, CLASS_LIMIT_MAX, "CLASS_LIMIT after writing 0xFFFFFF91");
+    reg_write(ADDR_CLASS_LIMIT, 5);
+    reg_expect(ADDR_CLASS_LIMIT, 5, "CLASS_LIMIT after writing 5");
+    reg_write(ADDR_CLASS_LIMIT, CLASS_LIMIT_RESET);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int w = 0; w < 2; w++) begin
+        reg_expect(ADDR_PFC_STATISTICS + 16'(8 * p + 4 * w), 32'h0,
+                   $sformatf("%s[%0d] after reset", w ? "RX_XOFF_SLOTS" : "TX_PAUSED_SLOTS", p));
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p += NUM_PORTS - 1) begin
+      for (int w = 0; w < 2; w++) begin
+        u_apb.write(ADDR_PFC_STATISTICS + 16'(8 * p + 4 * w), 32'hFFFF_FFFF, error);
+        check(!error, $sformatf("write of the statistics word %h ended with pslverr",
+                                ADDR_PFC_STATISTICS + 16'(8 * p + 4 * w)));
+        reg_expect(ADDR_PFC_STATISTICS + 16'(8 * p + 4 * w), 32'h0, "statistics word after a write");
+      end
+    end
+  endtask
+
+  // Status words against the port levels around the read
+  task automatic poll_status();
+    longint      period;
+    logic [31:0] data;
+    logic [31:0] seen[4];
+    period = 0;
+    void'($value$plusargs("status_poll=%d", period));
+    if (period == 0) return;
+    // The paused bit trails the port by two cycles and the XOFF level leads
+    // it by one, so the read may show the port two cycles before or after
+    while (!pauses_stop) begin
+      repeat (period) @(posedge clk);
+      for (int w = 0; w < (NUM_PORTS + 7) / 8; w++) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          seen[0] = kind ? xoff_word(w) : paused_word(w);
+          repeat (2) @(posedge clk);
+          seen[1] = kind ? xoff_word(w) : paused_word(w);
+          reg_read((kind ? ADDR_XOFF_STATUS : ADDR_PAUSE_STATUS) + 16'(4 * w), data);
+          seen[2] = kind ? xoff_word(w) : paused_word(w);
+          repeat (2) @(posedge clk);
+          seen[3] = kind ? xoff_word(w) : paused_word(w);
+          check(data === seen[0] || data === seen[1] || data === seen[2] || data === seen[3],
+                $sformatf("%s[%0d] reads %h, the ports show %h, %h, %h and %h around the read",
+                          kind ? "XOFF_STATUS" : "PAUSE_STATUS", w, data, seen[0], seen[1], seen[2],
+                          seen[3]));
+        end
+      end
+      status_polls++;
+    end
+  endtask
+
+  function automatic logic [31:0] paused_word(input int w);
+    logic [31:0] word;
+    word = '0;
+    for (int q = 0; q < 8 && 8 * w + q < NUM_PORTS; q++)
+      for (int c = 0; c < 4; c++) word[4*q+c] = u_pfc.active[8*w+q][c];
+    return word;
+  endfunction
+
+  function automatic logic [31:0] xoff_word(input int w);
+    logic [31:0] word;
+    word = '0;
+    for (int q = 0; q < 8 && 8 * w + q < NUM_PORTS; q++) word[4*q+:4] = pfc_xoff[8*w+q];
+    return word;
+  endfunction
+
+  // A class that becomes free with packets of its own still due at the output
+  // must send again within resume_limit cycles
+  function automatic bit class_due(input int o, input int c);
+    for (int t = 0; t < 512; t++) begin
+      if (t[7:6] != c) continue;
+      if (u_scoreboard.in_packet[o][t]) return 1'b1;
+      foreach (u_scoreboard.expected[o][t][k])
+        if (!u_scoreboard.expected[o][t][k].optional && !u_scoreboard.expected[o][t][k].cut)
+          return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && resume_limit > 0) begin
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int c = 0; c < 4; c++) begin
+          if (u_pfc.released_at[o][c] >= 0 && cycle - u_pfc.released_at[o][c] == resume_limit &&
+              m_axis_tready[o] && out_hold[o] == 1'b0 && class_due(o, c)) begin
+            check(1'b0, $sformatf("pfc: out %0d class %0d: no beat %0d cycles after its pause ended, packets still due",
+                                  o, c, resume_limit));
+          end
+        end
+      end
+    end
+  end
+
+  // XOFF of an inactive input is low
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && input_off[p] && cycle > input_off_since[p] + XOFF_FALL_CYCLES &&
+          pfc_xoff[p] !== 4'h0) begin
+        tb_errors++;
+        if (tb_errors < 20) $error("input %0d: XOFF %b while the input is inactive", p, pfc_xoff[p]);
+      end
+    end
+  end
+
+  // Bytes of the planned input schedule per input, output and class in [from, stop)
+  task automatic planned_class_bytes(input longint start, input longint from, input longint stop,
+                                     output longint planned[NUM_PORTS][NUM_PORTS][4]);
+    longint      when[NUM_PORTS];
+    longint      beat_bytes;
+    axis_packet_t packet;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      when[i] = start;
+      for (int o = 0; o < NUM_PORTS; o++) for (int c = 0; c < 4; c++) planned[i][o][c] = 0;
+    end
+    foreach (stim[k]) begin
+      packet = stim[k];
+      when[stim_port[k]] += packet.idle;
+      for (int b = 0; b < int'(beat_count(packet.length)); b++) begin
+        beat_bytes = (32 * (b + 1) <= int'(packet.length)) ? 32 : packet.length - 32 * b;
+        if (when[stim_port[k]] >= from && when[stim_port[k]] < stop && !packet.user[8] &&
+            packet.user[5:0] < NUM_PORTS && packet.error_beat == NO_ERROR)
+          planned[stim_port[k]][packet.user[5:0]][packet.user[7:6]] += beat_bytes;
+        when[stim_port[k]]++;
+      end
+    end
+  endtask
+
+  // Delivered against offered per output and class, per flow, and per class
+  // over every output. Offered is the planned schedule, which a source that
+  // honours XOFF keeps for the classes that run, and the bytes taken at the
+  // inputs are printed beside it.
+  task automatic check_class_rates();
+    string  text;
+    int     first[$];
+    int     second[$];
+    longint planned[NUM_PORTS][NUM_PORTS][4];
+    longint offered_plan;
+    longint offered_taken;
+    longint delivered;
+    longint cycles;
+    logic [3:0] other;
+
+    cycles   = u_pfc.window_end - u_pfc.window_start;
+    planned_class_bytes(traffic_start, u_pfc.window_start, u_pfc.window_end, planned);
+    $display("pfc rate: window of %0d cycles from cycle %0d", cycles, u_pfc.window_start);
+
+    if ($value$plusargs("rate_class=%s", text)) begin
+      parse_pairs(text, first, second);
+      foreach (first[k]) begin
+        offered_plan  = 0;
+        offered_taken = 0;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          offered_plan  += planned[i][first[k]][second[k]];
+          offered_taken += u_pfc.in_class_bytes[i][first[k]][second[k]];
+        end
+        delivered = u_pfc.out_class_bytes[first[k]][second[k]];
+        rate_line($sformatf("out %0d class %0d", first[k], second[k]), delivered, offered_plan,
+                  offered_taken, cycles);
+      end
+    end
+    if ($value$plusargs("rate_flow=%s", text)) begin
+      parse_pairs(text, first, second);
+      foreach (first[k]) begin
+        offered_plan = 0;
+        for (int c = 0; c < 4; c++) offered_plan += planned[first[k]][second[k]][c];
+        offered_taken = u_pfc.in_flow_bytes[first[k]][second[k]];
+        delivered     = u_pfc.flow_bytes[first[k]][second[k]];
+        rate_line($sformatf("flow %0d to %0d", first[k], second[k]), delivered, offered_plan,
+                  offered_taken, cycles);
+      end
+    end
+    if ($value$plusargs("rate_other=%h", other)) begin
+      for (int c = 0; c < 4; c++) begin
+        if (other[c]) continue;
+        offered_plan  = 0;
+        offered_taken = 0;
+        delivered     = 0;
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          delivered += u_pfc.out_class_bytes[o][c];
+          for (int i = 0; i < NUM_PORTS; i++) begin
+            offered_plan  += planned[i][o][c];
+            offered_taken += u_pfc.in_class_bytes[i][o][c];
+          end
+        end
+        if (offered_plan + offered_taken == 0) continue;
+        rate_line($sformatf("class %0d at every output", c), delivered, offered_plan, offered_taken,
+                  cycles);
+      end
+    end
+  endtask
+
+  task automatic rate_line(input string name, input longint delivered, input longint offered,
+                           input longint taken, input longint cycles);
+    real ratio;
+    ratio = (offered == 0) ? 0.0 : real'(delivered) / real'(offered);
+    $display("pfc rate: %-22s delivered %7.2f Gb/s, offered %7.2f Gb/s (%7.2f Gb/s taken at the inputs), ratio %.4f",
+             name, gbps(delivered, cycles), gbps(offered, cycles), gbps(taken, cycles), ratio);
+    check(offered != 0, $sformatf("pfc rate: nothing offered for %s in the window", name));
+    check(ratio >= 0.99, $sformatf("MEASURE MISS: %s egress %.4f of offered, below 0.99", name, ratio));
+  endtask
+
+  // XOFF per input and class, the classes that had to rise, and the inputs
+  // whose tready had to stay high
+  task automatic check_xoff();
+    logic [3:0] required;
+    logic [3:0] seen;
+    seen = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < 4; c++) begin
+        if (u_pfc.xoff_rises[i][c] != 0) begin
+          seen[c] = 1'b1;
+          $display("pfc: input %2d class %0d: XOFF rose %0d times, high %0d cycles", i, c,
+                   u_pfc.xoff_rises[i][c], u_pfc.xoff_cycles[i][c]);
+        end
+      end
+      if (honour_xoff[i])
+        $display("pfc: input %2d source waited %0d cycles for XOFF and sent %0d packets past a stopped class",
+                 i, driver_xoff_waits[i], driver_xoff_passes[i]);
+    end
+    if ($value$plusargs("xoff_require=%h", required))
+      check((seen & required) == required,
+            $sformatf("pfc: XOFF rose for classes %b, the run requires %b", seen, required));
+    if (u_pfc.ready_inputs != 0)
+      $display("pfc: inputs %h kept tready high where the source honours XOFF: %0s",
+               u_pfc.ready_inputs, (u_pfc.errors == 0) ? "yes" : "see errors");
+  endtask
+
+  // Pause effect, null cells, statistics and watchdog at the end of a run
+  task automatic check_pause_results();
+    logic [31:0] data;
+    logic [31:0] again;
+    logic [31:0] must_word;
+    logic [31:0] may_word;
+    longint      rises;
+    longint      low;
+    longint      high;
+    longint      longest;
+
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int c = 0; c < 4; c++) begin
+        if (u_pfc.activations[o][c] != 0)
+          $display("pfc: out %2d class %0d: paused %0d times, longest %0d cycles, last paused beat %0d cycles in",
+                   o, c, u_pfc.activations[o][c], u_pfc.longest_active[o][c], u_pfc.last_late[o][c]);
+      end
+    end
+    $display("pfc: %0d beats of a paused class after its pause took effect, latest %0d cycles in with tready high (bound %0d); %0d termination beats",
+             u_pfc.paused_beats, u_pfc.worst_late, u_pfc.pause_bound, u_pfc.termination_beats);
+
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      rises = 0;
+      for (int c = 0; c < 4; c++) rises += u_pfc.activations[o][c];
+      if (null_read[o] != 0 || rises != 0)
+        $display("pfc: TX_NULL_CELLS[%0d] %0d at the end, %0d pauses took effect", o, null_read[o], rises);
+    end
+    if ($test$plusargs("null_require")) begin
+      rises = 0;
+      for (int o = 0; o < NUM_PORTS; o++) rises += null_read[o];
+      check(rises != 0, "pfc: no null cell at any output, so none met a cell read");
+    end
+
+    // Slots with any class paused or any XOFF high, within one slot per edge
+    if (pfc_registers) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int w = 0; w < 2; w++) begin
+          reg_read(ADDR_PFC_STATISTICS + 16'(8 * p + 4 * w), data);
+          reg_read(ADDR_PFC_STATISTICS + 16'(8 * p + 4 * w), again);
+          check(data === again, $sformatf("%s[%0d] changed on read",
+                                          w ? "RX_XOFF_SLOTS" : "TX_PAUSED_SLOTS", p));
+          longest = w ? u_pfc.any_xoff_cycles[p] : u_pfc.any_paused_cycles[p];
+          rises   = w ? u_pfc.any_xoff_rises[p] : u_pfc.any_paused_rises[p];
+          low     = longest / 8 - rises - 1;
+          high    = (longest + 7) / 8 + rises + 1;
+          check(!$isunknown(data) && longint'(data) >= low && longint'(data) <= high,
+                $sformatf("%s[%0d] reads %0d, expected %0d to %0d from %0d cycles in %0d stretches",
+                          w ? "RX_XOFF_SLOTS" : "TX_PAUSED_SLOTS", p, data, (low < 0) ? 0 : low, high,
+                          longest, rises));
+        end
+      end
+    end
+
+    // Watchdog status from the longest unbroken pause of each class
+    if (watchdog_slots > 0) begin
+      for (int w = 0; w < (NUM_PORTS + 7) / 8; w++) begin
+        must_word = '0;
+        may_word  = '0;
+        for (int q = 0; q < 8 && 8 * w + q < NUM_PORTS; q++) begin
+          for (int c = 0; c < 4; c++) begin
+            longest = u_pfc.longest_active[8*w+q][c];
+            if (longest >= 8 * (longint'(watchdog_slots) + 3)) must_word[4*q+c] = 1'b1;
+            if (longest > 8 * (longint'(watchdog_slots) - 2)) may_word[4*q+c] = 1'b1;
+          end
+        end
+        reg_read(ADDR_WATCHDOG_STATUS + 16'(4 * w), data);
+        check((data & must_word) == must_word && (data & ~may_word) == 0,
+              $sformatf("WATCHDOG_STATUS[%0d] reads %h, expected %h (and may %h)", w, data,
+                        must_word, may_word));
+        if (data != 0) begin
+          reg_write(ADDR_WATCHDOG_STATUS + 16'(4 * w), 32'h0);
+          reg_expect(ADDR_WATCHDOG_STATUS + 16'(4 * w), data, "WATCHDOG_STATUS after writing zeros");
+          reg_write(ADDR_WATCHDOG_STATUS + 16'(4 * w), data);
+          reg_expect(ADDR_WATCHDOG_STATUS + 16'(4 * w), 32'h0, "WATCHDOG_STATUS after writing its ones");
+        end
+        if (must_word != 0) status_must[INT_WATCHDOG] = 1'b1;
+        if (may_word != 0) status_may[INT_WATCHDOG] = 1'b1;
+      end
+    end
+  endtask
+
+  // Checker settings, made after time zero so that its own initial values
+  // are in place
+  task automatic pfc_checker_setup();
+    logic [3:0]  allow;
+    logic [63:0] inputs;
+    u_pfc.pause_bound = PAUSE_BOUND_CYCLES;
+    u_pfc.beats_limit = PAUSED_BEATS_MAX;
+    if ($value$plusargs("xoff_allow=%h", allow)) begin
+      u_pfc.check_xoff = 1'b1;
+      u_pfc.xoff_allow = allow;
+    end
+    if ($value$plusargs("xoff_allow_inputs=%h", inputs)) u_pfc.xoff_any_inputs = NUM_PORTS'(inputs);
+    if ($value$plusargs("tready_high=%h", inputs)) u_pfc.ready_inputs = NUM_PORTS'(inputs);
+  endtask
+
+  // Null cells while pauses run: one per rise of a blocked bit at most, and
+  // with sinks that keep tready high only pauses raise blocked bits, unless
+  // the run allows more
+  task automatic check_null_cells(input longint at);
+    logic [31:0] data;
+    longint      rises;
+    while (cycle < at) @(posedge clk);
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      rises = 0;
+      for (int c = 0; c < 4; c++) rises += u_pfc.activations[o][c];
+      reg_read(counter_address(o, TX_NULL_CELLS), data);
+      check(longint'(data) <= NULL_CELLS_PER_RISE * rises + null_extra,
+            $sformatf("pfc: TX_NULL_CELLS[%0d] reads %0d at cycle %0d after %0d pauses, at most %0d allowed",
+                      o, data, cycle, rises, NULL_CELLS_PER_RISE * rises + null_extra));
+      if (data != 0 || rises != 0)
+        $display("pfc: TX_NULL_CELLS[%0d] %0d at cycle %0d after %0d pauses", o, data, cycle, rises);
+    end
+  endtask
+
+  // The pause of a disable run lasts past DONE
+  function automatic bit any_pause_active();
+    for (int o = 0; o < NUM_PORTS; o++)
+      for (int c = 0; c < 4; c++) if (u_pfc.active[o][c]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
   initial begin
@@ -2081,6 +2702,29 @@ module tb_top
     void'($value$plusargs("reset_source=%d", reset_source));
     void'($value$plusargs("reset_dest=%d", reset_dest));
     strict_cuts      = $test$plusargs("strict_cuts");
+    pfc_registers    = $test$plusargs("pfc");
+    int_enable_mask  = pfc_registers ? 32'h7F : 32'h3F;
+    honour_xoff   = '0;
+    // One cycle inside the latest first beat that the specification allows
+    xoff_response = XOFF_RESPONSE_LIMIT - 2;
+    resume_limit  = 0;
+    null_check_at = -1;
+    null_extra    = 0;
+    watchdog_slots = -1;
+    class_warmup  = 0;
+    class_window  = 0;
+    status_polls  = 0;
+    reset_pause_cycles = 3000;
+    void'($value$plusargs("reset_pause_cycles=%d", reset_pause_cycles));
+    void'($value$plusargs("honour_xoff=%h", honour_xoff));
+    void'($value$plusargs("xoff_response=%d", xoff_response));
+    void'($value$plusargs("resume_limit=%d", resume_limit));
+    void'($value$plusargs("null_check_at=%d", null_check_at));
+    void'($value$plusargs("null_extra=%d", null_extra));
+    void'($value$plusargs("watchdog_slots=%d", watchdog_slots));
+    void'($value$plusargs("class_warmup=%d", class_warmup));
+    void'($value$plusargs("class_window=%d", class_window));
+    done_in_pause = $test$plusargs("done_in_pause");
     if (long_stall_max < 2) long_stall_max = 2;
     if (reset_case != "plain" && reset_case != "flush" && reset_case != "mcast" &&
         reset_case != "timeout")
@@ -2128,6 +2772,7 @@ module tb_top
     // Power-on reset
     #1;
     rst_n = 1'b0;
+    pfc_checker_setup();
     repeat (4) @(posedge clk);
     in_flush = '0;
     repeat (16) @(posedge clk);
@@ -2138,6 +2783,7 @@ module tb_top
     if (test_name == "regs") register_test();
     foreach (setup_address[i]) reg_write(setup_address[i], setup_data[i]);
     if (pack_timeout != 0) reg_write(ADDR_PACK_TIMEOUT, pack_timeout);
+    pfc_setup();
     if (reset_at != 0 && setup_address.size() != 0 && reset_case != "mcast")
       $fatal(1, "TEST FAILED the reset run takes vectors without register writes");
 
@@ -2168,6 +2814,23 @@ module tb_top
     end
     u_scoreboard.window_start = window_start;
     u_scoreboard.window_end   = window_stop;
+
+    // Pauses, XOFF and per-class windows
+    schedule_pauses(traffic_start);
+    u_pfc.ready_from = traffic_start;
+    if (class_window != 0) begin
+      u_pfc.window_start = traffic_start + class_warmup;
+      u_pfc.window_end   = traffic_start + class_warmup + class_window;
+    end
+    if (pfc_registers) fork poll_status(); join_none
+    if (null_check_at >= 0) fork check_null_cells(traffic_start + null_check_at); join_none
+    fork
+      begin
+        wait_idle(64'h7FFF_FFFF_FFFF);
+        u_pause.release_all();
+        $display("pfc: inputs idle at cycle %0d, every pause released", cycle);
+      end
+    join_none
 
     // Held output
     if (hold_cycles != 0 && !keep_held) begin
@@ -2202,6 +2865,8 @@ module tb_top
 
     if (measure || envelope) report_rates();
     check_counters();
+    check_pause_results();
+    check_xoff();
     check_interrupt_status();
     if (check_interrupts) check(status_must != 0, "run expects interrupts but the vectors hold no error");
     check_port_state();
@@ -2213,13 +2878,14 @@ module tb_top
     end
 
     // The rate is judged last, so a miss never hides a correctness failure
+    if (class_window != 0) check_class_rates();
     if (measure) begin
       check(rate_ratio >= 0.99, $sformatf("MEASURE MISS: egress %.4f of offered, below 0.99",
                                           rate_ratio));
     end
 
     // Result
-    total_errors = tb_errors + u_scoreboard.errors + u_apb.errors;
+    total_errors = tb_errors + u_scoreboard.errors + u_apb.errors + u_pfc.errors;
     for (int i = 0; i < 2 * NUM_PORTS; i++) total_errors += monitor_errors[i];
     if (total_errors == 0) begin
       $display("TEST PASSED");
