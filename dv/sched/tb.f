@@ -1,2 +1,1 @@
-+define+MPS_SCHED_NO_BLOCK
 dv/sched/tb_sched.sv
