@@ -11,16 +11,18 @@ when the scheduler grants an edge. Everything runs on the slot of eight
 cycles, and every step has a fixed phase, so an enqueue and a dequeue can be
 taken in every slot without arbitration.
 
-The unit is split into five modules.
+The unit is split into six modules.
 
 ======================= ===========================================================
 Module                  Function
 ======================= ===========================================================
 ``mps_vbm``             Cell handshake, queue events, multicast window and heads
-``mps_vbm_list``        Head, tail and link RAMs, queue flags, head stamps, free list
+``mps_vbm_list``        Head, tail and link RAMs, queue flags, lengths, head stamps,
+                        free list
 ``mps_vbm_wrr``         Class pointer and count per edge, class pick after a grant
 ``mps_vbm_oldest``      Oldest head stamp of one edge (two instances)
 ``mps_vbm_store``       Even and odd cell banks, lane driver
+``mps_vbm_pfc``         Eligible counts, class cell counts and XOFF
 ======================= ===========================================================
 
 1.1 Parameters and sizes
@@ -45,6 +47,9 @@ Head stamps (flops)       queues x 16              68 x 16      260 x 16
 Class state (flops)       N x (2 + 4)              16 x 6       64 x 6
 Multicast window (flops)  4 x 3 x (log2(cells)+23) 12 x 32      12 x 33
 Class fanouts (flops)     4 x N                    4 x 16       4 x 64
+Capped lengths (flops)    4N x 2                   64 x 2       256 x 2
+Class cell counts (flops) 4 x (log2(cells)+1)      4 x 10       4 x 11
+XOFF (flops)              4 + 1                    5            5
 ========================= ======================== ============ ============
 
 The link word of a cell holds the pointer, enqueue stamp, group and cont bit
@@ -68,10 +73,14 @@ Port        Interface                  Use
 ``qevt``    ``mps_qevt_if.vbm``        Enqueue and dequeue events
 ``grant``   ``mps_grant_if.vbm``       Grants from the fill
 ``mchead``  ``mps_mchead_if.vbm``      Current and next multicast heads
-``stat``    ``mps_stat_if.vbm``        Enqueue pulse and held-cell level
+``stat``    ``mps_stat_if.vbm``        Enqueue pulse, held-cell level, XOFF slots
 ``port``    ``mps_port_if.vbm``        Disable sequence status
+``pfc``     ``mps_pfc_if.vbm``         XOFF level of the four classes
+``block``   ``mps_block_if.unit``      Slot copy of the blocked matrix B
 ``lane``    ``mps_lane_if.src``        Cell beats toward the crossbar
 =========== ========================== =========================================
+
+``cfg`` also supplies the class weights and the XOFF and XON thresholds.
 
 Because ``cell`` is a keyword of SystemVerilog configurations, the port is
 declared as the escaped identifier ``\cell`` and connected as ``.\cell (...)``.
@@ -113,7 +122,7 @@ following pipeline shows.
 Slot          Phase Step
 ============= ===== ==================================================================
 g             6     Grant captured
-g             7     Class pick on the queue flags, which include the enqueue of slot g
+g             7     Class pick on B and the queue flags with the enqueue of slot g
 g + 1         0     Head and tail of the picked queue read
 g + 1         1     Link word of the head read, head and single-cell flag registered
 g + 1         2     Queue flag cleared or head stamp taken from the link word
@@ -127,13 +136,27 @@ g + 2         6     Free list popped into the preallocation register when it is 
 g + 3         0     The cell can be handed to the ingress again
 ============= ===== ==================================================================
 
-A grant that finds all four classes of the edge empty skips the list and bank
-accesses. It presents a dequeue event with ``deq_null`` set and drives eight
-all-zero beats, which form a null cell.
-
 The class pick follows the weighted round robin of the interface
-specification. The pointer and count of an edge change only on a grant that
-serves a class, so a null grant leaves them unchanged.
+specification over the open classes of the edge. A class is open when its
+queue holds a cell and the slot copy of the blocked matrix does not block it
+at the granted output. A blocked class is passed over exactly as an empty
+one is. The pointer and count of an edge change only on a grant that serves
+a class, so a null grant leaves them unchanged.
+
+The pick of a grant presented in phase 6 of slot g runs in phase 7 of slot g
+on the copy of B that is loaded at the start of phase 6 of slot g, which
+holds the ``blocked`` outputs of every egress in phase 4 of slot g. In the
+computation pipeline the grant of computation k is presented at cycle 14, so
+its pick (cycle 15) uses the copy loaded at cycle 14 from the egress state
+of cycle 12. That is the copy on which the eligible counts of the same
+phase 6 are formed (section 2.8).
+
+A grant that finds no open class skips the list and bank accesses. It
+presents a dequeue event with ``deq_null`` set and drives eight all-zero
+beats, which form a null cell. This happens when the queues of the edge were
+flushed, or when every class that holds a cell became blocked between the
+copy of B on which the scheduler's eligible count was formed and the copy of
+the grant's slot.
 
 2.3 Same slot and same queue
 ----------------------------
@@ -237,13 +260,65 @@ transferred before slot s less those freed by grants of slot s - 3 and
 earlier. A queue spliced in slot s leaves the count at the end of phase 0 of
 slot s + 1, all its cells at once.
 
+2.8 Eligible counts
+-------------------
+
+``qevt.elig[o]`` is e(i, o) = min(3, cells of the open classes of edge
+(i, o)) for every output o. It is formed from the queue lengths after the
+enqueue, dequeue and splice of the slot and from the copy of B loaded at the
+start of phase 6 of the same slot, and it changes only at the start of
+phase 6, like the other event fields.
+
+The queue lengths are held in flops of the list. At the end of phase 5 each
+length is capped at 3 and loaded into a 2-bit register, the queue spliced in
+that slot being loaded as empty because its length clears in the same cycle.
+In phase 6 the capped lengths of the unblocked classes of each output are
+added and the sum is capped at 3. That step is combinational from two sets
+of registers that both change at the start of phase 6, because the copy of B
+is first visible in phase 6. It is four 2-bit additions per output, and the
+ledger registers the result at the end of phase 6. The load enable of the
+capped lengths is decoded from the next phase into one kept flop per output.
+
+2.9 Class cell counts and XOFF
+------------------------------
+
+A counter per class holds the queued cells of that class, unicast and
+multicast. It follows the queue lengths of the list, adding the enqueue and
+removing the dequeue of the slot at the end of phase 2 and removing a
+spliced queue at the end of phase 6, one cycle after its length clears. From
+phase 7 on it therefore counts the queues after every event of the slot.
+Cells that have left their queue but not yet the buffer (a dequeued cell
+being read, a spliced queue on its way to the free list) are not counted.
+
+XOFF(i, c) is updated at the end of phase 7 of every slot and holds for the
+next slot. The following table gives the rule, where n is the class count.
+
+================ ============================== ==============================
+XOFF before      Condition                      XOFF after
+================ ============================== ==============================
+low              n >= ``xoff_threshold[c]``     high
+high             n <= ``xon_threshold[c]``      low
+either           input inactive in any cycle    low from the next cycle
+================ ============================== ==============================
+
+``pfc.xoff`` is the register itself. ``stat.xoff_slot`` pulses in phase 0 of
+every slot in which any XOFF of the input is high in that cycle. With the XOFF
+threshold of a class at its maximum (2,047) its XOFF never rises, because no
+input holds that many cells.
+
+The unit keeps one current multicast head per input. The fill does not grant
+a head to an output that blocks its class, and the head then waits with the
+multicast queues of the other classes behind it, so their counts can raise
+XOFF of those classes too.
+
 3. RAM Access Plan
 ==================
 
 Every RAM is single-port. The tables below give the access of each RAM in
 each phase. A cell is counted in the slot in which its step is taken, and an
 access is made only when its step has work. No RAM has more than one access
-in a cycle, so none has more than eight in a slot.
+in a cycle, so none has more than eight in a slot. The eligible counts and the
+class cell counts read the queue lengths in flops and add no RAM access.
 
 The unit registers the slot phase and the slot counter from the broadcast and
 advances both by one cycle, so its copies equal the broadcast in every cycle
@@ -502,7 +577,30 @@ a_flush_*       Flush events only in phase 6, for an edge of an inactive port,
 a_splice_*      A splice takes a nonempty queue with its whole length
 a_lane_*        Every lane cell has exactly eight beats, sop on the first
 a_*_copy        The local phase and stamp equal the slot broadcast
+a_pick_open     A unicast pick serves a nonempty class that B leaves open
+a_pick_null     A null pick finds no nonempty open class on its edge
 =============== =====================================================================
+
+The checker ``mps_vbm_pfc_chk`` holds the assertions of the eligible counts
+and XOFF below. Its expected values are formed from the queue lengths, not
+from the capped registers.
+
+==================== ================================================================
+Assertion            Property
+==================== ================================================================
+a_blocked_stable     The copy of B changes only at the start of phase 6
+a_load_copy          Every load enable copy equals the decode of phase 5
+a_elig_value         In phase 6 every e equals min(3, lengths of the unblocked classes)
+a_elig_stable        The eligible counts change only at the start of phase 6
+a_class_cells        Each class count equals the sum of the lengths of its queues,
+                     plus a queue spliced in phase 6
+a_xoff_rule          XOFF of phase 0 follows the hysteresis rule on the counts of
+                     phase 7
+a_xoff_hold          XOFF changes only at the start of phase 0 or after an inactive
+                     cycle
+a_xoff_inactive      XOFF is low after every cycle with the input inactive
+a_xoff_slot          The slot pulse is high exactly in phase 0 with any XOFF high
+==================== ================================================================
 
 6.2 Proof
 ---------
@@ -523,7 +621,9 @@ cell's predecessor, which names the tagged cell with its group and cont bit
 until the predecessor leaves its queue. A splice turns exactly the queued
 cells of its queue into free cells, so a free list that hands out a cell of
 another queue, or a count that differs, fails ownership or conservation.
-The proof is bounded, with the depths below in cycles (eight per slot).
+The lengths that the list presents to the eligible counts and class counts
+are proved equal to the harness's own lengths in every cycle. The proof is
+bounded, with the depths below in cycles (eight per slot).
 
 ============ ======= ======= ======= ====================================
 Task         Queues  Cells   Depth   Purpose
@@ -586,3 +686,29 @@ Run                      Traffic
 ``in_out_disable_s21``   Fill and drain, input and output disables and multicast mixed
 ``large_disable_s22``    Input and output disables at 64 ports and 1,024 cells
 ======================== ================================================================
+
+The testbench drives ``block.blocked`` itself. At the start of phase 6 of
+every slot each bit of the chosen outputs toggles with a set probability,
+and the drain at the end of a run clears every bit. The reference picks
+over the open classes with the copy of the grant's slot, checks every e in
+phase 6 after its own splice and before the grant, and checks that e holds
+in the other seven cycles. It counts the cells of each class after the
+events and the splice of the slot, applies the XOFF rule at phase 7 and
+clears XOFF after any cycle with the input inactive, and checks
+``pfc.xoff`` and ``stat.xoff_slot`` in every cycle. Thresholds can be
+rewritten at random cycles. The runs below exercise priority flow control.
+
+======================== ================================================================
+Run                      Traffic
+======================== ================================================================
+``block_s23``            Random unicast, every output and class toggling its block
+``block_hot_s24``        Fill and drain on three hot outputs whose classes are blocked
+``xoff_s25``             Fill and drain with XOFF thresholds near 96 cells, multicast
+                         mixed, thresholds rewritten
+``pfc_disable_s26``      Blocking and XOFF with input and output disables
+``large_pfc_s27``        Blocking and XOFF at 64 ports and 1,024 cells
+======================== ================================================================
+
+A blocking run fails unless some grant finds only blocked classes and some
+e is reduced by blocking. An XOFF run fails unless XOFF both rises and
+falls.

@@ -452,7 +452,7 @@ module mps_vbm_chk
   a_pick_open :
   assert property (@(posedge clk) disable iff (!rst_n)
                                   (phase == 3'd0) && pick_valid && !pick_null
-                                  |-> nonempty[{pick_output, pick_class}]
+                                  |-> nonempty[QUEUE_W'({pick_output, pick_class})]
                                       && !class_blocked[pick_output][pick_class]);
   a_pick_null :
   assert property (@(posedge clk) disable iff (!rst_n)

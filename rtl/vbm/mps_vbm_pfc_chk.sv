@@ -8,7 +8,6 @@ module mps_vbm_pfc_chk
   parameter  int NUM_PORTS  = 16,
   parameter  int NUM_CELLS  = 512,
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES + NUM_CLASSES,
-  localparam int QUEUE_W    = $clog2(NUM_QUEUES),
   localparam int CELL_W     = $clog2(NUM_CELLS),
   localparam int COUNT_W    = CELL_W + 1
 ) (
@@ -17,9 +16,11 @@ module mps_vbm_pfc_chk
   input logic [PHASE_W-1:0] phase,
   input logic               input_gone,
 
+  input logic [NUM_PORTS-1:0] load_copy,
+
   input logic [NUM_QUEUES-1:0][COUNT_W-1:0] queue_lengths,
   input logic                               splice_valid,
-  input logic [   QUEUE_W-1:0]              splice_queue,
+  input logic [   CLASS_W-1:0]              splice_class,
   input logic [   COUNT_W-1:0]              splice_length,
 
   input logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked,
@@ -32,6 +33,7 @@ module mps_vbm_pfc_chk
   input logic                                xoff_slot
 );
 
+  localparam logic [PHASE_W-1:0] PHASE_LOAD = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_SPLICE_COUNT = 3'd6;
   localparam logic [PHASE_W-1:0] PHASE_XOFF_LOAD = 3'd0;
 
@@ -60,8 +62,7 @@ module mps_vbm_pfc_chk
       for (int q = c; q < NUM_QUEUES; q += NUM_CLASSES) begin
         cells_expected[c] += queue_lengths[q];
       end
-      if ((phase == PHASE_SPLICE_COUNT) && splice_valid
-          && (splice_queue[CLASS_W-1:0] == CLASS_W'(c))) begin
+      if ((phase == PHASE_SPLICE_COUNT) && splice_valid && (splice_class == CLASS_W'(c))) begin
         cells_expected[c] += splice_length;
       end
     end
@@ -80,6 +81,8 @@ module mps_vbm_pfc_chk
   // --------------------------------------------------------------------------
   a_blocked_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (phase != PHASE_BLOCK) |-> $stable(blocked));
+  a_load_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) load_copy == {NUM_PORTS{phase == PHASE_LOAD}});
   a_elig_value :
   assert property (@(posedge clk) disable iff (!rst_n)
                                   (phase == PHASE_EVENT) |-> (elig == elig_expected));
@@ -119,9 +122,10 @@ bind mps_vbm_pfc mps_vbm_pfc_chk #(
   .rst_n         (rst_n),
   .phase         (phase),
   .input_gone    (input_gone),
+  .load_copy     (load_copy),
   .queue_lengths (queue_lengths),
   .splice_valid  (splice_valid),
-  .splice_queue  (splice_queue),
+  .splice_class  (splice_queue[CLASS_W-1:0]),
   .splice_length (splice_length),
   .blocked       (blocked),
   .xoff_threshold(xoff_threshold),
