@@ -33,7 +33,13 @@ Interface         Type           Driver                  Readers
 ``search_perm``,  logic arrays   mps_srch                mps_sel
 ``search_weight``
 ``greedy_perm``   mps_match_if   mps_grd                 mps_sel
+``ledger_elig``,  logic arrays   mps_wgt                 mps_fill
+``ledger_gif``
 ================= ============== ======================= ==================================
+
+The blocked copy ``block`` enters at the wrapper port and is read by
+``mps_fill`` alone. The eligible counts enter with the queue events and are
+registered in the ledger of ``mps_wgt``.
 
 The wrapper ports are those of the Interface Specification (section 12). The
 observation port carries ``NUM_SEARCHERS`` + 3 candidates in index order: the
@@ -49,9 +55,11 @@ cycle -1 and the crossbar select follows 24 cycles later.
 ====== ======================== =========================================================
 Cycle  Slot and phase           Step
 ====== ======================== =========================================================
-6      slot k, phase 6          Ledger k: events, grants of computation k - 1, credits
+6      slot k, phase 6          Ledger k: events, eligible counts, grants of computation
+                                k - 1, credits
 7      slot k, phase 7          Weights under ledger k, loaded as snapshot k + 1
-9      slot k + 1, phase 1      Residual load, release and head ages of computation k
+9      slot k + 1, phase 1      Residual load, release and head ages of computation k,
+                                open residual under the blocked copy B_k
 10     slot k + 1, phase 2      Aged reservations
 11     slot k + 1, phase 3      Base requests of ledger k
 12     slot k + 1, phase 4      C_k arrives on ``chosen``, edge drop and grant arbiters
@@ -62,7 +70,9 @@ Cycle  Slot and phase           Step
 ====== ======================== =========================================================
 
 Ledger k and the multicast heads after update k hold from the end of cycle 6
-to the end of cycle 14, so every fill step reads them without a copy.
+to the end of cycle 14, so every fill step reads them without a copy. The
+blocked copy B_k holds from cycle 6 to cycle 13 and is taken once, at the end
+of cycle 9.
 
 1.3 Slot phase copies
 ---------------------
@@ -84,7 +94,7 @@ carry the keep attribute, because synthesis would otherwise merge them.
 2.1 Ledger
 ----------
 
-Every edge keeps three counts in flops. The representation differs from the
+Every edge keeps four counts in flops. The representation differs from the
 ledger of the specification but is exact. The following table gives the fields.
 
 ============ ======= ==================================================================
@@ -93,7 +103,18 @@ Field        Bits    Content
 surplus      12      occ - gif in two's complement, from -3 to NUM_CELLS (1,024)
 gif          2       Grants in flight (at most 1 in legal operation)
 age          16      (T - ts) mod 2^16 of the head cell
+e            2       Eligible count of the buffer manager, 0 to 3
 ============ ======= ==================================================================
+
+gif is the count of grants in flight of the specification's ledger (section
+6.1): unicast grants applied at an update and not yet answered by a dequeue
+event. The dequeue event of a grant presented in slot s comes in phase 6 of
+slot s + 1, so after update s gif is 1 on the edge granted in slot s and 0 on
+every other edge of the input. Multicast and release grants are not counted.
+An edge is eligible while e > gif, and e is taken from ``qevt.elig`` at the
+same update as the events, so both sides of the compare belong to ledger k.
+With every class unblocked e is min(3, occ), and because gif never exceeds 1,
+e > gif holds exactly when avail > 0.
 
 At the end of phase 6 each edge applies the events of its input in one step.
 An enqueue adds 1 to the surplus, a null dequeue adds 1, a grant subtracts 1,
@@ -113,7 +134,8 @@ reset, which loaded its age, and the weight reads the age only when avail > 0.
 The enables, weight mode, age threshold and age boost are sampled at the same
 edge, so the weights of ledger s use the configuration of phase 6 of slot s.
 ``snap.avail_nonzero`` is the OR of the avail bits and changes only at the end
-of phase 6.
+of phase 6. The e and gif fields leave the unit unchanged on ``ledger_elig`` and
+``ledger_gif`` for the fill, which makes its own compare.
 
 2.2 Weight function
 -------------------
@@ -121,7 +143,15 @@ of phase 6.
 In phase 7 every edge computes its weight from registers only: C(avail) and the
 threshold compare of the age in parallel, then one 8-bit saturating add of the
 boost (queue-length mode) or of 1 to C(age) (age mode), and the zero gate of
-avail, the enables and ``issue.credit_nonzero``. ``snap.weight`` loads at the
+avail, e > gif, the enables and ``issue.credit_nonzero``. The 2-bit compare
+runs beside the zero test of the 12-bit surplus, so the gate gains one input
+and no level on the path through C().
+
+An ineligible edge weighs 0 in both weight modes. Because the corrected
+weights of ``mps_sel`` are read from the next snapshot (specification section
+8.2), they also weigh 0 for an edge that the grants of computation k - 1 have
+made ineligible. The weight of an eligible edge still takes avail, which
+counts the cells of blocked classes. ``snap.weight`` loads at the
 end of phase 7 and resets to zero. Keeping avail and age instead of occ and ts
 removes two carry chains from this cycle, which leaves about one 16-bit compare
 and one 8-bit add in series.
@@ -144,15 +174,16 @@ The following table gives the work of each phase of slot k + 1.
 Phase  Work
 ====== ===================================================================================
 1      Residual load for heads with the loaded flag clear, drop of disabled outputs,
-       release, head age and aged flag (``mps_fill_mcast``)
-2      Reservation of the credited outputs of every aged residual, ORed per output
+       release, head age and aged flag, open residual (``mps_fill_mcast``)
+2      Reservation of the credited outputs of every aged open residual, ORed per output
 3      Open inputs (enabled, neither released nor reserving), open outputs (enabled,
-       credited, not reserved) and the base requests, avail AND open input AND open output
-       (``mps_fill_round``)
+       credited, not reserved) and the base requests, avail AND e > gif AND open input
+       AND open output (``mps_fill_round``)
 4      Kept edge of every input read from the base requests at C_k(i), kept outputs,
        free ports, requests of the round, one grant arbiter per output
-5      One accept arbiter per input and, beside them, two multicast arbiters per output.
-       Multicast grants masked by the remaining outputs, residual update and free bit.
+5      One accept arbiter per input and, beside them, two multicast arbiters per output
+       on the open residuals. Multicast grants masked by the remaining outputs, residual
+       update and free bit.
        Grant and select registers, pointers, residuals and flags loaded
 6      Grants presented on ``grant`` and ``issue``, ledger k + 1
 ====== ===================================================================================
@@ -166,6 +197,22 @@ that is offered any round grant always accepts one. An input is a candidate
 when it is enabled, has a valid head and a nonempty residual, keeps no edge and
 was offered no round grant. The multicast arbiters therefore run beside the
 accept arbiters, and only the final mask waits for the accepted outputs.
+
+The edge drop and the round use one base request per edge, so an ineligible
+edge is empty to both. The e > gif compare sits in phase 3 beside the zero
+test of avail and adds no logic to phases 4 and 5.
+
+In phase 1 every input also registers its open residual, the residual without
+the outputs whose bit B_k(o, c) is set for the class c of its current head. The
+blocked copy is read once, at the end of phase 1, through a 4-to-1 select per
+edge. Reservations and multicast requests read the open residual, while
+release, the free bit and the residual update read the whole residual. A
+blocked output therefore stays in the residual and is never granted, a head
+whose remaining outputs are all blocked neither gets a grant nor a release and
+waits, and an aged head reserves only the credited outputs of its open
+residual. An aged head with no such output reserves nothing and leaves its
+input to the round, although it keeps its place first in the multicast
+arbiters.
 
 3.2 Arbiters
 ------------
@@ -190,7 +237,7 @@ Multicast, any   N       Inputs        m(j)          5
 ================ ======= ============= ============= ==============================
 
 Output j takes the aged arbiter's choice when any aged candidate holds j in
-its residual, and the other arbiter's choice otherwise.
+its open residual, and the other arbiter's choice otherwise.
 
 3.3 Pointers and residual state
 -------------------------------
@@ -282,10 +329,10 @@ The following table gives the flops of both units per build.
 ============================================ =========== ===========
 Storage                                      N = 16      N = 64
 ============================================ =========== ===========
-Ledger (surplus, gif, age), 30 bits per edge 7,680       122,880
+Ledger (surplus, gif, age, e), 32 bits/edge  8,192       131,072
 Snapshot, 8 bits per edge                    2,048       32,768
 Sampled configuration in mps_wgt             57          153
-Fill (state, stages, grants, credits)        2,129       21,905
+Fill (state, stages, grants, credits)        2,385       26,001
 Phase strobe and slot counter copies         162         546
 ============================================ =========== ===========
 
@@ -305,6 +352,8 @@ avail_clamped              avail is the surplus when positive and 0 otherwise
 flush_empties              a flush leaves the surplus at -gif, so occ is 0
 snapshot_hold              the snapshot changes only at the end of phase 7
 avail_hold                 avail_nonzero changes only at the end of phase 6
+elig_copy, elig_hold       e takes ``qevt.elig`` at the update and holds until the next
+ineligible_zero            an edge with e <= gif in the ledger of the snapshot weighs 0
 chosen_phase               ``chosen.valid`` only in phase 4
 grant_phase                grants and granted outputs in phase 6 only, so every input
                            makes at most one grant per slot
@@ -312,6 +361,9 @@ grant_source               a grant only two cycles after ``chosen.valid``
 kept_complete              every open chosen edge of ledger k is granted
 unicast_legal              a unicast grant is on an enabled, credited, nonempty edge that
                            is neither released, reserving nor reserved
+unicast_eligible           a unicast grant is on an edge with e > gif
+multicast_unblocked        no multicast copy goes to an output blocked for the head's class
+blocked_stable             the blocked copy changes only at the start of phase 6
 round_between_free         a round grant joins an input and an output whose chosen edges
                            were both dropped
 release_empty,             a release exactly for an enabled input with a valid head and
@@ -338,15 +390,18 @@ inactive_cleared           an update that samples an input inactive clears its r
 ========================== ==========================================================
 
 The proof takes ``mps_fill`` at four ports with a reset that is free after
-the first cycle, free enables and MC_AGE_THRESHOLD, a free availability and
-free multicast heads (valid, fanout and timestamp) that change only at the
-end of phase 6, a chosen matching that is any permutation in phase 4, and
-credit returns only for cells granted earlier. The heads are not tied to a
+the first cycle, free enables and MC_AGE_THRESHOLD, a free availability, free
+eligible counts and grants in flight, and free multicast heads (valid, class,
+fanout and timestamp) that change only at the end of phase 6, a free blocked
+copy that changes only at the start of phase 6, a chosen matching that is any
+permutation in phase 4, and credit returns only for cells granted earlier. The heads are not tied to a
 buffer manager, so the proof also covers heads that change without a grant.
 It shows that every input makes at most one grant per slot of any kind, that
 every output is taken by at most one input, that every unicast grant and
 every multicast copy takes an enabled output with credit, that unicast grants
-lie on enabled, nonempty edges, that round grants join only ports whose chosen
+lie on enabled, nonempty edges whose e exceeds their gif, that no multicast
+copy goes to an output outside the residual or blocked for the class of the
+head, that round grants join only ports whose chosen
 edges were dropped and that are neither released, reserving nor reserved, that
 a release needs an empty residual, and that credit + pending returns + owed
 returns stays at 64, so a counter never leaves 0 to 64, and that a full
@@ -356,14 +411,23 @@ tasks.
 =============== ======================= ============================================
 Task            Engine                  Result
 =============== ======================= ============================================
-grants_kind     smtbmc yices, depth 24  Proved by k-induction in under 20 s
-grants_pdr      abc pdr                 Proved in 130 to 270 s
-reach           smtbmc yices, cover     Full matching, partial grant, grant with a
+grants_kind     smtbmc yices, depth 24  Proved by k-induction in 162 s on a loaded
+                                        host
+grants_pdr      abc pdr                 Not finished within the 2,400 s limit on a
+                                        loaded host since the eligible counts and
+                                        the blocked copy were added (130 to 270 s
+                                        before them)
+reach           smtbmc yices, cover     Every cover reached in 424 s: full matching,
+                                        partial grant, grant with a
                                         return in the same update, four selects,
                                         round grant, multicast grant with two
                                         copies and free set, release, reserved
                                         output with a partial multicast grant,
-                                        full inactive output beside a residual
+                                        full inactive output beside a residual,
+                                        partial grant that leaves a blocked
+                                        output, head waiting on blocked outputs
+                                        beside a unicast grant, round grant
+                                        after an ineligible chosen edge
 =============== ======================= ============================================
 
 An output out of credit is not covered in the proof, because the counter
@@ -383,3 +447,11 @@ Interface Specification (section 8.4), and a run fails when it has not
 reached kept edges, round grants, partial and freeing multicast grants,
 releases, reservations, held ages, residual drops, outputs out of credit,
 residual clears of inactive inputs and full inactive outputs.
+
+The testbench also plays the ledger's eligible counts and grants in flight,
+with e at or below gif on about a fifth of the nonempty edges, gives every
+multicast cell a random class and changes the blocked copy at the start of
+every phase 6, with 0, 15 or 60 percent of its bits set in each period. A run
+also fails when it has not reached ineligible chosen edges and round requests,
+partial grants that leave blocked outputs, heads that wait on blocked outputs
+and aged heads that leave blocked outputs unreserved.
