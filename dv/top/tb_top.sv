@@ -1460,6 +1460,7 @@ module tb_top
       end
 
       null_read[p] = value[TX_NULL_CELLS];
+      widen_null_range(p);
 
       // Model values or bounds
       for (int w = 0; w < NUM_COUNTERS; w++) begin
@@ -2587,7 +2588,26 @@ module tb_top
     if ($value$plusargs("tready_high=%h", inputs)) u_pfc.ready_inputs = NUM_PORTS'(inputs);
   endtask
 
-  // Null cells while pauses run: one per rise of a blocked bit at most, and
+  // Vector sets without a pause schedule bound TX_NULL_CELLS as if no class
+  // were ever blocked. +null_range=pauses adds two null cells for every pause
+  // that took effect at the output, which holds while the sinks keep tready
+  // high, and +null_range=open lifts the bound where the class limit can
+  // block classes as well.
+  function automatic void widen_null_range(input int p);
+    string  mode;
+    longint rises;
+    if (!$value$plusargs("null_range=%s", mode)) return;
+    rises = 0;
+    for (int c = 0; c < 4; c++) rises += u_pfc.activations[p][c];
+    if (mode == "pauses")
+      counter_high[NUM_COUNTERS * p + TX_NULL_CELLS] += 32'(NULL_CELLS_PER_RISE * rises);
+    else if (mode == "open")
+      counter_high[NUM_COUNTERS * p + TX_NULL_CELLS] = 32'hFFFF_FFFF;
+    else
+      $fatal(1, "TEST FAILED unknown +null_range=%s", mode);
+  endfunction
+
+  // Null cells while pauses run: two per rise of a blocked bit at most, and
   // with sinks that keep tready high only pauses raise blocked bits, unless
   // the run allows more
   task automatic check_null_cells(input longint at);
