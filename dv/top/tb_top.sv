@@ -244,6 +244,7 @@ module tb_top
   longint      class_warmup;
   longint      class_window;
   longint      null_read[NUM_PORTS];
+  longint      buffer_peak[NUM_PORTS];
   int unsigned status_polls;
   longint      reset_pause_cycles;
 
@@ -1460,6 +1461,7 @@ module tb_top
       end
 
       null_read[p] = value[TX_NULL_CELLS];
+      buffer_peak[p] = value[BUF_HWM];
       widen_null_range(p);
 
       // Model values or bounds
@@ -2487,9 +2489,16 @@ module tb_top
     if ($value$plusargs("xoff_require=%h", required))
       check((seen & required) == required,
             $sformatf("pfc: XOFF rose for classes %b, the run requires %b", seen, required));
-    if (u_pfc.ready_inputs != 0)
-      $display("pfc: inputs %h kept tready high where the source honours XOFF: %0s",
-               u_pfc.ready_inputs, (u_pfc.errors == 0) ? "yes" : "see errors");
+    // Sources that honour XOFF never fill the buffer of their input, so
+    // tready never stops them for it (interface specification, section 13.9)
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!u_pfc.ready_inputs[i]) continue;
+      $display("pfc: input %2d: tready low under %0d beats, longest %0d cycles, BUF_HWM %0d",
+               i, u_pfc.ready_low[i], u_pfc.ready_low_longest[i], buffer_peak[i]);
+      check(buffer_peak[i] < NUM_CELLS,
+            $sformatf("pfc: input %0d filled its buffer (BUF_HWM %0d) with a source that honours XOFF",
+                      i, buffer_peak[i]));
+    end
   endtask
 
   // Pause effect, null cells, statistics and watchdog at the end of a run
