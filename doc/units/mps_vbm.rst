@@ -148,8 +148,8 @@ on the copy of B that is loaded at the start of phase 6 of slot g, which
 holds the ``blocked`` outputs of every egress in phase 4 of slot g. In the
 computation pipeline the grant of computation k is presented at cycle 14, so
 its pick (cycle 15) uses the copy loaded at cycle 14 from the egress state
-of cycle 12. That is the copy on which the eligible counts of the same
-phase 6 are formed (section 2.8).
+of cycle 12. The eligible counts of the same phase 6 are formed on the copy
+of the slot before (section 2.8).
 
 A grant that finds no open class skips the list and bank accesses. It
 presents a dequeue event with ``deq_null`` set and drives eight all-zero
@@ -265,18 +265,21 @@ slot s + 1, all its cells at once.
 
 ``qevt.elig[o]`` is e(i, o) = min(3, cells of the open classes of edge
 (i, o)) for every output o. It is formed from the queue lengths after the
-enqueue, dequeue and splice of the slot and from the copy of B loaded at the
-start of phase 6 of the same slot, and it changes only at the start of
-phase 6, like the other event fields.
+enqueue, dequeue and splice of the slot and from the copy of B that holds in
+phase 5, which is the copy of the previous slot (B_(s-1) in the
+specification's terms). It changes only at the start of phase 6, like the
+other event fields.
 
 The queue lengths are held in flops of the list. At the end of phase 5 each
 length is capped at 3 and loaded into a 2-bit register, the queue spliced in
 that slot being loaded as empty because its length clears in the same cycle.
-In phase 6 the capped lengths of the unblocked classes of each output are
-added and the sum is capped at 3. That step is combinational from two sets
-of registers that both change at the start of phase 6, because the copy of B
-is first visible in phase 6. It is four 2-bit additions per output, and the
-ledger registers the result at the end of phase 6. The load enable of the
+The blocked row of each output is registered beside them as an open-class
+mask. In phase 6 the capped lengths of the open classes of each output are
+added and the sum is capped at 3. That step is combinational from registers
+of this unit that change at the start of phase 6, four 2-bit additions per
+output, and the ledger registers the result at the end of phase 6. Taking the
+previous copy keeps the slot copy of B off the path into the ledger, which
+would otherwise run from the top through every buffer manager in one cycle. The load enable of the
 capped lengths is decoded from the next phase into one kept flop per output.
 
 2.9 Class cell counts and XOFF

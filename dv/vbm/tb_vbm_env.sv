@@ -196,6 +196,7 @@ module tb_vbm_env
   int           xoff_cells [NUM_CLASSES];
   logic [NUM_CLASSES-1:0] xoff_expected;
   logic [NUM_PORTS-1:0][ELIG_W-1:0] elig_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_before;
 
   // --------------------------------------------------------------------------
   // Cell content
@@ -379,7 +380,7 @@ module tb_vbm_env
     int total;
     total = 0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (!block.blocked[edge_output][c]) total += queues[edge_output][c].size();
+      if (!blocked_before[edge_output][c]) total += queues[edge_output][c].size();
     end
     return (total > ELIG_MAX) ? ELIG_MAX : total;
   endfunction
@@ -971,7 +972,9 @@ module tb_vbm_env
     end
 
     // Slot copy of the blocked matrix, new at the start of phase 6. The
-    // drain at the end of a run opens every class.
+    // drain at the end of a run opens every class. The eligible counts take
+    // the copy that the new one replaces.
+    if (next_phase == int'(PHASE_EVENT)) blocked_before <= block.blocked;
     if ((next_phase == int'(PHASE_EVENT)) && (block_toggle_percent != 0)) begin
       if (stopping) begin
         block.blocked <= '0;
@@ -1089,6 +1092,7 @@ module tb_vbm_env
     cfg.xoff_threshold = '1;
     cfg.xon_threshold  = '1;
     block.blocked     = '0;
+    blocked_before    = '0;
 
     wait (enable);
 

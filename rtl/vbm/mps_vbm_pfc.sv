@@ -54,6 +54,7 @@ module mps_vbm_pfc
   (* keep *)
   logic [NUM_PORTS-1:0]                              load_copy;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][ELIG_W-1:0] capped;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             open_class;
 
   assign phase_next = phase + 1'b1;
 
@@ -67,10 +68,12 @@ module mps_vbm_pfc
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      capped <= '0;
+      capped     <= '0;
+      open_class <= '0;
     end else begin
       for (int o = 0; o < NUM_PORTS; o++) begin
         if (load_copy[o]) begin
+          open_class[o] <= ~blocked[o];
           for (int c = 0; c < NUM_CLASSES; c++) begin
             if (splice_valid && (splice_queue == QUEUE_W'(NUM_CLASSES * o + c))) begin
               capped[o][c] <= '0;
@@ -88,16 +91,15 @@ module mps_vbm_pfc
   // --------------------------------------------------------------------------
   // Eligible counts
   // --------------------------------------------------------------------------
-  // Both operands are registers that change only at the start of phase 6, so
-  // the counts do too. They are left unregistered here because the slot copy
-  // of the blocked matrix is first seen in phase 6, and the ledger takes them
-  // at the end of that phase.
+  // Both operands are loaded at the end of phase 5, so the counts change only
+  // at the start of phase 6. The blocked row is the copy of the previous slot,
+  // which keeps the slot copy off the path from the top to the ledger.
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
       logic [SUM_W-1:0] sum;
       sum = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (!blocked[o][c]) begin
+        if (open_class[o][c]) begin
           sum = sum + SUM_W'(capped[o][c]);
         end
       end

@@ -40,7 +40,13 @@ module mps_vbm_pfc_chk
   // --------------------------------------------------------------------------
   // Expected values from the queue lengths
   // --------------------------------------------------------------------------
-  logic [  NUM_PORTS-1:0][ ELIG_W-1:0] elig_expected;
+  logic [NUM_PORTS-1:0][ELIG_W-1:0] elig_expected;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_before;
+
+  // Copy of the previous slot, which the eligible counts use
+  always_ff @(posedge clk) begin
+    if (phase == PHASE_LOAD) blocked_before <= blocked;
+  end
   logic [NUM_CLASSES-1:0][COUNT_W-1:0] cells_expected;
   logic [NUM_CLASSES-1:0]              xoff_rule;
 
@@ -49,7 +55,7 @@ module mps_vbm_pfc_chk
       int unsigned sum;
       sum = 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (!blocked[o][c]) begin
+        if (!blocked_before[o][c]) begin
           sum += int'(queue_lengths[NUM_CLASSES*o+c]);
         end
       end
