@@ -74,6 +74,7 @@ CLASS_LIMIT_MAX    = (RESET_CREDITS - PFC_R) // 3 - PFC_K
 CLASS_LIMIT_RESET  = CLASS_LIMIT_MAX
 PAUSE_BOUND_CYCLES = 29     # sample of the pause to the last beat of its class
 NULLS_PER_RISE     = 2      # null cells at one output for one rise of B in the copy
+ELIG_COPY_LAG      = 1      # eligible counts of slot s take the copy B_(s-1)
 
 
 def threshold_resets(cells):
@@ -1105,10 +1106,11 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 stats['flushes'] += 1
                 stats['flushed_cells'] += stored - int(bm.stored[i])
 
-        # Eligible counts of the events of this slot, with the copy of the slot before
+        # Eligible counts of the events of this slot, with an older copy
         cells = bm.queue_cells()
-        previous = block[slot - 1] if slot else np.zeros((ports, NUM_CLASSES), bool)
-        elig = eligible_counts(cells, previous)
+        counted = slot - ELIG_COPY_LAG
+        elig = eligible_counts(cells, block[counted] if counted >= 0
+                               else np.zeros((ports, NUM_CLASSES), bool))
 
         # Class pick for the grants of this slot, over the unblocked classes
         picks = [None] * ports
@@ -1119,8 +1121,9 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 bm.pending[i] = (j, cls, blocked_null)
                 picks[i] = (j, cls, blocked_null)
                 stats['grants'] += 1
-                # Only a class blocked since the copy two slots back can leave a counted edge empty
-                risen = block[slot][j] & ~block[slot - 2][j] if slot >= 2 else block[slot][j]
+                # Only a class blocked since the copy of the count can leave a counted edge empty
+                older = slot - 1 - ELIG_COPY_LAG
+                risen = block[slot][j] & ~block[older][j] if older >= 0 else block[slot][j]
                 if blocked_null and not (risen & (cells[i, j] > 0)).any():
                     stats['null_outside_window'] += 1
 
