@@ -33,6 +33,19 @@
 #define MPS_INPUT_DONE_HI_OFFSET     0x0064u
 #define MPS_OUTPUT_DONE_LO_OFFSET    0x0068u
 #define MPS_OUTPUT_DONE_HI_OFFSET    0x006Cu
+#define MPS_PAUSE_ENABLE_LO_OFFSET   0x0070u
+#define MPS_PAUSE_ENABLE_HI_OFFSET   0x0074u
+#define MPS_CLASS_LIMIT_OFFSET       0x0078u
+#define MPS_WATCHDOG_SLOTS_OFFSET    0x007Cu
+#define MPS_XOFF_THRESHOLD_OFFSET(c) (0x0080u + 0x8u * (unsigned)(c))
+#define MPS_XON_THRESHOLD_OFFSET(c)  (0x0084u + 0x8u * (unsigned)(c))
+
+/* Flow control status, one word for each group of eight ports; words at and
+ * above MPS_PFC_STATUS_WORDS(n) are unmapped in a build of n ports */
+#define MPS_PFC_STATUS_WORDS(n)      (((unsigned)(n) + 7u) / 8u)
+#define MPS_PAUSE_STATUS_OFFSET(w)   (0x0600u + 0x4u * (unsigned)(w))
+#define MPS_XOFF_STATUS_OFFSET(w)    (0x0620u + 0x4u * (unsigned)(w))
+#define MPS_WATCHDOG_STATUS_OFFSET(w) (0x0640u + 0x4u * (unsigned)(w))
 
 /* Per-port statistics, 16 bytes per port; offsets at and above
  * MPS_STATS_END(n) are unmapped in a build of n ports */
@@ -92,6 +105,14 @@
 #define MPS_TX_NO_CREDIT_SLOTS_OFFSET(p) MPS_XSTATS_OFFSET(p, MPS_TX_NO_CREDIT_SLOTS)
 #define MPS_TX_NULL_CELLS_OFFSET(p)      MPS_XSTATS_OFFSET(p, MPS_TX_NULL_CELLS)
 
+/* Flow control statistics, 8 bytes per port; offsets at and above
+ * MPS_PFC_STATS_END(n) are unmapped in a build of n ports */
+#define MPS_PFC_STATS_BASE           0x2000u
+#define MPS_PFC_STATS_STRIDE         0x0008u
+#define MPS_PFC_STATS_END(n)         (MPS_PFC_STATS_BASE + MPS_PFC_STATS_STRIDE * (unsigned)(n))
+#define MPS_TX_PAUSED_SLOTS_OFFSET(p) (MPS_PFC_STATS_BASE + MPS_PFC_STATS_STRIDE * (unsigned)(p) + 0x0u)
+#define MPS_RX_XOFF_SLOTS_OFFSET(p)  (MPS_PFC_STATS_BASE + MPS_PFC_STATS_STRIDE * (unsigned)(p) + 0x4u)
+
 /* ----------------------------------------------------------------------------
  * Reset values (small build where they depend on the build)
  * ------------------------------------------------------------------------- */
@@ -112,6 +133,15 @@
 #define MPS_STATS_RESET              0x00000000u
 #define MPS_GROUP_RESET              0x00000000u
 #define MPS_XSTATS_RESET             0x00000000u
+#define MPS_PAUSE_ENABLE_RESET       0x00000000u
+#define MPS_CLASS_LIMIT_RESET        0x00000010u
+#define MPS_WATCHDOG_SLOTS_RESET     0x00000000u
+#define MPS_XOFF_THRESHOLD_RESET_SMALL 0x00000040u
+#define MPS_XOFF_THRESHOLD_RESET_LARGE 0x00000080u
+#define MPS_XON_THRESHOLD_RESET_SMALL  0x00000020u
+#define MPS_XON_THRESHOLD_RESET_LARGE  0x00000040u
+#define MPS_PFC_STATUS_RESET         0x00000000u
+#define MPS_PFC_STATS_RESET          0x00000000u
 
 /* Enable and ACTIVE bits of existing ports reset to one, the others read
  * zero. DONE bits reset to zero. */
@@ -163,7 +193,9 @@
 #define MPS_INT_INPUT_DONE_MASK      0x00000010u
 #define MPS_INT_OUTPUT_DONE_SHIFT    5u
 #define MPS_INT_OUTPUT_DONE_MASK     0x00000020u
-#define MPS_INT_ALL_MASK             0x0000003Fu
+#define MPS_INT_WATCHDOG_SHIFT       6u
+#define MPS_INT_WATCHDOG_MASK        0x00000040u
+#define MPS_INT_ALL_MASK             0x0000007Fu
 
 /* Port p enable, ACTIVE and DONE bits in the LO register for p < 32, else in
  * the HI register. A cleared enable deactivates the port in the next cycle. A
@@ -178,6 +210,34 @@
                                       ((unsigned)(j) >= 32u ? 4u : 0u))
 #define MPS_GROUP_SHIFT(j)           ((unsigned)(j) % 32u)
 #define MPS_GROUP_MASK(j)            (1u << MPS_GROUP_SHIFT(j))
+
+/* Pause enable of output p: MPS_ENABLE_OFFSET(MPS_PAUSE_ENABLE_LO_OFFSET, p),
+ * MPS_ENABLE_MASK(p). Reset 0, so pause is ignored until enabled. */
+
+/* CLASS_LIMIT in cells, from bits [6:0] of a write. A value above
+ * MPS_CLASS_LIMIT_MAX stores the maximum and 0 stores MPS_CLASS_LIMIT_MIN. */
+#define MPS_CLASS_LIMIT_SHIFT        0u
+#define MPS_CLASS_LIMIT_MASK         0x0000007Fu
+#define MPS_CLASS_LIMIT_MIN          1u
+#define MPS_CLASS_LIMIT_MAX          16u
+
+/* WATCHDOG_SLOTS in slots, 0 turns the watchdog off */
+#define MPS_WATCHDOG_SLOTS_SHIFT     0u
+#define MPS_WATCHDOG_SLOTS_MASK      0x0000FFFFu
+
+/* XOFF_THRESHOLD and XON_THRESHOLD in cells of the class at the input. They
+ * reset to an eighth and a sixteenth of the cells per input. An
+ * XOFF_THRESHOLD of 0 keeps XOFF of the class low. */
+#define MPS_THRESHOLD_SHIFT          0u
+#define MPS_THRESHOLD_MASK           0x000007FFu
+
+/* Class c of port p in the flow control status words: PAUSE_STATUS (output
+ * p paused, pause AND enable), XOFF_STATUS (XOFF of input p) and
+ * WATCHDOG_STATUS (sticky, write 1 to clear). Every firing of a watchdog
+ * sets INT_STATUS.WATCHDOG, also for a status bit that is set already. */
+#define MPS_PFC_STATUS_WORD(p)       ((unsigned)(p) / 8u)
+#define MPS_PFC_STATUS_SHIFT(p, c)   (4u * ((unsigned)(p) % 8u) + (unsigned)(c))
+#define MPS_PFC_STATUS_MASK(p, c)    (1u << MPS_PFC_STATUS_SHIFT(p, c))
 
 /* Level registers: BUF_CELLS and BUF_HWM hold up to the cells per input,
  * EGR_FIFO_HWM up to the 64 cells of the egress FIFO */

@@ -36,7 +36,7 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   localparam int DATA_W = 32;
   localparam int PORT_W = $clog2(NUM_PORTS);
-  localparam int INT_W = 6;
+  localparam int INT_W = 7;
   localparam int SETTLE_CYCLES = 16;
   localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
@@ -68,6 +68,7 @@ module mps_csr #(
   localparam logic [11:0] STAT_BASE_WORD = 12'h010;
   localparam logic [6:0] GROUP_BASE_PAGE = 7'h04;
   localparam logic [3:0] EXTENDED_BASE_BLOCK = 4'h1;
+  localparam logic [6:0] PFC_STAT_BASE_PAGE = 7'h10;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h4D50_5331;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {16'(NUM_CELLS), 8'(NUM_SEARCHERS), 8'(NUM_PORTS)};
@@ -85,6 +86,18 @@ module mps_csr #(
   localparam int INT_DISABLED = 3;
   localparam int INT_INPUT_DONE = 4;
   localparam int INT_OUTPUT_DONE = 5;
+  localparam int INT_WATCHDOG = 6;
+
+  // Class limit rule 3(L + K) + R <= 64, with K the cells of one output and
+  // class still on their way when B rises, and R the credits that one class
+  // needs for one cell per slot. A limit of 0 would block every class.
+  localparam int LIMIT_LATE_CELLS = 3;
+  localparam int LIMIT_RATE_CREDITS = 5;
+  localparam int CLASS_LIMIT_MAX = (EGR_FIFO_CELLS - LIMIT_RATE_CREDITS) / 3 - LIMIT_LATE_CELLS;
+  localparam int CLASS_LIMIT_MIN = 1;
+  localparam logic [CLASS_LIMIT_W-1:0] CLASS_LIMIT_RESET = CLASS_LIMIT_W'(CLASS_LIMIT_MAX);
+  localparam logic [THRESHOLD_W-1:0] XOFF_THRESHOLD_RESET = THRESHOLD_W'(NUM_CELLS / 8);
+  localparam logic [THRESHOLD_W-1:0] XON_THRESHOLD_RESET = THRESHOLD_W'(NUM_CELLS / 16);
 
   if (NUM_PORTS > MAX_PORTS || NUM_PORTS < 2) begin : g_ports_check
     $error("mps_csr supports 2 to 64 ports");
@@ -114,10 +127,15 @@ module mps_csr #(
   logic              extended_hit;
   logic              stat_hit;
   logic              group_hit;
+  logic              pfc_stat_hit;
+  logic              counter_hit;
   logic [PORT_W-1:0] first_port;
   logic [PORT_W-1:0] extended_port;
   logic [PORT_W-1:0] stat_port;
   logic [       3:0] stat_word;
+  logic [PORT_W-1:0] pfc_stat_port;
+  logic [PORT_W-1:0] counter_port;
+  logic [       3:0] counter_word;
   logic [       5:0] group_index;
   logic              register_hit;
   logic              capture;
@@ -137,6 +155,14 @@ module mps_csr #(
   assign stat_port = extended_hit ? extended_port : first_port;
   assign stat_word = extended_hit ? paddr[5:2] : {2'b00, paddr[3:2]};
   assign group_index = paddr[8:3];
+
+  // Pause and XOFF slot counters, two words per port
+  assign pfc_stat_hit = aligned && (paddr[15:9] == PFC_STAT_BASE_PAGE)
+                        && ({1'b0, paddr[8:3]} < 7'(NUM_PORTS));
+  assign pfc_stat_port = PORT_W'(paddr[8:3]);
+  assign counter_hit = stat_hit || pfc_stat_hit;
+  assign counter_port = pfc_stat_hit ? pfc_stat_port : stat_port;
+  assign counter_word = pfc_stat_hit ? {3'b000, paddr[2]} : stat_word;
 
   // Read data, the error flag and the counter decode are taken in the setup
   // phase, and again while an access waits for the end of reset.
@@ -348,8 +374,8 @@ module mps_csr #(
     logic                input_settled;
     logic                output_settled;
 
-    assign input_settled   = (input_settle_q == SETTLE_W'(SETTLE_CYCLES));
-    assign output_settled  = (output_settle_q == SETTLE_W'(SETTLE_CYCLES));
+    assign input_settled = (input_settle_q == SETTLE_W'(SETTLE_CYCLES));
+    assign output_settled = (output_settle_q == SETTLE_W'(SETTLE_CYCLES));
 
     // A set enable waits for DONE, and a clear wins over a pending set
     assign input_active_next[p]  = input_enable_next[p]
@@ -448,6 +474,7 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   logic                             access_stat_q;
   logic                             access_extended_q;
+  logic                             access_pfc_q;
   logic [   PORT_W-1:0]             access_port_q;
   logic [          3:0]             access_word_q;
   logic [NUM_PORTS-1:0]             drop_dest;
@@ -455,6 +482,8 @@ module mps_csr #(
   logic [NUM_PORTS-1:0]             drop_group;
   logic [NUM_PORTS-1:0]             drop_disabled;
   logic [NUM_PORTS-1:0][DATA_W-1:0] stat_data;
+  logic [NUM_PORTS-1:0][DATA_W-1:0] paused_slots;
+  logic [NUM_PORTS-1:0][DATA_W-1:0] xoff_slots;
 
   // APB holds the address into the access phase, so the counter decode is
   // registered and the clear reaches the counters from a flop.
@@ -462,13 +491,15 @@ module mps_csr #(
     if (!rst_n) begin
       access_stat_q     <= 1'b0;
       access_extended_q <= 1'b0;
+      access_pfc_q      <= 1'b0;
       access_port_q     <= '0;
       access_word_q     <= '0;
     end else if (capture) begin
-      access_stat_q     <= stat_hit;
+      access_stat_q     <= counter_hit;
       access_extended_q <= extended_hit;
-      access_port_q     <= stat_port;
-      access_word_q     <= stat_word;
+      access_pfc_q      <= pfc_stat_hit;
+      access_port_q     <= counter_port;
+      access_word_q     <= counter_word;
     end
   end
 
@@ -479,6 +510,7 @@ module mps_csr #(
       .stat          (stat[p]),
       .clear_valid   (write_access && access_stat_q && (access_port_q == PORT_W'(p))),
       .clear_extended(access_extended_q),
+      .clear_pfc     (access_pfc_q),
       .clear_word    (access_word_q),
       .read_capture  (capture && !pwrite && stat_hit && (stat_port == PORT_W'(p))),
       .read_extended (extended_hit),
@@ -487,7 +519,9 @@ module mps_csr #(
       .drop_dest     (drop_dest[p]),
       .drop_format   (drop_format[p]),
       .drop_group    (drop_group[p]),
-      .drop_disabled (drop_disabled[p])
+      .drop_disabled (drop_disabled[p]),
+      .paused_slots  (paused_slots[p]),
+      .xoff_slots    (xoff_slots[p])
     );
   end
 
@@ -496,17 +530,19 @@ module mps_csr #(
   // --------------------------------------------------------------------------
   logic [INT_W-1:0] int_status_q;
   logic [INT_W-1:0] int_set;
+  logic             watchdog_fired;
   logic [INT_W-1:0] int_clear;
   logic             irq_q;
 
   always_comb begin
-    int_set               = '0;
-    int_set[INT_DEST]     = |drop_dest;
-    int_set[INT_FORMAT]   = |drop_format;
-    int_set[INT_GROUP]    = |drop_group;
-    int_set[INT_DISABLED] = |drop_disabled;
-    int_set[INT_INPUT_DONE] = |(input_done_next & ~input_done_q);
+    int_set                  = '0;
+    int_set[INT_DEST]        = |drop_dest;
+    int_set[INT_FORMAT]      = |drop_format;
+    int_set[INT_GROUP]       = |drop_group;
+    int_set[INT_DISABLED]    = |drop_disabled;
+    int_set[INT_INPUT_DONE]  = |(input_done_next & ~input_done_q);
     int_set[INT_OUTPUT_DONE] = |(output_done_next & ~output_done_q);
+    int_set[INT_WATCHDOG]    = watchdog_fired;
   end
 
   assign int_clear = (write_to(ADDR_INT_STATUS) && pstrb[0]) ? pwdata[INT_W-1:0] : '0;
@@ -524,10 +560,48 @@ module mps_csr #(
   assign irq = irq_q;
 
   // --------------------------------------------------------------------------
+  // Priority flow control registers
+  // --------------------------------------------------------------------------
+  logic              pfc_config_hit;
+  logic [DATA_W-1:0] pfc_config_data;
+  logic              pfc_status_hit;
+  logic [DATA_W-1:0] pfc_status_data;
+
+  mps_csr_pfc #(
+    .NUM_PORTS           (NUM_PORTS),
+    .CLASS_LIMIT_MAX     (CLASS_LIMIT_MAX),
+    .CLASS_LIMIT_MIN     (CLASS_LIMIT_MIN),
+    .CLASS_LIMIT_RESET   (CLASS_LIMIT_RESET),
+    .XOFF_THRESHOLD_RESET(XOFF_THRESHOLD_RESET),
+    .XON_THRESHOLD_RESET (XON_THRESHOLD_RESET)
+  ) u_pfc (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .paddr         (paddr),
+    .pwdata        (pwdata),
+    .pstrb         (pstrb),
+    .write_access  (write_access),
+    .pfc           (pfc),
+    .pause_enable  (cfg.pause_enable),
+    .class_limit   (cfg.class_limit),
+    .xoff_threshold(cfg.xoff_threshold),
+    .xon_threshold (cfg.xon_threshold),
+    .watchdog_slots(cfg.watchdog_slots),
+    .config_hit    (pfc_config_hit),
+    .config_data   (pfc_config_data),
+    .status_hit    (pfc_status_hit),
+    .status_data   (pfc_status_data),
+    .watchdog_fired(watchdog_fired)
+  );
+
+  // --------------------------------------------------------------------------
   // Read data
   // --------------------------------------------------------------------------
   logic [DATA_W-1:0] read_value;
   logic [DATA_W-1:0] read_data_q;
+  logic [DATA_W-1:0] pfc_read_value;
+  logic [DATA_W-1:0] pfc_read_q;
+  logic              pfc_area_q;
   logic              error_q;
 
   always_comb begin
@@ -562,22 +636,40 @@ module mps_csr #(
         ADDR_INPUT_DONE_HI:    read_value = input_done_word[2*DATA_W-1:DATA_W];
         ADDR_OUTPUT_DONE_LO:   read_value = output_done_word[DATA_W-1:0];
         ADDR_OUTPUT_DONE_HI:   read_value = output_done_word[2*DATA_W-1:DATA_W];
-        default:               read_value = '0;
+        default:               read_value = pfc_config_data;
       endcase
+    end
+  end
+
+  // The status words and slot counters take a capture register of their
+  // own, and the access phase selects between the two registers. This keeps
+  // their mux off the 64-port statistics path, which has only a few
+  // picoseconds to spare.
+  always_comb begin
+    pfc_read_value = '0;
+    if (pfc_status_hit) begin
+      pfc_read_value = pfc_status_data;
+    end else if (pfc_stat_hit) begin
+      pfc_read_value = paddr[2] ? xoff_slots[pfc_stat_port] : paused_slots[pfc_stat_port];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_data_q <= '0;
+      pfc_read_q  <= '0;
+      pfc_area_q  <= 1'b0;
       error_q     <= 1'b0;
     end else if (capture) begin
       read_data_q <= read_value;
-      error_q     <= !(register_hit || stat_hit || group_hit);
+      pfc_read_q <= pfc_read_value;
+      pfc_area_q <= pfc_status_hit || pfc_stat_hit;
+      error_q     <= !(register_hit || pfc_config_hit || stat_hit || group_hit || pfc_status_hit
+                       || pfc_stat_hit);
     end
   end
 
-  assign prdata               = read_data_q;
+  assign prdata               = pfc_area_q ? pfc_read_q : read_data_q;
   assign pslverr              = psel && penable && pready && error_q;
 
   // --------------------------------------------------------------------------
@@ -595,15 +687,5 @@ module mps_csr #(
   assign cfg.search_seed      = search_seed_q;
   assign cfg.seed_load        = seed_load_q;
   assign cfg.group_mask       = group_q;
-
-  // --------------------------------------------------------------------------
-  // Priority flow control fields, at their reset values until the registers
-  // are built
-  // --------------------------------------------------------------------------
-  assign cfg.pause_enable   = '0;
-  assign cfg.class_limit    = CLASS_LIMIT_W'(EGR_FIFO_CELLS);
-  assign cfg.xoff_threshold = '{default: '1};
-  assign cfg.xon_threshold  = '{default: '1};
-  assign cfg.watchdog_slots = '0;
 
 endmodule

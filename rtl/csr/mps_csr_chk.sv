@@ -5,7 +5,7 @@
 module mps_csr_chk #(
   parameter int NUM_PORTS = 16,
   parameter int PORT_W    = 4,
-  parameter int INT_W     = 6
+  parameter int INT_W     = 7
 ) (
   input logic              clk,
   input logic              rst_n,
@@ -15,12 +15,14 @@ module mps_csr_chk #(
   input logic              pslverr,
   input logic [      15:0] paddr,
   input logic              pwrite,
-  input logic              stat_hit,
+  input logic              counter_hit,
   input logic              extended_hit,
-  input logic [PORT_W-1:0] stat_port,
-  input logic [       3:0] stat_word,
+  input logic              pfc_stat_hit,
+  input logic [PORT_W-1:0] counter_port,
+  input logic [       3:0] counter_word,
   input logic              access_stat_q,
   input logic              access_extended_q,
+  input logic              access_pfc_q,
   input logic [PORT_W-1:0] access_port_q,
   input logic [       3:0] access_word_q,
   input logic [ INT_W-1:0] int_set,
@@ -34,12 +36,15 @@ module mps_csr_chk #(
   input logic [NUM_PORTS-1:0] input_active_q,
   input logic [NUM_PORTS-1:0] output_active_q,
   input logic [NUM_PORTS-1:0] input_done_q,
-  input logic [NUM_PORTS-1:0] output_done_q
+  input logic [NUM_PORTS-1:0] output_done_q,
+
+  input logic [NUM_PORTS-1:0][3:0] watchdog_event_q
 );
 
   localparam int SETTLE_CYCLES = 16;
   localparam int INT_INPUT_DONE = 4;
   localparam int INT_OUTPUT_DONE = 5;
+  localparam int INT_WATCHDOG = 6;
 
   // --------------------------------------------------------------------------
   // Enables, active and done bits
@@ -63,24 +68,32 @@ module mps_csr_chk #(
 
     // An activation needs DONE and the enable in the cycle before
     a_input_wakes_on_done :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(input_active_q[p]) |->
-      $past(input_done_q[p] && input_enable_q[p]))
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      input_active_q[p]
+    ) |-> $past(
+      input_done_q[p] && input_enable_q[p]
+    ))
     else $error("input %0d active again before its DONE bit", p);
 
     a_output_wakes_on_done :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(output_active_q[p]) |->
-      $past(output_done_q[p] && output_enable_q[p]))
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      output_active_q[p]
+    ) |-> $past(
+      output_done_q[p] && output_enable_q[p]
+    ))
     else $error("output %0d active again before its DONE bit", p);
 
     // DONE holds until the port is active again
     a_input_done_holds :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(input_done_q[p]) |->
-      input_active_q[p])
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      input_done_q[p]
+    ) |-> input_active_q[p])
     else $error("input %0d DONE fell while inactive", p);
 
     a_output_done_holds :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(output_done_q[p]) |->
-      output_active_q[p])
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      output_done_q[p]
+    ) |-> output_active_q[p])
     else $error("output %0d DONE fell while inactive", p);
 
     // DONE rises no earlier than 16 cycles after the port became inactive
@@ -101,23 +114,34 @@ module mps_csr_chk #(
     end
 
     a_input_done_settled :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(input_done_q[p]) |->
-      input_inactive_cycles >= SETTLE_CYCLES)
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      input_done_q[p]
+    ) |-> input_inactive_cycles >= SETTLE_CYCLES)
     else $error("input %0d DONE within 16 cycles of the disable", p);
 
     a_output_done_settled :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(output_done_q[p]) |->
-      output_inactive_cycles >= SETTLE_CYCLES)
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      output_done_q[p]
+    ) |-> output_inactive_cycles >= SETTLE_CYCLES)
     else $error("output %0d DONE within 16 cycles of the disable", p);
   end
 
   a_input_done_interrupt :
-  assert property (@(posedge clk) disable iff (!rst_n) ((input_done_q & ~$past(input_done_q)) != '0) |-> int_status_q[INT_INPUT_DONE])
+  assert property (@(posedge clk) disable iff (!rst_n) ((input_done_q & ~$past(
+    input_done_q
+  )) != '0) |-> int_status_q[INT_INPUT_DONE])
   else $error("INPUT_DONE rose without its interrupt bit");
 
   a_output_done_interrupt :
-  assert property (@(posedge clk) disable iff (!rst_n) ((output_done_q & ~$past(output_done_q)) != '0) |-> int_status_q[INT_OUTPUT_DONE])
+  assert property (@(posedge clk) disable iff (!rst_n) ((output_done_q & ~$past(
+    output_done_q
+  )) != '0) |-> int_status_q[INT_OUTPUT_DONE])
   else $error("OUTPUT_DONE rose without its interrupt bit");
+
+  // Every firing sets the interrupt bit with its status bit
+  a_watchdog_interrupt :
+  assert property (@(posedge clk) disable iff (!rst_n) (watchdog_event_q != '0) |=> int_status_q[INT_WATCHDOG])
+  else $error("watchdog fired without its interrupt bit");
 
 
   // No access completes in reset or in the cycle after it
@@ -146,8 +170,9 @@ module mps_csr_chk #(
   // The counter decode taken in the setup phase matches the access address
   a_decode_matches :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |->
-    access_stat_q == stat_hit && (!stat_hit || (access_extended_q == extended_hit
-    && access_port_q == stat_port && access_word_q == stat_word)))
+    access_stat_q == counter_hit && (!counter_hit || (access_extended_q == extended_hit
+    && access_pfc_q == pfc_stat_hit && access_port_q == counter_port
+    && access_word_q == counter_word)))
   else $error("counter decode differs from the access address");
 
   // A set wins over a clear
@@ -188,12 +213,14 @@ bind mps_csr mps_csr_chk #(
   .pslverr          (pslverr),
   .paddr            (paddr),
   .pwrite           (pwrite),
-  .stat_hit         (stat_hit),
+  .counter_hit      (counter_hit),
   .extended_hit     (extended_hit),
-  .stat_port        (stat_port),
-  .stat_word        (stat_word),
+  .pfc_stat_hit     (pfc_stat_hit),
+  .counter_port     (counter_port),
+  .counter_word     (counter_word),
   .access_stat_q    (access_stat_q),
   .access_extended_q(access_extended_q),
+  .access_pfc_q     (access_pfc_q),
   .access_port_q    (access_port_q),
   .access_word_q    (access_word_q),
   .int_set          (int_set),
@@ -206,5 +233,6 @@ bind mps_csr mps_csr_chk #(
   .input_active_q   (input_active_q),
   .output_active_q  (output_active_q),
   .input_done_q     (input_done_q),
-  .output_done_q    (output_done_q)
+  .output_done_q    (output_done_q),
+  .watchdog_event_q (u_pfc.watchdog_event_q)
 );

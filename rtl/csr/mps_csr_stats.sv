@@ -10,6 +10,7 @@ module mps_csr_stats (
   // Clear, decoded in the setup phase and applied in the access phase
   input logic       clear_valid,
   input logic       clear_extended,
+  input logic       clear_pfc,
   input logic [3:0] clear_word,
 
   // Read, decoded from the setup-phase address
@@ -19,10 +20,14 @@ module mps_csr_stats (
   output logic [31:0] read_data,
 
   // Drop pulses as the counters see them
-  output logic        drop_dest,
-  output logic        drop_format,
-  output logic        drop_group,
-  output logic        drop_disabled
+  output logic drop_dest,
+  output logic drop_format,
+  output logic drop_group,
+  output logic drop_disabled,
+
+  // Pause and XOFF slot counters, read outside
+  output logic [31:0] paused_slots,
+  output logic [31:0] xoff_slots
 );
 
   import mps_pkg::*;
@@ -37,18 +42,17 @@ module mps_csr_stats (
   // and every segment above adds the carry that reaches it, which is the low
   // carry ANDed with registered all-ones flags of the segments between. No
   // carry chain runs longer than two segments, whatever the counter width.
-  function automatic logic [WIDE_W-1:0] counter_sum(input logic [WIDE_W-1:0] value,
-                                                    input logic [STAT_BYTES_W-1:0] increment,
-                                                    input logic [WIDE_W/SEGMENT_W-1:0] full,
-                                                    input int segments);
-    logic [WIDE_W-1:0]    sum;
-    logic [SEGMENT_W:0]   low_sum;
+  function automatic logic [WIDE_W-1:0] counter_sum(
+    input logic [WIDE_W-1:0] value, input logic [STAT_BYTES_W-1:0] increment,
+    input logic [WIDE_W/SEGMENT_W-1:0] full, input int segments);
+    logic [   WIDE_W-1:0] sum;
+    logic [  SEGMENT_W:0] low_sum;
     logic                 carry;
     logic [SEGMENT_W-1:0] segment;
-    sum     = value;
-    low_sum = {1'b0, value[SEGMENT_W-1:0]} + (SEGMENT_W + 1)'(increment);
+    sum                = value;
+    low_sum            = {1'b0, value[SEGMENT_W-1:0]} + (SEGMENT_W + 1)'(increment);
     sum[SEGMENT_W-1:0] = low_sum[SEGMENT_W-1:0];
-    carry = low_sum[SEGMENT_W];
+    carry              = low_sum[SEGMENT_W];
     for (int k = 1; k < WIDE_W / SEGMENT_W; k++) begin
       if (k < segments) begin
         segment = value[k*SEGMENT_W+:SEGMENT_W];
@@ -84,6 +88,8 @@ module mps_csr_stats (
     CNT_TX_MCAST,
     CNT_NO_CREDIT,
     CNT_NULL_CELLS,
+    CNT_PAUSED_SLOTS,
+    CNT_XOFF_SLOTS,
     NUM_COUNTERS
   } counter_e;
 
@@ -148,6 +154,8 @@ module mps_csr_stats (
   logic                    tx_multicast_q;
   logic [STAT_BYTES_W-1:0] tx_bytes_q;
   logic                    null_cell_q;
+  logic                    paused_slot_q;
+  logic                    xoff_slot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -166,23 +174,27 @@ module mps_csr_stats (
       tx_multicast_q  <= 1'b0;
       tx_bytes_q      <= '0;
       null_cell_q     <= 1'b0;
+      paused_slot_q   <= 1'b0;
+      xoff_slot_q     <= 1'b0;
     end else begin
-      rx_packet_q     <= stat.rx_packet;
-      rx_multicast_q  <= stat.rx_multicast;
-      rx_bytes_q      <= stat.rx_bytes;
-      drop_dest_q     <= stat.drop_dest;
-      drop_format_q   <= stat.drop_format;
+      rx_packet_q <= stat.rx_packet;
+      rx_multicast_q <= stat.rx_multicast;
+      rx_bytes_q <= stat.rx_bytes;
+      drop_dest_q <= stat.drop_dest;
+      drop_format_q <= stat.drop_format;
       drop_disabled_q <= stat.drop_disabled;
-      drop_group_q    <= stat.drop_group;
+      drop_group_q <= stat.drop_group;
       drop_sum_q      <= INCREMENT_W'(stat.drop_dest) + INCREMENT_W'(stat.drop_format)
                          + INCREMENT_W'(stat.drop_disabled) + INCREMENT_W'(stat.drop_group);
       cell_enqueued_q <= stat.cell_enqueued;
-      no_credit_q     <= stat.no_credit;
-      tx_packet_q     <= stat.tx_packet;
-      tx_error_q      <= stat.tx_error;
-      tx_multicast_q  <= stat.tx_multicast;
-      tx_bytes_q      <= stat.tx_bytes;
-      null_cell_q     <= stat.null_cell;
+      no_credit_q <= stat.no_credit;
+      tx_packet_q <= stat.tx_packet;
+      tx_error_q <= stat.tx_error;
+      tx_multicast_q <= stat.tx_multicast;
+      tx_bytes_q <= stat.tx_bytes;
+      null_cell_q <= stat.null_cell;
+      paused_slot_q <= stat.paused_slot;
+      xoff_slot_q <= stat.xoff_slot;
     end
   end
 
@@ -209,6 +221,8 @@ module mps_csr_stats (
   assign increment[CNT_TX_MCAST]      = INCREMENT_W'(tx_multicast_q);
   assign increment[CNT_NO_CREDIT]     = INCREMENT_W'(no_credit_q);
   assign increment[CNT_NULL_CELLS]    = INCREMENT_W'(null_cell_q);
+  assign increment[CNT_PAUSED_SLOTS]  = INCREMENT_W'(paused_slot_q);
+  assign increment[CNT_XOFF_SLOTS]    = INCREMENT_W'(xoff_slot_q);
 
   // --------------------------------------------------------------------------
   // 32-bit counters
@@ -220,7 +234,9 @@ module mps_csr_stats (
     logic [DATA_W-1:0] value_q;
 
     if (k < 4) begin : g_first_block
-      assign clear = clear_valid && !clear_extended && (clear_word == 4'(k));
+      assign clear = clear_valid && !clear_extended && !clear_pfc && (clear_word == 4'(k));
+    end else if (k >= CNT_PAUSED_SLOTS) begin : g_pfc_block
+      assign clear = clear_valid && clear_pfc && (clear_word == 4'(k - CNT_PAUSED_SLOTS));
     end else begin : g_extended
       assign clear = clear_valid && clear_extended && (clear_word == extended_word(k));
     end
@@ -229,9 +245,9 @@ module mps_csr_stats (
     logic [SEGMENTS-1:0] full_q;
 
     // The clear selects after the adder to keep the decode off the carry chain
-    assign value_next = clear ? DATA_W'(increment[k])
-                      : DATA_W'(counter_sum(WIDE_W'(value_q), STAT_BYTES_W'(increment[k]),
-                                            full_q, DATA_W / SEGMENT_W));
+    assign value_next = clear ? DATA_W'(increment[k]) : DATA_W'(counter_sum(
+      WIDE_W'(value_q), STAT_BYTES_W'(increment[k]), full_q, DATA_W / SEGMENT_W
+    ));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -259,18 +275,19 @@ module mps_csr_stats (
   for (genvar k = 0; k < NUM_WIDE; k++) begin : g_wide
     localparam logic [3:0] LO_WORD = (k == WIDE_RX_BYTES) ? EXT_RX_BYTES_LO : EXT_TX_BYTES_LO;
     localparam logic [3:0] HI_WORD = (k == WIDE_RX_BYTES) ? EXT_RX_BYTES_HI : EXT_TX_BYTES_HI;
-    logic              clear;
-    logic              hold_load;
-    logic [WIDE_W-1:0] value_q;
-    logic [DATA_W-1:0] hold_value_q;
-    logic [WIDE_W-1:0] value_next;
+    logic                clear;
+    logic                hold_load;
+    logic [  WIDE_W-1:0] value_q;
+    logic [  DATA_W-1:0] hold_value_q;
+    logic [  WIDE_W-1:0] value_next;
     logic [SEGMENTS-1:0] full_q;
 
     assign clear = clear_valid && clear_extended
                    && ((clear_word == LO_WORD) || (clear_word == HI_WORD));
     assign hold_load = read_capture && read_extended && (read_word == LO_WORD);
-    assign value_next = clear ? WIDE_W'(byte_increment[k])
-                      : counter_sum(value_q, byte_increment[k], full_q, SEGMENTS);
+    assign value_next = clear ? WIDE_W'(byte_increment[k]) : counter_sum(
+      value_q, byte_increment[k], full_q, SEGMENTS
+    );
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -343,6 +360,8 @@ module mps_csr_stats (
     endcase
   end
 
-  assign read_data = read_extended ? extended_data : count_q[{2'b00, read_word[1:0]}];
+  assign read_data    = read_extended ? extended_data : count_q[{2'b00, read_word[1:0]}];
+  assign paused_slots = count_q[CNT_PAUSED_SLOTS];
+  assign xoff_slots   = count_q[CNT_XOFF_SLOTS];
 
 endmodule

@@ -14,7 +14,10 @@ module mps_csr_stats_chk
   input logic                    buf_hwm_load,
   input logic                    fifo_hwm_load,
   input logic                    read_capture,
-  input logic                    clear_valid
+  input logic                    clear_valid,
+  input logic                    clear_pfc,
+  input logic [             3:0] first_clear,
+  input logic [             1:0] pfc_clear
 );
 
   // --------------------------------------------------------------------------
@@ -57,6 +60,14 @@ module mps_csr_stats_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(read_capture && clear_valid))
   else $error("holding register load and clear in one cycle");
 
+  // A pause or XOFF slot counter clear touches no counter of the first block
+  a_pfc_clear_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (pfc_clear != '0) |-> clear_pfc
+    && first_clear == '0 && $onehot(
+    pfc_clear
+  ))
+  else $error("slot counter clear decoded with another counter");
+
 endmodule
 
 bind mps_csr_stats mps_csr_stats_chk u_stats_chk (
@@ -69,5 +80,8 @@ bind mps_csr_stats mps_csr_stats_chk u_stats_chk (
   .buf_hwm_load (buf_hwm_load),
   .fifo_hwm_load(fifo_hwm_load),
   .read_capture (read_capture),
-  .clear_valid  (clear_valid)
+  .clear_valid  (clear_valid),
+  .clear_pfc    (clear_pfc),
+  .first_clear  ({g_counter[3].clear, g_counter[2].clear, g_counter[1].clear, g_counter[0].clear}),
+  .pfc_clear    ({g_counter[14].clear, g_counter[13].clear})
 );

@@ -16,7 +16,8 @@ module mps_syn_cfg
 
   assign {cfg.input_enable, cfg.output_enable, cfg.class_weight, weight_mode,
           cfg.age_threshold, cfg.age_boost, cfg.mc_age_threshold, cfg.pack_timeout,
-          cfg.rnd_seed, cfg.search_seed, cfg.seed_load, cfg.group_mask} = bits;
+          cfg.rnd_seed, cfg.search_seed, cfg.seed_load, cfg.group_mask, cfg.pause_enable,
+          cfg.class_limit, cfg.xoff_threshold, cfg.xon_threshold, cfg.watchdog_slots} = bits;
   assign cfg.weight_mode = weight_mode_e'(weight_mode);
 
 endmodule

@@ -39,6 +39,11 @@ module mps_syn_csr
   input  logic [           NUM_PORTS-1:0][STAT_BYTES_W-1:0] stat_tx_bytes,
   input  logic [           NUM_PORTS-1:0]                   stat_null_cell,
   input  logic [           NUM_PORTS-1:0][FIFO_COUNT_W-1:0] stat_fifo_level,
+  input  logic [           NUM_PORTS-1:0]                   stat_paused_slot,
+  input  logic [           NUM_PORTS-1:0]                   stat_xoff_slot,
+  input  logic [           NUM_PORTS-1:0][ NUM_CLASSES-1:0] pfc_paused,
+  input  logic [           NUM_PORTS-1:0][ NUM_CLASSES-1:0] pfc_watchdog,
+  input  logic [           NUM_PORTS-1:0][ NUM_CLASSES-1:0] pfc_xoff,
   input  logic [           NUM_PORTS-1:0]                   ing_quiet,
   input  logic [           NUM_PORTS-1:0]                   vbm_flushed,
   input  logic [           NUM_PORTS-1:0]                   term_request,
@@ -55,9 +60,9 @@ module mps_syn_csr
   mps_pfc_if pfc[NUM_PORTS] ();
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pfc
-    assign pfc[p].paused   = '0;
-    assign pfc[p].watchdog = '0;
-    assign pfc[p].xoff     = '0;
+    assign pfc[p].paused   = pfc_paused[p];
+    assign pfc[p].watchdog = pfc_watchdog[p];
+    assign pfc[p].xoff     = pfc_xoff[p];
   end
 
   assign cfg_bits = {
@@ -72,7 +77,12 @@ module mps_syn_csr
     cfg.rnd_seed,
     cfg.search_seed,
     cfg.seed_load,
-    cfg.group_mask
+    cfg.group_mask,
+    cfg.pause_enable,
+    cfg.class_limit,
+    cfg.xoff_threshold,
+    cfg.xon_threshold,
+    cfg.watchdog_slots
   };
 
   for (genvar port_index = 0; port_index < NUM_PORTS; port_index++) begin : g_port
@@ -92,6 +102,8 @@ module mps_syn_csr
     assign stat[port_index].tx_bytes        = stat_tx_bytes[port_index];
     assign stat[port_index].null_cell       = stat_null_cell[port_index];
     assign stat[port_index].fifo_level      = stat_fifo_level[port_index];
+    assign stat[port_index].paused_slot     = stat_paused_slot[port_index];
+    assign stat[port_index].xoff_slot       = stat_xoff_slot[port_index];
     assign port[port_index].ing_quiet       = ing_quiet[port_index];
     assign port[port_index].vbm_flushed     = vbm_flushed[port_index];
     assign port[port_index].term_request    = term_request[port_index];
