@@ -133,6 +133,12 @@ module tb_gls
                    pready, pslverr, irq);
         end
       end
+      if ($isunknown(pfc_xoff) || (!rst_n && pfc_xoff !== '0)) begin
+        errors++;
+        if (errors <= 20) begin
+          $display("cycle %0d: pfc_xoff %h unknown or high in reset", checked, pfc_xoff);
+        end
+      end
       if (!rst_n && (s_axis_tready !== '0 || pready !== 1'b0 || m_axis_tvalid !== '0)) begin
         errors++;
         if (errors <= 20) begin

@@ -92,7 +92,6 @@ module mps_top
   mps_lane_if lane_out[NUM_PORTS] ();
   mps_credit_if credit[NUM_PORTS] ();
   mps_pfc_if pfc[NUM_PORTS] ();
-  mps_block_if #(.NUM_PORTS(NUM_PORTS)) block ();
   mps_xsel_if #(.NUM_PORTS(NUM_PORTS)) xsel ();
   mps_sched_obs_if #(
     .NUM_PORTS     (NUM_PORTS),
@@ -132,7 +131,6 @@ module mps_top
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] xoff_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_slot_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] xoff_level;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_level;
 
@@ -144,30 +142,53 @@ module mps_top
 
   always_ff @(posedge clk) begin
     if (!rst_n_sync) begin
-      pause_q <= '0;
-      xoff_q  <= '0;
+      pause_q   <= '0;
+      xoff_q    <= '0;
+      blocked_q <= '0;
     end else begin
-      pause_q <= pfc_pause;
-      xoff_q  <= xoff_level;
+      pause_q   <= pfc_pause;
+      xoff_q    <= xoff_level;
+      blocked_q <= blocked_level;
     end
   end
 
   assign pfc_xoff = xoff_q;
 
-  // Blocked matrix: one register for the wires, then the slot copy taken at
-  // the end of phase 5 from the egress values of phase 4
-  always_ff @(posedge clk) begin
-    if (!rst_n_sync) begin
-      blocked_q      <= '0;
-      blocked_slot_q <= '0;
-    end else begin
-      blocked_q <= blocked_level;
-      if (slot.phase == PHASE_BLOCK - 3'd1) blocked_slot_q <= blocked_q;
+  // --------------------------------------------------------------------------
+  // Slot copies of the blocked matrix
+  // --------------------------------------------------------------------------
+  // Every buffer manager and the scheduler load a copy of their own from
+  // blocked_q at the end of phase 5, so each copy holds the egress values of
+  // phase 4 from the start of phase 6. One shared copy would drive all 4N
+  // wires to N + 1 units across the die in the cycle in which they are used.
+  // With a copy at each unit the long wires take the cycle of phase 5 instead.
+  // The copies are equal by design, and the keep attribute stops synthesis
+  // from merging them.
+  mps_block_if #(.NUM_PORTS(NUM_PORTS)) block_vbm[NUM_PORTS] ();
+  mps_block_if #(.NUM_PORTS(NUM_PORTS)) block_sched ();
+
+  (* keep *) logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] block_copy_q[NUM_PORTS+1];
+  (* keep *) logic [NUM_PORTS:0] block_load_q;
+
+  for (genvar consumer = 0; consumer <= NUM_PORTS; consumer++) begin : g_block_copy
+    always_ff @(posedge clk) begin
+      if (!rst_n_sync) begin
+        block_load_q[consumer] <= 1'b0;
+        block_copy_q[consumer] <= '0;
+      end else begin
+        block_load_q[consumer] <= (slot.phase == PHASE_BLOCK - 3'd2);
+        if (block_load_q[consumer]) begin
+          block_copy_q[consumer] <= blocked_q;
+        end
+      end
+    end
+
+    if (consumer < NUM_PORTS) begin : g_vbm
+      assign block_vbm[consumer].blocked = block_copy_q[consumer];
+    end else begin : g_sched
+      assign block_sched.blocked = block_copy_q[consumer];
     end
   end
-
-  assign block.blocked = blocked_slot_q;
-
 
   // --------------------------------------------------------------------------
   // Per-port ingress, buffer manager and egress
@@ -210,7 +231,7 @@ module mps_top
       .stat   (stat[port]),
       .port   (port_state[port]),
       .pfc    (pfc[port]),
-      .block  (block),
+      .block  (block_vbm[port]),
       .lane   (lane_in[port])
     );
 
@@ -255,7 +276,7 @@ module mps_top
     .grant (grant),
     .mchead(mchead),
     .credit(credit),
-    .block (block),
+    .block (block_sched),
     .stat  (stat),
     .port  (port_state),
     .xsel  (xsel),
