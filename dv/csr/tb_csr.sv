@@ -28,7 +28,7 @@ module tb_csr #(
     logic [31:0] mask;
   } register_t;
 
-  localparam int NUM_REGISTERS = 25;
+  localparam int NUM_REGISTERS = 37;
   localparam int NUM_FIRST     = 4;
   localparam int NUM_EXTENDED  = 16;
   localparam int NUM_GROUPS_TB = 64;
@@ -36,6 +36,27 @@ module tb_csr #(
   localparam logic [15:0] FIRST_BASE    = 16'h0100;
   localparam logic [15:0] GROUP_BASE    = 16'h0800;
   localparam logic [15:0] EXTENDED_BASE = 16'h1000;
+  localparam logic [15:0] STATUS_BASE   = 16'h0600;
+  localparam logic [15:0] PFC_BASE      = 16'h2000;
+
+  // Priority flow control: status words of eight ports, three kinds of them,
+  // and two slot counters per port
+  localparam int STATUS_WORDS = (NUM_PORTS + 7) / 8;
+  localparam int STATUS_PAUSE    = 0;
+  localparam int STATUS_XOFF     = 1;
+  localparam int STATUS_WATCHDOG = 2;
+  localparam int NUM_STATUS_KINDS = 3;
+  localparam int PFC_PAUSED_SLOTS = 0;
+  localparam int PFC_XOFF_SLOTS   = 1;
+
+  // Class limit: the largest L of the rule 3(L + K) + R <= 64 with K = 3 and
+  // R = 5, a write of 0 stores 1. Thresholds reset to an eighth and a
+  // sixteenth of the cells per input.
+  localparam int CLASS_LIMIT_MAX   = 16;
+  localparam int CLASS_LIMIT_MIN   = 1;
+  localparam int CLASS_LIMIT_RESET = 16;
+  localparam int XOFF_RESET        = NUM_CELLS / 8;
+  localparam int XON_RESET         = NUM_CELLS / 16;
 
   // Extended block words
   localparam int EXT_RX_BYTES_LO   = 0;
@@ -78,8 +99,8 @@ module tb_csr #(
     registers[8]  = '{16'h0020, "PACK_TIMEOUT",     ACCESS_RW,  32'h0040,      32'h0000_FFFF};
     registers[9]  = '{16'h0024, "RND_SEED",         ACCESS_RW,  32'h2545_F491, 32'hFFFF_FFFF};
     registers[10] = '{16'h0028, "SEARCH_SEED",      ACCESS_RW,  32'h9E37_79B9, 32'hFFFF_FFFF};
-    registers[11] = '{16'h0030, "INT_STATUS",       ACCESS_W1C, 32'h0,         32'h0000_003F};
-    registers[12] = '{16'h0034, "INT_ENABLE",       ACCESS_RW,  32'h0,         32'h0000_003F};
+    registers[11] = '{16'h0030, "INT_STATUS",       ACCESS_W1C, 32'h0,         32'h0000_007F};
+    registers[12] = '{16'h0034, "INT_ENABLE",       ACCESS_RW,  32'h0,         32'h0000_007F};
     registers[13] = '{16'h0040, "INPUT_ENABLE_LO",  ACCESS_RW,  port_mask(0),  port_mask(0)};
     registers[14] = '{16'h0044, "INPUT_ENABLE_HI",  ACCESS_RW,  port_mask(1),  port_mask(1)};
     registers[15] = '{16'h0048, "OUTPUT_ENABLE_LO", ACCESS_RW,  port_mask(0),  port_mask(0)};
@@ -92,6 +113,17 @@ module tb_csr #(
     registers[22] = '{16'h0064, "INPUT_DONE_HI",    ACCESS_RO,  32'h0,         port_mask(1)};
     registers[23] = '{16'h0068, "OUTPUT_DONE_LO",   ACCESS_RO,  32'h0,         port_mask(0)};
     registers[24] = '{16'h006C, "OUTPUT_DONE_HI",   ACCESS_RO,  32'h0,         port_mask(1)};
+    registers[25] = '{16'h0070, "PAUSE_ENABLE_LO",  ACCESS_RW,  32'h0,         port_mask(0)};
+    registers[26] = '{16'h0074, "PAUSE_ENABLE_HI",  ACCESS_RW,  32'h0,         port_mask(1)};
+    registers[27] = '{16'h0078, "CLASS_LIMIT",      ACCESS_RW,  32'(CLASS_LIMIT_RESET),
+                      32'h0000_007F};
+    registers[28] = '{16'h007C, "WATCHDOG_SLOTS",   ACCESS_RW,  32'h0,         32'h0000_FFFF};
+    for (int c = 0; c < 4; c++) begin
+      registers[29+2*c] = '{16'(32'h80 + 8 * c), $sformatf("XOFF_THRESHOLD[%0d]", c), ACCESS_RW,
+                            32'(XOFF_RESET), 32'h0000_07FF};
+      registers[30+2*c] = '{16'(32'h84 + 8 * c), $sformatf("XON_THRESHOLD[%0d]", c), ACCESS_RW,
+                            32'(XON_RESET), 32'h0000_07FF};
+    end
   end
 
   localparam int REG_CONTROL    = 2;
@@ -103,6 +135,11 @@ module tb_csr #(
   localparam int REG_OUTPUT_ENABLE_HI = 16;
   localparam int REG_INPUT_ACTIVE_LO  = 17;
   localparam int REG_OUTPUT_DONE_HI   = 24;
+  localparam int REG_PAUSE_ENABLE_LO  = 25;
+  localparam int REG_PAUSE_ENABLE_HI  = 26;
+  localparam int REG_CLASS_LIMIT      = 27;
+  localparam int REG_WATCHDOG_SLOTS   = 28;
+  localparam int REG_XOFF_THRESHOLD   = 29;
 
   // INT_STATUS bits
   localparam int INT_DEST     = 0;
@@ -111,8 +148,9 @@ module tb_csr #(
   localparam int INT_DISABLED    = 3;
   localparam int INT_INPUT_DONE  = 4;
   localparam int INT_OUTPUT_DONE = 5;
+  localparam int INT_WATCHDOG    = 6;
   localparam int DROP_KINDS      = 4;
-  localparam int INT_W           = 6;
+  localparam int INT_W           = 7;
 
   // --------------------------------------------------------------------------
   // Design under test
@@ -136,10 +174,14 @@ module tb_csr #(
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state [NUM_PORTS] ();
   mps_pfc_if                          pfc [NUM_PORTS] ();
 
+  logic [3:0] paused_level  [NUM_PORTS];
+  logic [3:0] xoff_level    [NUM_PORTS];
+  logic [3:0] watchdog_pulse[NUM_PORTS];
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pfc
-    assign pfc[p].paused   = '0;
-    assign pfc[p].watchdog = '0;
-    assign pfc[p].xoff     = '0;
+    assign pfc[p].paused   = paused_level[p];
+    assign pfc[p].watchdog = watchdog_pulse[p];
+    assign pfc[p].xoff     = xoff_level[p];
   end
 
   mps_csr #(
@@ -182,6 +224,8 @@ module tb_csr #(
     EV_TX_ERROR,
     EV_TX_MCAST,
     EV_NULL,
+    EV_PAUSED_SLOT,
+    EV_XOFF_SLOT,
     NUM_EVENTS
   } event_e;
 
@@ -214,6 +258,8 @@ module tb_csr #(
     assign stat[p].tx_bytes      = tx_bytes[p];
     assign stat[p].null_cell     = events[p][EV_NULL];
     assign stat[p].fifo_level    = fifo_level[p];
+    assign stat[p].paused_slot   = events[p][EV_PAUSED_SLOT];
+    assign stat[p].xoff_slot     = events[p][EV_XOFF_SLOT];
   end
 
   initial begin
@@ -241,7 +287,9 @@ module tb_csr #(
     AREA_REGISTER,
     AREA_FIRST,
     AREA_EXTENDED,
-    AREA_GROUP
+    AREA_GROUP,
+    AREA_STATUS,
+    AREA_PFC
   } area_e;
 
   function automatic int register_index(input logic [15:0] address);
@@ -282,6 +330,18 @@ module tb_csr #(
       word  = (value % 64) / 4;
       return AREA_EXTENDED;
     end
+    // Status: index is the kind, word the group of eight ports
+    if (value >= 'h600 && value < 'h600 + 32 * NUM_STATUS_KINDS
+        && (value % 32) / 4 < STATUS_WORDS) begin
+      index = (value - 'h600) / 32;
+      word  = (value % 32) / 4;
+      return AREA_STATUS;
+    end
+    if (value >= 'h2000 && value < 'h2000 + 8 * NUM_PORTS) begin
+      index = (value - 'h2000) / 8;
+      word  = (value % 8) / 4;
+      return AREA_PFC;
+    end
     return AREA_NONE;
   endfunction
 
@@ -295,6 +355,26 @@ module tb_csr #(
 
   function automatic logic [15:0] group_address(input int group, input int word);
     return 16'(32'h800 + 8 * group + 4 * word);
+  endfunction
+
+  function automatic logic [15:0] status_address(input int kind, input int word);
+    return 16'(32'h600 + 32 * kind + 4 * word);
+  endfunction
+
+  function automatic logic [15:0] pfc_address(input int port, input int word);
+    return 16'(32'h2000 + 8 * port + 4 * word);
+  endfunction
+
+  // Status word of eight ports: bit 4q + c is class c of port 8w + q
+  function automatic logic [31:0] status_word(input logic [3:0] bits[NUM_PORTS], input int word);
+    logic [31:0] value;
+    value = '0;
+    for (int q = 0; q < 8; q++) begin
+      if (8 * word + q < NUM_PORTS) begin
+        value[4*q+:4] = bits[8*word+q];
+      end
+    end
+    return value;
   endfunction
 
   function automatic logic [31:0] strobe_mask(input logic [3:0] strobe);
@@ -337,6 +417,9 @@ module tb_csr #(
   logic [10:0] model_buf_hwm  [NUM_PORTS];
   logic [6:0]  model_fifo_hwm [NUM_PORTS];
   logic [63:0] model_group    [NUM_GROUPS_TB];
+  logic [31:0] model_pfc      [NUM_PORTS][2];
+  logic [3:0]  model_watchdog [NUM_PORTS];
+  logic [3:0]  seen_watchdog  [NUM_PORTS];
   logic        model_ready;
   logic [63:0] model_input_active;
   logic [63:0] model_output_active;
@@ -369,6 +452,14 @@ module tb_csr #(
       end
       AREA_FIRST: return 64'(model_first[index][word]);
       AREA_GROUP: return 64'(word == 0 ? model_group[index][31:0] : model_group[index][63:32]);
+      AREA_PFC: return 64'(model_pfc[index][word]);
+      AREA_STATUS: begin
+        case (index)
+          STATUS_PAUSE: return 64'(status_word(paused_level, word));
+          STATUS_XOFF:  return 64'(status_word(xoff_level, word));
+          default:      return 64'(status_word(model_watchdog, word));
+        endcase
+      end
       AREA_EXTENDED: begin
         wide = (word >= EXT_TX_BYTES_LO) ? 1 : 0;
         case (word)
@@ -401,6 +492,10 @@ module tb_csr #(
       end
       model_buf_hwm[p]  = '0;
       model_fifo_hwm[p] = '0;
+      model_pfc[p][0]   = '0;
+      model_pfc[p][1]   = '0;
+      model_watchdog[p] = '0;
+      seen_watchdog[p]  = '0;
     end
     for (int g = 0; g < NUM_GROUPS_TB; g++) begin
       model_group[g] = '0;
@@ -425,6 +520,9 @@ module tb_csr #(
     logic [63:0]        new_output_enable;
     logic [63:0]        group_bits;
     logic [63:0]        group_mask;
+    logic [3:0]         watchdog_next;
+    logic [31:0]        clear_bits;
+    bit                 watchdog_fired;
     int                 index;
     int                 word;
     area_e              area;
@@ -458,6 +556,13 @@ module tb_csr #(
           ACCESS_RW: begin
             model_value[index] = (model_value[index] & ~(registers[index].mask & strobe_mask(pstrb)))
                                  | (pwdata & registers[index].mask & strobe_mask(pstrb));
+            // A class limit above the maximum is stored as the maximum, 0 as 1
+            if (index == REG_CLASS_LIMIT && model_value[index] > 32'(CLASS_LIMIT_MAX)) begin
+              model_value[index] = 32'(CLASS_LIMIT_MAX);
+            end
+            if (index == REG_CLASS_LIMIT && model_value[index] < 32'(CLASS_LIMIT_MIN)) begin
+              model_value[index] = 32'(CLASS_LIMIT_MIN);
+            end
           end
           ACCESS_W1C: begin
             model_value[index] &= ~(pwdata & registers[index].mask & strobe_mask(pstrb));
@@ -476,6 +581,23 @@ module tb_csr #(
         group_mask &= (word == 0) ? {32'h0, strobe_mask(pstrb)} : {strobe_mask(pstrb), 32'h0};
         model_group[index] = (model_group[index] & ~group_mask) | (group_bits & group_mask);
       end
+
+      // Watchdog status: a set wins over a clear of the same cycle, and every
+      // firing sets the interrupt
+      watchdog_fired = 1'b0;
+      clear_bits    = pwdata & strobe_mask(pstrb);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        watchdog_next = model_watchdog[p];
+        if (write_fire && area == AREA_STATUS && index == STATUS_WATCHDOG && word == p / 8) begin
+          watchdog_next &= ~clear_bits[4*(p%8)+:4];
+        end
+        watchdog_next |= seen_watchdog[p];
+        watchdog_fired |= |seen_watchdog[p];
+        model_watchdog[p] = watchdog_next;
+        seen_watchdog[p]  = watchdog_pulse[p];
+      end
+      status_set[INT_WATCHDOG] = watchdog_fired;
+
       model_value[REG_INT_STATUS][INT_W-1:0] |= status_set;
 
       // A clear deactivates at once, a set waits for the DONE bit
@@ -489,6 +611,9 @@ module tb_csr #(
       // Counter clears, then the increments of this cycle
       if (write_fire && area == AREA_FIRST) begin
         model_first[index][word] = '0;
+      end
+      if (write_fire && area == AREA_PFC) begin
+        model_pfc[index][word] = '0;
       end
       if (write_fire && area == AREA_EXTENDED) begin
         case (word)
@@ -516,6 +641,8 @@ module tb_csr #(
             model_extended[p][w] += 32'(seen_events[p][extended_event(w)]);
           end
         end
+        model_pfc[p][PFC_PAUSED_SLOTS] += 32'(seen_events[p][EV_PAUSED_SLOT]);
+        model_pfc[p][PFC_XOFF_SLOTS]   += 32'(seen_events[p][EV_XOFF_SLOT]);
         model_wide[p][0] += 64'(seen_rx_bytes[p]);
         model_wide[p][1] += 64'(seen_tx_bytes[p]);
         seen_events[p]   = events[p];
@@ -836,6 +963,20 @@ module tb_csr #(
         errors++;
         $error("cfg outputs differ from the register model");
       end
+      if (cfg.pause_enable !== NUM_PORTS'({model_value[REG_PAUSE_ENABLE_HI],
+                                           model_value[REG_PAUSE_ENABLE_LO]})
+          || cfg.class_limit !== model_value[REG_CLASS_LIMIT][6:0]
+          || cfg.watchdog_slots !== model_value[REG_WATCHDOG_SLOTS][15:0]) begin
+        errors++;
+        $error("flow control cfg outputs differ from the register model");
+      end
+      for (int c = 0; c < 4; c++) begin
+        if (cfg.xoff_threshold[c] !== model_value[REG_XOFF_THRESHOLD+2*c][10:0]
+            || cfg.xon_threshold[c] !== model_value[REG_XOFF_THRESHOLD+2*c+1][10:0]) begin
+          errors++;
+          $error("threshold outputs of class %0d differ from the register model", c);
+        end
+      end
       for (int g = 0; g < NUM_GROUPS_TB; g++) begin
         if (cfg.group_mask[g] !== model_group[g][NUM_PORTS-1:0]) begin
           errors++;
@@ -952,6 +1093,15 @@ module tb_csr #(
       read(group_address(g, 0));
       read(group_address(g, 1));
     end
+    for (int k = 0; k < NUM_STATUS_KINDS; k++) begin
+      for (int w = 0; w < STATUS_WORDS; w++) begin
+        read(status_address(k, w));
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      read(pfc_address(p, 0));
+      read(pfc_address(p, 1));
+    end
   endtask
 
   task automatic idle(input int cycles);
@@ -967,14 +1117,22 @@ module tb_csr #(
   int event_percent;
   int level_percent;
 
+  int watchdog_percent;
+
   always @(negedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       longint unsigned pick;
+      longint unsigned more;
       longint unsigned bytes;
       pick  = next_random();
+      more  = next_random();
       bytes = next_random();
       for (int e = 0; e < NUM_EVENTS; e++) begin
-        events[p][e] = (int'(pick[5*e+:5]) * 100 < event_percent * 32);
+        events[p][e] = (e < 12) ? (int'(pick[5*e+:5]) * 100 < event_percent * 32)
+                                : (int'(more[5*(e-12)+:5]) * 100 < event_percent * 32);
+      end
+      for (int c = 0; c < 4; c++) begin
+        watchdog_pulse[p][c] = (int'(more[20+8*c+:8]) * 100 < watchdog_percent * 256);
       end
       rx_bytes[p] = (int'(bytes[7:0]) * 100 < event_percent * 256) ? 6'(bytes[15:8] % 33) : '0;
       tx_bytes[p] = (int'(bytes[23:16]) * 100 < event_percent * 256) ? 6'(bytes[31:24] % 33) : '0;
@@ -989,6 +1147,10 @@ module tb_csr #(
       if (int'(pick[7:0]) * 100 < level_percent * 256) begin
         buf_level[p]  = 11'(pick[31:16] % 64'(NUM_CELLS + 1));
         fifo_level[p] = 7'(pick[47:32] % 65);
+      end
+      if (int'(pick[55:48]) * 100 < level_percent * 256) begin
+        paused_level[p] = pick[59:56];
+        xoff_level[p]   = pick[63:60];
       end
     end
   end
@@ -1240,6 +1402,10 @@ module tb_csr #(
                           extended_event(w), 0);
         end
       end
+      for (int w = 0; w < 2; w++) begin
+        counter_meeting(pfc_address(port, w), pfc_address(port, w), port,
+                        (w == PFC_PAUSED_SLOTS) ? EV_PAUSED_SLOT : EV_XOFF_SLOT, 0);
+      end
       // Both words of the byte counters clear all 64 bits and the holding register
       counter_meeting(extended_address(port, EXT_RX_BYTES_LO),
                       extended_address(port, EXT_RX_BYTES_LO), port, -1, 17);
@@ -1463,12 +1629,21 @@ module tb_csr #(
 
   task automatic check_unmapped();
     logic [15:0] addresses[$];
-    addresses = '{16'h002C, 16'h0038, 16'h003C, 16'h0070, 16'h00FC, 16'(32'h100 + 16 * NUM_PORTS),
-                  16'(32'h10C + 16 * NUM_PORTS), 16'h07FC, 16'h0A00, 16'h0FFC, 16'h2000,
-                  16'hFFFC, 16'h0001, 16'h0042, 16'h0106, 16'h0802, 16'h1003, 16'h8000};
+    addresses = '{16'h002C, 16'h0038, 16'h003C, 16'h00A0, 16'h00FC, 16'(32'h100 + 16 * NUM_PORTS),
+                  16'(32'h10C + 16 * NUM_PORTS), 16'h07FC, 16'h0A00, 16'h0FFC, 16'h2200,
+                  16'hFFFC, 16'h0001, 16'h0042, 16'h0106, 16'h0802, 16'h1003, 16'h8000,
+                  16'h05FC, 16'h0660, 16'h067C, 16'h0680, 16'h0602, 16'h0079, 16'h2001,
+                  16'h2006, 16'h1FFC, 16'h3000};
     if (NUM_PORTS < 64) begin
       addresses.push_back(extended_address(NUM_PORTS, 0));
       addresses.push_back(extended_address(NUM_PORTS, EXT_NULL_CELLS));
+      addresses.push_back(pfc_address(NUM_PORTS, 0));
+      addresses.push_back(pfc_address(NUM_PORTS, 1));
+      addresses.push_back(pfc_address(63, 1));
+      for (int k = 0; k < NUM_STATUS_KINDS; k++) begin
+        addresses.push_back(status_address(k, STATUS_WORDS));
+        addresses.push_back(status_address(k, 7));
+      end
     end
     foreach (addresses[a]) begin
       read(addresses[a]);
@@ -1613,11 +1788,262 @@ module tb_csr #(
   endtask
 
   // --------------------------------------------------------------------------
+  // Priority flow control registers
+  // --------------------------------------------------------------------------
+  function automatic logic [31:0] clamped_limit(input logic [31:0] value);
+    logic [31:0] field;
+    field = value & 32'h7F;
+    return (field > 32'(CLASS_LIMIT_MAX)) ? 32'(CLASS_LIMIT_MAX)
+         : (field < 32'(CLASS_LIMIT_MIN)) ? 32'(CLASS_LIMIT_MIN) : field;
+  endfunction
+
+  // Reset values, read before any write
+  task automatic check_pfc_reset_values();
+    expect_read(registers[REG_CLASS_LIMIT].address, 32'(CLASS_LIMIT_RESET), "CLASS_LIMIT after reset");
+    expect_read(registers[REG_WATCHDOG_SLOTS].address, 32'h0, "WATCHDOG_SLOTS after reset");
+    expect_read(registers[REG_PAUSE_ENABLE_LO].address, 32'h0, "PAUSE_ENABLE_LO after reset");
+    expect_read(registers[REG_PAUSE_ENABLE_HI].address, 32'h0, "PAUSE_ENABLE_HI after reset");
+    for (int c = 0; c < 4; c++) begin
+      expect_read(16'(32'h80 + 8 * c), 32'(XOFF_RESET), "XOFF_THRESHOLD after reset");
+      expect_read(16'(32'h84 + 8 * c), 32'(XON_RESET), "XON_THRESHOLD after reset");
+    end
+    for (int k = 0; k < NUM_STATUS_KINDS; k++) begin
+      for (int w = 0; w < STATUS_WORDS; w++) begin
+        expect_read(status_address(k, w), 32'h0, "status word after reset");
+      end
+    end
+  endtask
+
+  task automatic check_pfc_registers();
+    logic [15:0] limit_address;
+    logic [31:0] values[$];
+    event_percent    = 0;
+    level_percent    = 0;
+    watchdog_percent = 0;
+    limit_address    = registers[REG_CLASS_LIMIT].address;
+
+    // Class limit writes at, around and far past the maximum
+    values = '{32'h0, 32'h1, 32'h2, 32'(CLASS_LIMIT_MAX - 1), 32'(CLASS_LIMIT_MAX),
+               32'(CLASS_LIMIT_MAX + 1), 32'd64, 32'h7F, 32'h80, 32'hFF, 32'h0001_0005,
+               32'hFFFF_FFFF, 32'h3};
+    foreach (values[v]) begin
+      check_write(limit_address, values[v], 4'hF);
+      expect_read(limit_address, clamped_limit(values[v]),
+                  $sformatf("CLASS_LIMIT after writing 0x%08h", values[v]));
+    end
+    check_write(limit_address, 32'h7F, 4'hE);
+    expect_read(limit_address, 32'h3, "CLASS_LIMIT after a write without byte 0");
+    check_write(limit_address, 32'h80, 4'hF);
+    expect_read(limit_address, 32'h1, "CLASS_LIMIT after writing 0x80");
+    check_write(limit_address, 32'h10, 4'hF);
+    expect_read(limit_address, 32'h10, "CLASS_LIMIT after writing 16");
+    check_write(limit_address, 32'h11, 4'hF);
+    expect_read(limit_address, 32'h10, "CLASS_LIMIT after writing 17");
+    for (int t = 0; t < 20; t++) begin
+      logic [31:0] value;
+      value = 32'(next_random());
+      check_write(limit_address, value, 4'h1);
+      expect_read(limit_address, clamped_limit(value), "CLASS_LIMIT after a random write");
+    end
+
+    // Pause enables of ports that the build does not have stay zero
+    check_write(registers[REG_PAUSE_ENABLE_LO].address, 32'hFFFF_FFFF, 4'hF);
+    check_write(registers[REG_PAUSE_ENABLE_HI].address, 32'hFFFF_FFFF, 4'hF);
+    expect_read(registers[REG_PAUSE_ENABLE_LO].address, port_mask(0), "PAUSE_ENABLE_LO of ones");
+    expect_read(registers[REG_PAUSE_ENABLE_HI].address, port_mask(1), "PAUSE_ENABLE_HI of ones");
+    check_write(registers[REG_PAUSE_ENABLE_LO].address, 32'h0000_0000, 4'h1);
+    expect_read(registers[REG_PAUSE_ENABLE_LO].address, port_mask(0) & 32'hFFFF_FF00,
+                "PAUSE_ENABLE_LO after a byte 0 write");
+
+    // Thresholds of every class keep their own values
+    for (int c = 0; c < 4; c++) begin
+      check_write(16'(32'h80 + 8 * c), 32'(100 * c + 7), 4'hF);
+      check_write(16'(32'h84 + 8 * c), 32'(100 * c + 3), 4'hF);
+    end
+    for (int c = 0; c < 4; c++) begin
+      expect_read(16'(32'h80 + 8 * c), 32'(100 * c + 7), "XOFF_THRESHOLD after a write");
+      expect_read(16'(32'h84 + 8 * c), 32'(100 * c + 3), "XON_THRESHOLD after a write");
+    end
+    check_write(registers[REG_WATCHDOG_SLOTS].address, 32'hABCD_1234, 4'hF);
+    expect_read(registers[REG_WATCHDOG_SLOTS].address, 32'h1234, "WATCHDOG_SLOTS after a write");
+    idle(2);
+  endtask
+
+  // Drives the status levels from the next rising edge on
+  task automatic set_pfc_levels(input logic [3:0] paused[NUM_PORTS],
+                                input logic [3:0] xoff[NUM_PORTS]);
+    @(posedge clk);
+    #1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      paused_level[p] = paused[p];
+      xoff_level[p]   = xoff[p];
+    end
+    idle(3);
+  endtask
+
+  task automatic check_pfc_status();
+    logic [3:0] paused[NUM_PORTS];
+    logic [3:0] xoff  [NUM_PORTS];
+    int         last;
+    level_percent    = 0;
+    watchdog_percent = 0;
+    last             = NUM_PORTS - 1;
+
+    // One bit at each end of the map
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      paused[p] = '0;
+      xoff[p]   = '0;
+    end
+    paused[0]    = 4'b0001;
+    xoff[last]   = 4'b1000;
+    set_pfc_levels(paused, xoff);
+    expect_read(status_address(STATUS_PAUSE, 0), 32'h0000_0001, "PAUSE_STATUS of output 0 class 0");
+    expect_read(status_address(STATUS_XOFF, last / 8), 32'h1 << (4 * (last % 8) + 3),
+                "XOFF_STATUS of the last input, class 3");
+    expect_read(status_address(STATUS_XOFF, 0), (last < 8) ? 32'h1 << (4 * last + 3) : 32'h0,
+                "XOFF_STATUS word 0");
+
+    // Class 2 of output 9 and class 1 of input 5
+    paused[0] = '0;
+    xoff[last] = '0;
+    paused[9] = 4'b0100;
+    xoff[5]   = 4'b0010;
+    set_pfc_levels(paused, xoff);
+    expect_read(status_address(STATUS_PAUSE, 1), 32'h0000_0040, "PAUSE_STATUS of output 9 class 2");
+    expect_read(status_address(STATUS_PAUSE, 0), 32'h0, "PAUSE_STATUS word 0");
+    expect_read(status_address(STATUS_XOFF, 0), 32'h0020_0000, "XOFF_STATUS of input 5 class 1");
+
+    // Every bit, then random patterns; writes to the read-only words change nothing
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      paused[p] = 4'hF;
+      xoff[p]   = 4'hF;
+    end
+    set_pfc_levels(paused, xoff);
+    for (int w = 0; w < STATUS_WORDS; w++) begin
+      expect_read(status_address(STATUS_PAUSE, w), 32'hFFFF_FFFF, "PAUSE_STATUS of ones");
+      check_write(status_address(STATUS_PAUSE, w), 32'h0, 4'hF);
+      expect_read(status_address(STATUS_XOFF, w), 32'hFFFF_FFFF, "XOFF_STATUS of ones");
+      check_write(status_address(STATUS_XOFF, w), 32'h0, 4'hF);
+    end
+    for (int t = 0; t < 8; t++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        paused[p] = 4'(next_random());
+        xoff[p]   = 4'(next_random());
+      end
+      set_pfc_levels(paused, xoff);
+      for (int w = 0; w < STATUS_WORDS; w++) begin
+        read(status_address(STATUS_PAUSE, w));
+        read(status_address(STATUS_XOFF, w));
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      paused[p] = '0;
+      xoff[p]   = '0;
+    end
+    set_pfc_levels(paused, xoff);
+  endtask
+
+  // One watchdog pulse of one output and class in the next cycle
+  task automatic pulse_watchdog(input int port, input int class_index);
+    @(negedge clk);
+    #1;
+    watchdog_pulse[port][class_index] = 1'b1;
+    @(negedge clk);
+    #1;
+    watchdog_pulse[port][class_index] = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic check_watchdog();
+    logic [15:0] int_status;
+    logic [15:0] last_word;
+    int          last;
+    event_percent    = 0;
+    watchdog_percent = 0;
+    int_status       = registers[REG_INT_STATUS].address;
+    last             = NUM_PORTS - 1;
+    last_word        = status_address(STATUS_WATCHDOG, last / 8);
+    check_write(int_status, 32'h7F, 4'hF);
+    check_write(registers[REG_INT_ENABLE].address, 32'(1 << INT_WATCHDOG), 4'hF);
+    expect_read(int_status, 32'h0, "INT_STATUS before a watchdog");
+
+    // A pulse sets its bit and the interrupt
+    pulse_watchdog(last, 2);
+    expect_read(last_word, 32'h1 << (4 * (last % 8) + 2), "WATCHDOG_STATUS after one pulse");
+    expect_read(int_status, 32'(1 << INT_WATCHDOG), "INT_STATUS after a watchdog");
+    pulse_watchdog(0, 0);
+    expect_read(status_address(STATUS_WATCHDOG, 0),
+                32'h1 | ((last < 8) ? 32'h1 << (4 * last + 2) : 32'h0),
+                "WATCHDOG_STATUS word 0 after a second pulse");
+
+    // A firing for a bit that is already set sets the interrupt again
+    check_write(int_status, 32'(1 << INT_WATCHDOG), 4'hF);
+    expect_read(int_status, 32'h0, "INT_STATUS after its clear");
+    pulse_watchdog(last, 2);
+    expect_read(int_status, 32'(1 << INT_WATCHDOG), "INT_STATUS after a pulse of a set bit");
+
+    // Writes of 1 clear, byte by byte
+    check_write(last_word, 32'hFFFF_FFFF, 4'h0);
+    expect_read(last_word, 32'h1 << (4 * (last % 8) + 2) | ((last < 8) ? 32'h1 : 32'h0),
+                "WATCHDOG_STATUS after a clear without strobes");
+    check_write(last_word, 32'hFFFF_FFFF, 4'h8);
+    expect_read(last_word, (last < 8) ? 32'h1 : 32'h0,
+                "WATCHDOG_STATUS after clearing the last byte");
+    check_write(status_address(STATUS_WATCHDOG, 0), 32'h1, 4'hF);
+    expect_read(status_address(STATUS_WATCHDOG, 0), 32'h0, "WATCHDOG_STATUS after the clears");
+
+    // A set in the cycle of a clear of the same bit leaves the bit set
+    pulse_watchdog(3, 1);
+    check_write(int_status, 32'(1 << INT_WATCHDOG), 4'hF);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = status_address(STATUS_WATCHDOG, 0);
+    pwdata  = 32'hFFFF_FFFF;
+    pstrb   = 4'hF;
+    #1;
+    watchdog_pulse[3][1] = 1'b1;
+    @(negedge clk);
+    #1;
+    watchdog_pulse[3][1] = 1'b0;
+    penable = 1'b1;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    accesses++;
+    expect_read(status_address(STATUS_WATCHDOG, 0), 32'h0000_2000,
+                "WATCHDOG_STATUS after a set met its clear");
+    expect_read(int_status, 32'(1 << INT_WATCHDOG), "INT_STATUS after a set met its clear");
+
+    // Every bit of every word, then clear them all
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      @(negedge clk);
+      #1;
+      watchdog_pulse[p] = 4'hF;
+    end
+    @(negedge clk);
+    #1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      watchdog_pulse[p] = '0;
+    end
+    @(negedge clk);
+    for (int w = 0; w < STATUS_WORDS; w++) begin
+      expect_read(status_address(STATUS_WATCHDOG, w), 32'hFFFF_FFFF, "WATCHDOG_STATUS of ones");
+      check_write(status_address(STATUS_WATCHDOG, w), 32'hFFFF_FFFF, 4'hF);
+      expect_read(status_address(STATUS_WATCHDOG, w), 32'h0, "WATCHDOG_STATUS after clearing");
+    end
+    check_write(int_status, 32'h7F, 4'hF);
+    check_write(registers[REG_INT_ENABLE].address, 32'h0, 4'hF);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random accesses
   // --------------------------------------------------------------------------
   task automatic random_traffic(input int count);
-    event_percent = 10;
-    level_percent = 30;
+    event_percent    = 10;
+    level_percent    = 30;
+    watchdog_percent = 1;
     for (int t = 0; t < count; t++) begin
       longint unsigned pick;
       logic [15:0]     address;
@@ -1627,6 +2053,14 @@ module tb_csr #(
         1:       address = 16'(pick[31:16]);
         2:       address = group_address(int'(pick[21:16]), int'(pick[22]));
         3, 4:    address = first_address(int'(pick[23:16]) % NUM_PORTS, int'(pick[25:24]));
+        5: begin
+          if (pick[40]) begin
+            address = status_address(int'(pick[42:41]) % NUM_STATUS_KINDS,
+                                     int'(pick[45:43]) % STATUS_WORDS);
+          end else begin
+            address = pfc_address(int'(pick[23:16]) % NUM_PORTS, int'(pick[24]));
+          end
+        end
         default: address = extended_address(int'(pick[23:16]) % NUM_PORTS, int'(pick[27:24]));
       endcase
       if (pick[3] && pick[4]) begin
@@ -1670,11 +2104,16 @@ module tb_csr #(
       tx_bytes[p]   = '0;
       buf_level[p]  = '0;
       fifo_level[p] = '0;
+      paused_level[p]   = '0;
+      xoff_level[p]     = '0;
+      watchdog_pulse[p] = '0;
     end
+    watchdog_percent = 0;
     idle(2);
 
     check_reset_access();
     read_all_registers();
+    check_pfc_reset_values();
     check_masks();
     check_control();
     check_interrupts();
@@ -1682,6 +2121,9 @@ module tb_csr #(
     check_counter_meetings();
     check_high_water();
     check_wide_counters();
+    check_pfc_registers();
+    check_pfc_status();
+    check_watchdog();
     check_unmapped();
     random_traffic(iterations);
     read_all_registers();
@@ -1689,10 +2131,16 @@ module tb_csr #(
     // Reset in mid-traffic, then the reset values again
     event_percent = 10;
     random_traffic(20);
+    watchdog_percent = 0;
     check_reset_access();
     event_percent = 0;
     level_percent = 0;
     read_all_registers();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      paused_level[p] = '0;
+      xoff_level[p]   = '0;
+    end
+    check_pfc_reset_values();
     level_percent = 30;
     check_reset_write();
     read(first_address(0, 0));
