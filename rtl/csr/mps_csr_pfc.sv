@@ -74,10 +74,13 @@ module mps_csr_pfc
     return write_access && (paddr == address);
   endfunction
 
-  function automatic logic [DATA_W-1:0] merge_bytes(input logic [DATA_W-1:0] current);
+  // Write data and strobes come in as arguments, so that a continuous
+  // assignment that calls this follows them in simulation too
+  function automatic logic [DATA_W-1:0] merge_bytes(
+    input logic [DATA_W-1:0] current, input logic [DATA_W-1:0] data, input logic [3:0] strobe);
     logic [DATA_W-1:0] merged;
     for (int b = 0; b < DATA_W / 8; b++) begin
-      merged[8*b+:8] = pstrb[b] ? pwdata[8*b+:8] : current[8*b+:8];
+      merged[8*b+:8] = strobe[b] ? data[8*b+:8] : current[8*b+:8];
     end
     return merged;
   endfunction
@@ -109,7 +112,7 @@ module mps_csr_pfc
 
   // A write above the rule's maximum stores the maximum, and a write of 0
   // stores the minimum
-  assign class_limit_written = CLASS_LIMIT_W'(merge_bytes(32'(class_limit_q)));
+  assign class_limit_written = CLASS_LIMIT_W'(merge_bytes(32'(class_limit_q), pwdata, pstrb));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -126,7 +129,7 @@ module mps_csr_pfc
         end
       end
       if (write_to(ADDR_WATCHDOG_SLOTS)) begin
-        watchdog_slots_q <= WATCHDOG_W'(merge_bytes(32'(watchdog_slots_q)));
+        watchdog_slots_q <= WATCHDOG_W'(merge_bytes(32'(watchdog_slots_q), pwdata, pstrb));
       end
     end
   end
@@ -147,10 +150,10 @@ module mps_csr_pfc
         xon_threshold_q[c]  <= XON_THRESHOLD_RESET;
       end else begin
         if (write_to(XOFF_ADDR)) begin
-          xoff_threshold_q[c] <= THRESHOLD_W'(merge_bytes(32'(xoff_threshold_q[c])));
+          xoff_threshold_q[c] <= THRESHOLD_W'(merge_bytes(32'(xoff_threshold_q[c]), pwdata, pstrb));
         end
         if (write_to(XON_ADDR)) begin
-          xon_threshold_q[c] <= THRESHOLD_W'(merge_bytes(32'(xon_threshold_q[c])));
+          xon_threshold_q[c] <= THRESHOLD_W'(merge_bytes(32'(xon_threshold_q[c]), pwdata, pstrb));
         end
       end
     end
