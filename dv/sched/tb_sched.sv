@@ -36,9 +36,7 @@ module tb_sched #(
   mps_mchead_if    #(.NUM_PORTS(NUM_PORTS))                           mchead_if [NUM_PORTS] ();
   mps_stat_if                                                         stat_if [NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_if [NUM_PORTS] ();
-`ifndef MPS_SCHED_NO_BLOCK
   mps_block_if     #(.NUM_PORTS(NUM_PORTS))                           block_if ();
-`endif
   mps_xsel_if      #(.NUM_PORTS(NUM_PORTS))                           xsel_if ();
   mps_sched_obs_if #(.NUM_PORTS(NUM_PORTS), .NUM_CANDIDATES(NUM_CANDIDATES)) obs_if ();
 
@@ -54,9 +52,7 @@ module tb_sched #(
     .grant  (grant_if),
     .mchead (mchead_if),
     .credit (credit_if),
-`ifndef MPS_SCHED_NO_BLOCK
     .block  (block_if),
-`endif
     .stat   (stat_if),
     .port   (port_if),
     .xsel   (xsel_if),
@@ -70,9 +66,7 @@ module tb_sched #(
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_older;
   logic [NUM_PORTS-1:0][ELIGIBLE_W-1:0]      elig_now [NUM_PORTS];
 
-`ifndef MPS_SCHED_NO_BLOCK
   assign block_if.blocked = blocked_now;
-`endif
 
   // Multicast heads as the model's buffer managers present them
   logic [255:0] head_word [NUM_PORTS];
@@ -116,9 +110,7 @@ module tb_sched #(
     assign qevt_if[g].deq_head_ts = deq_head_ts[g];
     assign qevt_if[g].flush_valid  = flush_valid[g];
     assign qevt_if[g].flush_output = flush_output[g];
-`ifndef MPS_SCHED_NO_BLOCK
     assign qevt_if[g].elig         = elig_now[g];
-`endif
     assign credit_if[g].ret       = credit_ret[g];
     assign grant_kind[g]          = grant_if[g].kind;
     assign grant_output[g]        = grant_if[g].output_port;
