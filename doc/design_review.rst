@@ -92,11 +92,15 @@ The following table lists the findings of the first review.
    * - R8
      - The searcher iteration does not fit two cycles.
      - high
-     - Lookahead lookups for both outcomes of the current swap.
-     - ``srch`` runs, and synthesis of ``mps_sched`` at 64 ports
-       (``make synth BUILD=large UNIT=mps_sched``), which meets 425 MHz by the
-       estimate with the worst path in the searchers. The searchers are built
-       without the lookahead, and no layout has been run.
+     - Not built. The searcher loop is built directly, because synthesis
+       meets the clock without the lookahead, which would add a second set of
+       lookups to every searcher. ``make synth BUILD=large UNIT=mps_sched``
+       meets 425 MHz at the slow corner with 16 ps to spare by the estimate,
+       and its latest path runs from the selector's chosen matching into the
+       fill round, so every searcher path has at least that margin. The
+       64-port scheduler has no layout, so the placed wires of the snapshot,
+       which fans out to every searcher, are not timed.
+     - ``srch`` runs, and ``make synth BUILD=large UNIT=mps_sched``
    * - R9
      - The next multicast head is presented too late.
      - medium

@@ -121,12 +121,14 @@ The loop is built directly, without the lookahead of precomputed lookups. The
 lookup cycle holds the partner multiplexer (log2 N levels, selected by the
 pairing register) and the 64-to-1 row multiplexer. The decision cycle holds
 the partner multiplexer again, two 9-bit adds in parallel, a 9-bit compare and
-the swap multiplexer. Synthesis of the 64-port unit with 8 searchers, on its
-own with registered inputs and outputs, estimates that it meets 425 MHz at the
-slow corner with almost no margin, the latest path being the lookup cycle of
-the first iteration. That estimate includes neither the placed wires of the
-snapshot, which fans out to every searcher, nor the selector and weight unit
-beside it.
+the swap multiplexer. Synthesis of the 64-port scheduler with 8 searchers
+(``make synth BUILD=large UNIT=mps_sched``) meets 425 MHz at the slow corner
+with 16 ps to spare by its estimate of the layout. Its latest path runs from
+the selector's chosen matching into the fill round, so no searcher path is
+later than that. The lookahead of design review R8 was not built, because the
+clock is met without it and it would add a second set of lookups to every
+searcher. The 64-port scheduler has no layout, so the placed wires of the
+snapshot, which fans out to every searcher, are not timed.
 
 2.4 Search variants
 -------------------
