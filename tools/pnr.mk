@@ -14,8 +14,9 @@ pnr_synth = gatesyn --top $(1) --threads $(SYNTH_THREADS) \
 
 # Layout: the stock flow on laypnr with gatesyn's netlist. The flow's own
 # synthesis is skipped by copying the netlist and SDC in place and passing
-# both to make with -o. Two hooks of laypnr's own are added: the port clock
-# follows the tree after the floorplan, and sign-off gets check_wiring.
+# both to make with -o. Three hooks of laypnr's own are added: the port clock
+# follows the tree after the floorplan, hold is repaired on extracted wires
+# after routing, and sign-off gets check_wiring.
 PNR_ROUTER   = $(shell command -v laypnr)
 PNR_CORES   ?= 4
 
@@ -30,6 +31,7 @@ pnr_layout  = rm -rf $(addprefix $(4)/,results logs reports objects) && \
                 DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(4) \
                 OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
                 POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_clocks.tcl \
+                POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_routed_hold.tcl \
                 POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_wiring.tcl \
                 PNR_BLOCK=$(1) PNR_TOP=$(2) PNR_NETLIST=$(abspath $(3)) \
                 PNR_SDC=$(CURDIR)/syn/mps_top.sdc PNR_SCRIPTS=$(CURDIR)/syn/pnr \
