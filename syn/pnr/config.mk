@@ -43,11 +43,10 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 # Timing repair
 # ----------------------------------------------------------------------------
 # Hold is repaired to 20 ps over the requirement, because the extraction after
-# routing moves early paths by a few picoseconds. The large buffer manager's
-# write data nets to the bank macros lose more than that after routing, so
-# its margin is 40 ps.
-HOLD_SLACK_MARGIN_vbm64  = 40
-export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(PNR_BLOCK)),20)
+# routing moves early paths by a few picoseconds. A larger margin does not
+# cover the long nets to the RAM macros, whose estimates before routing are
+# far too slow, so those are repaired again after routing.
+export HOLD_SLACK_MARGIN = 20
 
 # ----------------------------------------------------------------------------
 # Hooks
