@@ -398,7 +398,9 @@ module tb_vbm_env
   function automatic logic [NUM_CLASSES-1:0] xoff_rule(logic [NUM_CLASSES-1:0] level);
     logic [NUM_CLASSES-1:0] result;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (level[c]) begin
+      if (cfg.xoff_threshold[c] == 0) begin
+        result[c] = 1'b0;
+      end else if (level[c]) begin
         result[c] = xoff_cells[c] > int'(cfg.xon_threshold[c]);
       end else begin
         result[c] = xoff_cells[c] >= int'(cfg.xoff_threshold[c]);

@@ -137,9 +137,12 @@ module mps_vbm_pfc
   // --------------------------------------------------------------------------
   logic [NUM_CLASSES-1:0] xoff_next;
 
+  // A threshold of 0 keeps the class's XOFF low
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (xoff[c]) begin
+      if (xoff_threshold[c] == '0) begin
+        xoff_next[c] = 1'b0;
+      end else if (xoff[c]) begin
         xoff_next[c] = THRESHOLD_W'(class_cells[c]) > xon_threshold[c];
       end else begin
         xoff_next[c] = THRESHOLD_W'(class_cells[c]) >= xoff_threshold[c];
