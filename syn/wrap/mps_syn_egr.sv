@@ -14,9 +14,6 @@ module mps_syn_egr
   input  logic [             PHASE_W-1:0] slot_phase,
   input  logic [                TS_W-1:0] slot_slot,
   input  logic [cfg_width(NUM_PORTS)-1:0] cfg_bits,
-  input  logic [           NUM_PORTS-1:0] cfg_pause_enable,
-  input  logic [       CLASS_LIMIT_W-1:0] cfg_class_limit,
-  input  logic [          WATCHDOG_W-1:0] cfg_watchdog_slots,
   input  logic [              PORT_W-1:0] port_id,
   input  logic                            lane_valid,
   input  logic                            lane_sop,
@@ -52,14 +49,6 @@ module mps_syn_egr
   mps_stat_if stat ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port ();
   mps_pfc_if pfc ();
-
-  // The flat configuration vector predates flow control, so its fields
-  // come in on ports of their own
-  assign cfg.pause_enable   = cfg_pause_enable;
-  assign cfg.class_limit    = cfg_class_limit;
-  assign cfg.watchdog_slots = cfg_watchdog_slots;
-  assign cfg.xoff_threshold = '0;
-  assign cfg.xon_threshold  = '0;
 
   assign pfc.pause          = pfc_pause;
   assign pfc_blocked        = pfc.blocked;

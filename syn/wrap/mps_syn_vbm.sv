@@ -15,8 +15,6 @@ module mps_syn_vbm
   input  logic        [             PHASE_W-1:0]                  slot_phase,
   input  logic        [                TS_W-1:0]                  slot_slot,
   input  logic        [cfg_width(NUM_PORTS)-1:0]                  cfg_bits,
-  input  logic        [         NUM_CLASSES-1:0][THRESHOLD_W-1:0] cfg_xoff_threshold,
-  input  logic        [         NUM_CLASSES-1:0][THRESHOLD_W-1:0] cfg_xon_threshold,
   input  logic        [              PORT_W-1:0]                  port_id,
   input  logic                                                    cell_valid,
   output logic                                                    cell_ready,
@@ -67,9 +65,6 @@ module mps_syn_vbm
   mps_block_if #(.NUM_PORTS(NUM_PORTS)) block ();
   mps_lane_if lane ();
 
-  // The thresholds are not part of the packed configuration vector
-  assign cfg.xoff_threshold = cfg_xoff_threshold;
-  assign cfg.xon_threshold  = cfg_xon_threshold;
   assign block.blocked      = blocked;
 
   assign slot.phase         = slot_phase;
