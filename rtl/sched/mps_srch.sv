@@ -88,19 +88,27 @@ module mps_srch #(
   (* keep *)
   logic [NUM_SEARCHERS-1:0] decide;
 
+  // The start select of the lookup has a copy per lane, because one flag per
+  // searcher drove all 64 lane selects through two buffer stages and set the
+  // latest path of the large scheduler
+  (* keep *)
+  logic [NUM_SEARCHERS-1:0][NUM_PORTS-1:0] start_select;
+
   assign phase_next = slot.phase + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_end <= (PHASE_RESET == PHASE_LAST);
-      first    <= {NUM_SEARCHERS{PHASE_RESET == PHASE_FIRST}};
-      lookup   <= {NUM_SEARCHERS{(PHASE_RESET <= PHASE_LAST_STEP) && !PHASE_RESET[0]}};
-      decide   <= {NUM_SEARCHERS{(PHASE_RESET <= PHASE_LAST_STEP) && PHASE_RESET[0]}};
+      slot_end     <= (PHASE_RESET == PHASE_LAST);
+      first        <= {NUM_SEARCHERS{PHASE_RESET == PHASE_FIRST}};
+      start_select <= {(NUM_SEARCHERS * NUM_PORTS){PHASE_RESET == PHASE_FIRST}};
+      lookup       <= {NUM_SEARCHERS{(PHASE_RESET <= PHASE_LAST_STEP) && !PHASE_RESET[0]}};
+      decide       <= {NUM_SEARCHERS{(PHASE_RESET <= PHASE_LAST_STEP) && PHASE_RESET[0]}};
     end else begin
-      slot_end <= (phase_next == PHASE_LAST);
-      first    <= {NUM_SEARCHERS{phase_next == PHASE_FIRST}};
-      lookup   <= {NUM_SEARCHERS{(phase_next <= PHASE_LAST_STEP) && !phase_next[0]}};
-      decide   <= {NUM_SEARCHERS{(phase_next <= PHASE_LAST_STEP) && phase_next[0]}};
+      slot_end     <= (phase_next == PHASE_LAST);
+      first        <= {NUM_SEARCHERS{phase_next == PHASE_FIRST}};
+      start_select <= {(NUM_SEARCHERS * NUM_PORTS){phase_next == PHASE_FIRST}};
+      lookup       <= {NUM_SEARCHERS{(phase_next <= PHASE_LAST_STEP) && !phase_next[0]}};
+      decide       <= {NUM_SEARCHERS{(phase_next <= PHASE_LAST_STEP) && phase_next[0]}};
     end
   end
 
@@ -183,7 +191,9 @@ module mps_srch #(
     row_t  swap_weight;
 
     always_comb begin
-      source_perm = first[searcher] ? start.perm : perm_q;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        source_perm[port] = start_select[searcher][port] ? start.perm[port] : perm_q[port];
+      end
       for (int port = 0; port < NUM_PORTS; port++) begin
         partner_output[port] = source_perm[PORT_W'(port) ^ pairing];
         swap_weight[port]    = snap.weight[port][partner_output[port]];
