@@ -1547,6 +1547,7 @@ def make_packets(args, rng, ports):
     bytes_per_cycle = args.load * PORT_BYTES_PER_CYCLE
     budget = args.slots * SLOT_CYCLES
     class_dest = class_destinations(args, ports)
+    mcast_inputs = parse_int(args.mcast_inputs) if args.mcast_inputs else (1 << ports) - 1
     flows = cell_flows(args, ports) if args.traffic == 'flows' else None
     if flows is not None:
         senders = [p for p in range(ports) if flows[p]]
@@ -1602,7 +1603,8 @@ def make_packets(args, rng, ports):
             # The error beat field holds beats 0 to 254, 0xFF meaning none
             error_beats = min(beats, 0xFF)
             kind = rng.random()
-            if kind < args.mcast_rate and cycles < args.mcast_start:
+            if kind < args.mcast_rate and (cycles < args.mcast_start
+                                           or not (mcast_inputs >> p) & 1):
                 kind = 1.0
             if kind < args.mcast_rate:
                 mcast = 1
@@ -1994,11 +1996,10 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, groups
 # Every top-level vector set also holds pause.hex and pfc.hex, each a count
 # line and then one 64-bit word per line, like the other files of a set.
 #
-# pause.hex   one interval in which pfc_pause[o][c] is high, in order of start
-#             [27:0]   first cycle high, counted from the start of traffic
-#             [55:28]  first cycle low again, counted in the same way
-#             [61:56]  output o
-#             [63:62]  class c
+# pause.hex   one change of the pause levels of one output, in cycle order
+#             [31:0]   cycle from the start of traffic from which the level holds
+#             [39:32]  output o
+#             [43:40]  level of pfc_pause[o][3:0]
 #
 # pfc.hex     word 0   PAUSE_ENABLE written before traffic, bit o
 #             word 1   [7:0] class limit L as the register holds it, [15:8] K,
@@ -2159,11 +2160,22 @@ def pfc_expectations(args, ports, packets, outcomes, writes, cut_inputs, cut_out
 
 def write_pfc_vectors(pfc, ports, write):
     pauses = []
-    for (out, cls), items in pfc['intervals'].items():
-        for start, end in items:
-            pauses.append((start * SLOT_CYCLES) | ((end * SLOT_CYCLES) << 28) | (out << 56)
-                          | (cls << 62))
-    write('pause.hex', sorted(pauses, key=lambda word: word & ((1 << 28) - 1)))
+    for out in range(ports):
+        edges = {}
+        for cls in range(NUM_CLASSES):
+            for start, end in pfc['intervals'].get((out, cls), []):
+                edges.setdefault(start, []).append((cls, 1))
+                edges.setdefault(end, []).append((cls, 0))
+        level = 0
+        for slot in sorted(edges):
+            new = level
+            for cls, high in edges[slot]:
+                new = (new | (1 << cls)) if high else (new & ~(1 << cls))
+            if new != level:
+                pauses.append((slot * SLOT_CYCLES, out, new))
+                level = new
+    write('pause.hex', [cycle | (out << 32) | (level << 40)
+                        for cycle, out, level in sorted(pauses)])
     words = [pfc['enable'],
              pfc['limit'] | (PFC_K << 8) | (PFC_R << 16) | (PAUSE_BOUND_CYCLES << 32)
              | (NULLS_PER_RISE << 48),

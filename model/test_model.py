@@ -1614,9 +1614,8 @@ def test_top_pause_keeps_every_packet_and_writes_schedule():
     for name in ('stim.hex', 'expect.hex'):
         assert _words(plain, name) == _words(paused, name)
     pauses = _words(paused, 'pause.hex')
-    decoded = [(w & ((1 << 28) - 1), (w >> 28) & ((1 << 28) - 1), (w >> 56) & 0x3F, w >> 62)
-               for w in pauses]
-    assert decoded == [(0, 320, 9, 0), (2400, 8000, 5, 2)]
+    decoded = [(w & MASK, (w >> 32) & 0xFF, w >> 40) for w in pauses]
+    assert decoded == [(0, 9, 0x1), (320, 9, 0x0), (2400, 5, 0x4), (8000, 5, 0x0)]
     words = _pfc_words(paused, 16)
     assert words[0] == (1 << 5) | (1 << 9)
     assert words[1] & 0xFF == model.CLASS_LIMIT_RESET
