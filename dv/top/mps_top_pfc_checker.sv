@@ -287,6 +287,8 @@ module mps_top_pfc_checker #(
             xoff_cycles[i][c]++;
             if (!xoff_was[i][c]) begin
               xoff_rises[i][c]++;
+              if (xoff_rises[i][c] == 1)
+                $display("pfc: input %0d class %0d: XOFF first rose at cycle %0d", i, c, cycle);
               if (check_xoff && !xoff_allow[c] && !xoff_any_inputs[i])
                 fail($sformatf("pfc: input %0d: XOFF of class %0d rose, the run allows classes %b only",
                                i, c, xoff_allow));

@@ -85,6 +85,7 @@ module tb_top
   localparam int XOFF_FALL_CYCLES     = 9;
   localparam int CLASS_LIMIT_RESET    = 16;
   localparam int CLASS_LIMIT_MAX      = 16;
+  localparam int CLASS_LIMIT_SLACK    = 3;
   localparam int XOFF_THRESHOLD_RESET = NUM_CELLS / 8;
   localparam int XON_THRESHOLD_RESET  = NUM_CELLS / 16;
 
@@ -1206,6 +1207,7 @@ module tb_top
     longint nulls_before;
     longint nulls_after;
     bit     value;
+    bit     done_value;
     bit     waited;
     logic [31:0] data;
 
@@ -1241,9 +1243,15 @@ module tb_top
       check(value, {name, ": enable reads 0 after it was set"});
       waited = 1'b0;
       do begin
-        read_port_bit(is_output ? ADDR_OUTPUT_DONE_LO : ADDR_INPUT_DONE_LO, port, value);
-        check(!value, {name, ": DONE reads 1 while its enable is set"});
+        // DONE and the enable are both 1 for exactly one cycle, and the port
+        // is active from the next, so a DONE read of 1 must be followed by
+        // an ACTIVE read of 1
+        read_port_bit(is_output ? ADDR_OUTPUT_DONE_LO : ADDR_INPUT_DONE_LO, port, done_value);
+        if (done_value) $display("disable: %s DONE read 1 at cycle %0d with its enable set", name, cycle);
         read_port_bit(is_output ? ADDR_OUTPUT_ACTIVE_LO : ADDR_INPUT_ACTIVE_LO, port, value);
+        check(!done_value || value,
+              $sformatf("%s: DONE read 1 with its enable set and ACTIVE reads 0 at cycle %0d", name,
+                        cycle));
         if (!value) waited = 1'b1;
         check(value || cycle - written <= DISABLE_LIMIT,
               $sformatf("%s: enable waited %0d cycles", name, DISABLE_LIMIT));
@@ -1444,8 +1452,30 @@ module tb_top
     if (expect_wait) check(waits_seen != 0, "no enable was seen waiting for its sequence");
   endtask
 
+  // Class limit of the run, as the register stores the write
+  function automatic int held_class_limit();
+    int value;
+    if (!$value$plusargs("class_limit=%d", value)) return CLASS_LIMIT_RESET;
+    if (value[6:0] == 0) return 1;
+    return (value[6:0] > CLASS_LIMIT_MAX) ? CLASS_LIMIT_MAX : int'(value[6:0]);
+  endfunction
+
+  // Classes that can reach the held output: every class of a multicast packet
+  // and the classes of the unicast packets to it
+  function automatic int held_classes();
+    logic [3:0] seen;
+    int         count;
+    seen = '0;
+    foreach (stim[k])
+      if (stim[k].user[8] || stim[k].user[5:0] == hold_port) seen[stim[k].user[7:6]] = 1'b1;
+    count = 0;
+    for (int c = 0; c < 4; c++) count += seen[c];
+    return count;
+  endfunction
+
   task automatic check_counters();
     logic [31:0] value[NUM_COUNTERS];
+    int          held_high;
     logic [31:0] again;
     logic [63:0] tx_bytes;
     longint      drops;
@@ -1497,12 +1527,18 @@ module tb_top
                       drops));
       if (measure) check(value[RX_DROPS] == 0, $sformatf("RX_DROPS[%0d] is %0d", p, value[RX_DROPS]));
 
-      // A held output fills its FIFO and runs out of credit
+      // A held output takes each class up to the class limit and holds at
+      // most L + K cells of a class (interface specification, sections 13.3
+      // and 13.12). A full buffer leaves the output without credit.
       if (hold_cycles != 0 && p == hold_port) begin
-        check(value[EGR_FIFO_HWM] == EGRESS_FIFO_CELLS,
-              $sformatf("EGR_FIFO_HWM[%0d] of the held output is %0d", p, value[EGR_FIFO_HWM]));
-        check(value[TX_NO_CREDIT_SLOTS] != 0,
-              $sformatf("TX_NO_CREDIT_SLOTS[%0d] of the held output is 0", p));
+        held_high = held_classes() * (held_class_limit() + CLASS_LIMIT_SLACK);
+        if (held_high > EGRESS_FIFO_CELLS) held_high = EGRESS_FIFO_CELLS;
+        check(value[EGR_FIFO_HWM] >= held_class_limit() && value[EGR_FIFO_HWM] <= held_high,
+              $sformatf("EGR_FIFO_HWM[%0d] of the held output is %0d, expected %0d to %0d", p,
+                        value[EGR_FIFO_HWM], held_class_limit(), held_high));
+        if (value[EGR_FIFO_HWM] == EGRESS_FIFO_CELLS)
+          check(value[TX_NO_CREDIT_SLOTS] != 0,
+                $sformatf("TX_NO_CREDIT_SLOTS[%0d] of the held output is 0 with its buffer full", p));
       end
     end
   endtask
