@@ -1879,6 +1879,16 @@ def run_top(args, ports, rng):
             for out in set().union(*outputs):
                 cells_to[out] += -(-size // PAYLOAD_BYTES) + 1
                 beats_to[out] += -(-size // BEAT_BYTES)
+    # A source that honours XOFF reorders its packets across classes, so the
+    # cells of an input can pack tighter than in file order: a cell still
+    # holds at most 240 bytes and four packet ends of one key
+    honour = parse_int(args.honour_xoff) if args.honour_xoff else 0
+    packed = [dict() for _ in range(ports)]
+    for packet, (fate, _, size, _, _) in zip(packets, outcomes):
+        if fate != 'drop':
+            key = (packet['mcast'], packet['dest'], packet['cls'])
+            total, ends = packed[packet['port']].get(key, (0, 0))
+            packed[packet['port']][key] = (total + size, ends + 1)
     for p in range(ports):
         for word, shift in (('RX_BYTES_LO', 0), ('RX_BYTES_HI', 32)):
             low[p][index[word]] = (rx_bytes_low[p] >> shift) & MASK32
@@ -1894,6 +1904,9 @@ def run_top(args, ports, rng):
         # beat, and a truncated packet can add an error end cell after one
         most = cells[p] + beats_placed[p] + truncated[p]
         low[p][index['RX_CELLS']] = 0 if rx_cells_loose[p] else cells[p]
+        if (honour >> p) & 1 and not rx_cells_loose[p]:
+            low[p][index['RX_CELLS']] = sum(max(-(-total // PAYLOAD_BYTES), -(-ends // 4))
+                                            for total, ends in packed[p].values())
         high[p][index['RX_CELLS']] = most
         high[p][index['BUF_HWM']] = min(cell_capacity, most)
         low[p][index['BUF_HWM']] = 1 if cells[p] and not rx_cells_loose[p] else 0
