@@ -1717,8 +1717,10 @@ module tb_top
     accepted  = accepted_beats();
     while (drivers_busy() || u_scoreboard.outstanding != 0) begin
       @(posedge clk);
+      // A pause that has taken effect can stop a class for longer than the
+      // limit, so the quiet count starts again when it ends
       if (u_scoreboard.packets_delivered != delivered || accepted_beats() != accepted ||
-          (out_hold != 0 && !keep_held)) begin
+          (out_hold != 0 && !keep_held) || any_pause_active()) begin
         delivered = u_scoreboard.packets_delivered;
         accepted  = accepted_beats();
         quiet     = 0;
