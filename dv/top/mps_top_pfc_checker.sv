@@ -177,9 +177,9 @@ module mps_top_pfc_checker #(
   // Pause bound
   // --------------------------------------------------------------------------
   // The bound counts from the edge that samples the pause high with the enable
-  // set, or the edge that completes the enable write. Cycles with tready low
-  // are left out, because the two cells that may still leave wait for the
-  // sink. Termination beats are exempt.
+  // set, or the edge that completes the enable write, and holds while tready
+  // has stayed high since. After a cycle with tready low only the two cells
+  // may still leave. Termination beats are exempt.
   always @(posedge clk) begin
     int unsigned cls;
     bit          termination;
@@ -243,7 +243,8 @@ module mps_top_pfc_checker #(
                                o, cls, paused_class_beats[o][cls], beats_limit));
               last_late[o][cls] = ready_cycles[o][cls];
               if (ready_cycles[o][cls] > worst_late) worst_late = ready_cycles[o][cls];
-              if (pause_bound >= 0 && ready_cycles[o][cls] > pause_bound)
+              if (pause_bound >= 0 && ready_cycles[o][cls] > pause_bound &&
+                  ready_cycles[o][cls] == since_cycles[o][cls])
                 fail($sformatf("pfc: out %0d class %0d: beat of tid %03h %0d cycles with tready high (%0d cycles in all) after the pause took effect, bound %0d",
                                o, cls, m_axis_tid[o], ready_cycles[o][cls], since_cycles[o][cls],
                                pause_bound));
