@@ -52,7 +52,9 @@ module mps_egr_chk
   input logic [   NUM_CLASSES-1:0][             5:0] head,
   input logic [   NUM_CLASSES-1:0][             7:0] head_seq,
   input logic [   NUM_CLASSES-1:0][FIFO_COUNT_W-1:0] length,
-  input logic [EGR_FIFO_CELLS-1:0][             7:0] slot_seq
+  input logic [EGR_FIFO_CELLS-1:0][             7:0] slot_seq,
+  input logic                                        in_skip,
+  input logic                                        load_busy
 );
 
   localparam int OUTSTANDING_W = 8;
@@ -155,6 +157,17 @@ module mps_egr_chk
   assert property (@(posedge clk) disable iff (!rst_n) 8'(fill) + 8'(returns) <= 8'(EGR_FIFO_CELLS))
   else $error("held cells and pending returns above 64");
 
+  // Held cells of the credit invariant: beat 0 in the input register, stored,
+  // pending or on the credit line. The credit counter and the cells in flight
+  // make up the rest of the 64, so held cells never exceed 64.
+  logic [OUTSTANDING_W-1:0] held;
+
+  assign held = outstanding + OUTSTANDING_W'(lane_valid && lane_sop);
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= OUTSTANDING_W'(EGR_FIFO_CELLS))
+  else $error("%0d cells held against 64 credits", held);
+
   // Once the lane has been idle for a whole cell and the FIFO has reported
   // empty for two cycles (the credit pulse trails the last read by one),
   // every cell received has returned its credit.
@@ -223,6 +236,21 @@ module mps_egr_chk
       class_total,
       fill
     );
+
+  // Every stored cell is in a class list, being written or being loaded, so
+  // a load or a discard never frees a cell that is not held
+  logic [FIFO_COUNT_W-1:0] list_total;
+
+  always_comb begin
+    list_total = FIFO_COUNT_W'(lane_valid && !lane_sop && !in_skip) + FIFO_COUNT_W'(load_busy);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      list_total += length[c];
+    end
+  end
+
+  a_list_total :
+  assert property (@(posedge clk) disable iff (!rst_n) list_total == fill)
+  else $error("cells in lists, written and loaded %0d differ from held cells %0d", list_total, fill);
 
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) cell_kept |-> (free_count != '0))
@@ -326,5 +354,7 @@ bind mps_egr mps_egr_chk #(
   .head         (u_list.head_q),
   .head_seq     (u_list.head_seq_q),
   .length       (u_list.length_q),
-  .slot_seq     (u_list.slot_seq_q)
+  .slot_seq     (u_list.slot_seq_q),
+  .in_skip      (in_skip_q),
+  .load_busy    (load_busy_q)
 );
