@@ -5,7 +5,9 @@
 """Draws RTL lines with shuf from a fixed random source, half of them control
 logic, picks each line's fault from a fixed list of operators and appends the
 new rows to dv/mutants/mutants.tsv. Existing rows are kept, so later draws
-only add rows."""
+only add rows. With --changed-since REF only the RTL lines added or changed
+since the branch left REF are drawn, and each unit's rows name a run of the
+feature."""
 
 import argparse
 import glob
@@ -57,15 +59,44 @@ FILE_TESTS = {
     "rtl/sched/mps_rnd.sv": "rnd/seeds_s1",
 }
 
+# Runs of priority flow control, for rows drawn from the lines it changed
+FEATURE_TESTS = {
+    "vbm":   "vbm/pfc_disable_s26",
+    "sched": "sched/pfc16_s50",
+    "egr":   "egr/pause_terms_mix_s58",
+    "csr":   "csr/random_s7",
+    "top":   "top/pfc_pause_one",
+}
 
-def candidate_lines(units):
+
+def changed_lines(base):
+    """Lines of rtl/ added or changed since HEAD left base, by file."""
+    diff = subprocess.run(["git", "diff", "-U0", "%s...HEAD" % base, "--", "rtl/"],
+                          capture_output=True, text=True, check=True).stdout
+    changed, path = {}, None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and path:
+            first, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            changed.setdefault(path, set()).update(range(first, first + count))
+    return changed
+
+
+def candidate_lines(units, changed=None):
     control, other = [], []
     for unit in units:
         for path in sorted(glob.glob("rtl/%s/*.sv" % unit)):
             if path.endswith("_chk.sv"):
                 continue
+            if changed is not None and path not in changed:
+                continue
             with open(path) as handle:
                 for number, text in enumerate(handle, 1):
+                    if changed is not None and number not in changed[path]:
+                        continue
                     code = text.split("//", 1)[0].rstrip()
                     if not code.strip() or SKIP.match(code):
                         continue
@@ -100,11 +131,23 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--units", nargs="+", default=list(UNITS))
+    parser.add_argument("--units", nargs="+", default=None)
     parser.add_argument("--test", nargs="*", default=[],
                         help="unit=test/run pairs naming the catching run of each unit")
+    parser.add_argument("--changed-since", metavar="REF",
+                        help="draw only lines added or changed since the branch left REF")
     args = parser.parse_args()
-    tests = dict(pair.split("=", 1) for pair in args.test)
+
+    if args.changed_since:
+        changed = changed_lines(args.changed_since)
+        units = args.units or list(FEATURE_TESTS)
+        defaults = FEATURE_TESTS
+    else:
+        changed = None
+        units = args.units or list(UNITS)
+        defaults = UNITS
+    tests = dict(defaults)
+    tests.update(pair.split("=", 1) for pair in args.test)
 
     rows = []
     if os.path.exists(TABLE):
@@ -113,7 +156,7 @@ def main():
                     if not line.startswith("#")][1:]
     taken = {(row[2], row[3]) for row in rows}
 
-    control, other = candidate_lines(args.units)
+    control, other = candidate_lines(units, changed)
     control = [entry for entry in control if tuple(entry.rsplit(":", 1)) not in taken]
     other = [entry for entry in other if tuple(entry.rsplit(":", 1)) not in taken]
     picks = [(entry, "control") for entry in shuf(control, args.count // 2, args.seed)]
@@ -128,7 +171,7 @@ def main():
         operator, new_code = mutate(code, next_id)
         unit = path.split("/")[1]
         rows.append(["M%02d" % next_id, unit, path, number, kind, operator, code.strip(),
-                     new_code.strip(), FILE_TESTS.get(path, tests.get(unit, UNITS[unit]))])
+                     new_code.strip(), tests[unit] if changed else FILE_TESTS.get(path, tests[unit])])
         next_id += 1
 
     with open(TABLE, "w") as handle:
