@@ -12,7 +12,7 @@ module miter_m16
   input  logic                          rst_n,
   input  logic                          out_active,
   input  logic [NUM_PORTS-1:0]          term_request,
-  input  logic [MARK_W-1:0]             arrived,
+  input  logic [NUM_PORTS-1:0]          source_clear,
   input  logic [HELD_W-1:0]             out_held,
   input  logic                          out_pop,
   input  logic                          next_hdr_ok,
@@ -26,11 +26,15 @@ module miter_m16
 );
 
   localparam int NUM_CTX = NUM_PORTS * 2 * NUM_CLASSES;
+  localparam int PORT_W  = $clog2(NUM_PORTS);
 
   // --------------------------------------------------------------------------
   // Both copies on the same inputs
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0] gold_term_pending,   gate_term_pending;
+  logic [NUM_PORTS-1:0] gold_term_open,      gate_term_open;
+  logic                 gold_start_count,    gate_start_count;
+  logic [PORT_W-1:0]    gold_start_source,   gate_start_source;
   logic                 gold_ends_done,      gate_ends_done;
   logic                 gold_next_buffer,    gate_next_buffer;
   logic                 gold_next_take,      gate_next_take;
@@ -48,7 +52,10 @@ module miter_m16
     .rst_n          (rst_n),
     .out_active     (out_active),
     .term_request   (term_request),
-    .arrived        (arrived),
+    .source_clear   (source_clear),
+    .term_open      (gold_term_open),
+    .start_count    (gold_start_count),
+    .start_source   (gold_start_source),
     .out_held       (out_held),
     .out_pop        (out_pop),
     .term_pending   (gold_term_pending),
@@ -78,7 +85,10 @@ module miter_m16
     .rst_n          (rst_n),
     .out_active     (out_active),
     .term_request   (term_request),
-    .arrived        (arrived),
+    .source_clear   (source_clear),
+    .term_open      (gate_term_open),
+    .start_count    (gate_start_count),
+    .start_source   (gate_start_source),
     .out_held       (out_held),
     .out_pop        (out_pop),
     .term_pending   (gate_term_pending),
@@ -135,6 +145,9 @@ module miter_m16
   always_comb begin
     if (step != 2'd0) begin
       assert (gold_term_pending   == gate_term_pending);
+      assert (gold_term_open      == gate_term_open);
+      assert (gold_start_count    == gate_start_count);
+      assert (gold_start_source   == gate_start_source);
       assert (gold_ends_done      == gate_ends_done);
       assert (gold_next_buffer    == gate_next_buffer);
       assert (gold_next_take      == gate_next_take);
@@ -184,11 +197,9 @@ module miter_m16
       assert (gold.scan_source_q == gate.scan_source_q);
       assert (gold.scan_index_q  == gate.scan_index_q);
       assert (gold.ended_q       == gate.ended_q);
-      assert (gold.taken_q       == gate.taken_q);
       assert (gold.pending_q     == gate.pending_q);
       assert (gold.scanned_q     == gate.scanned_q);
       for (int source = 0; source < NUM_PORTS; source++) begin
-        assert (gold.mark_q[source]  == gate.mark_q[source]);
         assert (gold.drain_q[source] == gate.drain_q[source]);
       end
       assert (gold.next_buffer  == gate.next_buffer);
