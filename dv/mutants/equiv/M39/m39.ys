@@ -3,13 +3,13 @@
 # ============================================================================
 
 # Proved: every named signal of the two copies is equal in every cycle, from
-# any start state that the copies share, with an X of the RTL read as zero
-# in both. The mutant casts the one-bit discard
-# strobe of the fill count to FIFO_W - 1 bits in place of FIFO_W + 1, and both
-# casts zero-extend the same bit. Each matched pair is proved equal from the
-# matched pairs of its own cycle, with the register values there left free,
-# after the cells of the two copies that are alike and read equal signals are
-# merged. Nothing is left out of the matching.
+# any start state that the copies share, with an X of the RTL read as zero in
+# both. The mutant casts the one-bit discard strobe of the fill count to
+# FIFO_W - 1 bits in place of FIFO_W + 1, and both casts zero-extend the same
+# bit. Each matched pair is proved equal from the matched pairs of its own
+# cycle, with the register values there left free, after the cells of the two
+# copies that are alike and read equal signals are merged. Nothing is left out
+# of the matching.
 #
 # The cell RAM macro is a black box in both copies. Its inputs are matched
 # pairs and so are proved equal in every cycle, and the two macros then hold
