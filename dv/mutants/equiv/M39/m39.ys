@@ -15,8 +15,8 @@
 # pairs and so are proved equal in every cycle, and the two macros then hold
 # the same words, so their read data is taken as one signal of both copies.
 # Mapped to flops, the macro gave 163,767 pairs to prove one bit at a time,
-# of which about 10,000 were done after six minutes. Two ports are enough,
-# because the port count sizes only the port and context fields.
+# and that proof was stopped unfinished. Two ports are enough, because the
+# port count sizes only the port and context fields.
 
 # ----------------------------------------------------------------------------
 # Design
