@@ -588,6 +588,8 @@ Plusarg         Meaning                                                         
 ``+pterm``      Percentage of cells preceded by a termination with a paused      0
                 class
 ``+limit_test`` Percentage of cells preceded by a class limit episode            0
+``+pdis``       Percentage of cells preceded by an output disable with a paused  0
+                class holding cells
 =============== ================================================================ =========
 
 The rate runs send full cells without packet ends in every slot with tready
@@ -649,3 +651,17 @@ c when the pause ends. The runs fail unless each kind of episode occurred.
 A class limit episode (``+limit_test``) holds tready low while the limit plus
 three full cells of one class arrive. Twenty cycles later only that class may
 be blocked, and once the output is empty no class may be.
+
+An output disable with a paused class c (``+pdis``) starts with the output
+empty. Two to four packets of class c are opened, c is paused, and two to nine
+cells of class c wait in its list, continuing these packets or starting new
+ones, while cells of the other classes pass. In half of these episodes the sink
+then holds tready low with a full cell of another class d in the sequencer. The
+output is disabled, zero to five more cells arrive and are removed, and the
+output must become quiet with every expected beat sent and every credit
+returned. The reference ends every open packet at the disable and never sees
+the waiting cells. The output is enabled again with c still paused, three to
+twelve cells follow, of class c in most cases and many of them orphans, and no
+beat of class c may leave until c resumes 100 to 500 cycles later. The random
+toggling of the other classes goes on throughout. The runs fail unless such
+episodes occurred, cells were removed and orphans were sent.

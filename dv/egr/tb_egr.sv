@@ -113,6 +113,7 @@ module tb_egr;
   int          watchdog_slots = 0;
   int          pterm_pct  = 0;
   int          limit_pct  = 0;
+  int          pdis_pct   = 0;
 
   // Pause episodes
   bit pause_hold     = 1'b0;
@@ -122,10 +123,16 @@ module tb_egr;
   int pterm_wait     = 0;
   int limit_episodes = 0;
   int discarded      = 0;
+  logic [NUM_CLASSES-1:0] keep_classes = '0;
+  int quiet_class    = -1;
+  int pdis_episodes  = 0;
+  int pdis_removed   = 0;
+  int pdis_orphans   = 0;
 
   task automatic release_pauses();
-    pause_hold  = 1'b1;
-    pause_drive = '0;
+    pause_hold   = 1'b1;
+    keep_classes = '0;
+    pause_drive  = '0;
   endtask
 
   int          errors     = 0;
@@ -328,12 +335,6 @@ module tb_egr;
 
   function automatic void make_cell(output cell_header_t h, output byte payload[]);
     ctx_t c;
-    int   key;
-    int   bc;
-    int   ec;
-    int   offsets[$];
-    int   pick;
-    bit   open;
 
     h = '0;
     payload = new[PAYLOAD_BYTES];
@@ -345,6 +346,23 @@ module tb_egr;
       make_error_end(c, h, payload);
       return;
     end
+    make_random(c, 90, 8, h, payload);
+  endfunction
+
+  // Cell of one context with random length and packet ends, cont set with
+  // the first percentage in a packet and the second one when idle
+  function automatic void make_random(input ctx_t c, input int cont_open, input int cont_idle,
+                                      output cell_header_t h, output byte payload[]);
+    int   key;
+    int   bc;
+    int   ec;
+    int   offsets[$];
+    int   pick;
+    bit   open;
+
+    h = '0;
+    payload = new[PAYLOAD_BYTES];
+    foreach (payload[i]) payload[i] = 8'h00;
     key = ctx_key(c);
     open = ref_inpkt.exists(key) ? ref_inpkt[key] : 1'b0;
 
@@ -352,7 +370,7 @@ module tb_egr;
     h.cls        = c.cls;
     h.source     = c.source;
     h.dest       = 8'd0;
-    h.cont       = open ? pct(90) : pct(8);
+    h.cont       = open ? pct(cont_open) : pct(cont_idle);
     bc           = pct(short_pct) ? (1 + (draw() % PAYLOAD_BYTES)) : PAYLOAD_BYTES;
     h.byte_count = 8'(bc);
 
@@ -507,6 +525,7 @@ module tb_egr;
     void'($value$plusargs("watchdog=%d", watchdog_slots));
     void'($value$plusargs("pterm=%d", pterm_pct));
     void'($value$plusargs("limit_test=%d", limit_pct));
+    void'($value$plusargs("pdis=%d", pdis_pct));
     cfg.output_enable  = '1;
     cfg.pause_enable   = '0;
     cfg.pause_enable[OUTPUT_ID] = (pause_en != 0);
@@ -515,7 +534,7 @@ module tb_egr;
     cfg.xoff_threshold = '1;
     cfg.xon_threshold  = '1;
     cfg.group_mask     = '0;
-    global_order = (disable_pct == 0) && (term_pct == 0) && (pterm_pct == 0) &&
+    global_order = (disable_pct == 0) && (term_pct == 0) && (pterm_pct == 0) && (pdis_pct == 0) &&
                    ((pause_gap == 0) || (pause_en == 0));
     void'($urandom(seed));
 
@@ -554,6 +573,9 @@ module tb_egr;
       end
       if ((directed.size() == 0) && pct(limit_pct)) begin
         limit_episode();
+      end
+      if ((directed.size() == 0) && pct(pdis_pct)) begin
+        paused_disable_episode(pct(50));
       end
       if (directed.size() != 0) begin
         h       = directed.pop_front();
@@ -752,9 +774,14 @@ module tb_egr;
         int wait_cycles;
         wait_cycles = 1 + int'(draw() % (2 * pause_gap));
         repeat (wait_cycles) @(negedge clk);
-        if (!pause_hold && (port_state.term_pending == '0) && (term_request == '0)) begin
-          pause_drive[draw() % NUM_CLASSES] ^= 1'b1;
-          toggles++;
+        if ((!pause_hold || (keep_classes != '0)) && (port_state.term_pending == '0) &&
+            (term_request == '0)) begin
+          int cls;
+          cls = int'(draw() % NUM_CLASSES);
+          if (!keep_classes[cls]) begin
+            pause_drive[cls] ^= 1'b1;
+            toggles++;
+          end
         end
       end
     end
@@ -945,6 +972,159 @@ module tb_egr;
     pause_hold = 1'b0;
   endtask
 
+  // Output disable with class c paused and holding cells. Packets of class c
+  // are opened, c is paused, and cells that continue them or start new ones
+  // wait in its list, with cells of the other classes passing. With a stall
+  // the sink then holds tready low and a cell of class d blocks in the
+  // sequencer. The disable ends the open packets and removes the waiting
+  // cells, so the reference never sees them. The output is enabled again with
+  // c still paused, and no beat of c may leave until c resumes. The cells of
+  // c sent meanwhile, many of them orphans, must then leave as the reference
+  // gives. The other classes keep toggling throughout.
+  function automatic ctx_t class_ctx(int cls);
+    ctx_t c;
+    c.cell_type = pct(30) ? 2'd2 : 2'd1;
+    c.cls       = 2'(cls);
+    c.source    = 8'(draw() % NUM_PORTS);
+    return c;
+  endfunction
+
+  task automatic wait_held(int held);
+    while ((pending_beats() != 0) || (credits != EGR_FIFO_CELLS - held)) begin
+      @(negedge clk);
+      idle_lane();
+    end
+    repeat (24) begin
+      @(negedge clk);
+      idle_lane();
+    end
+  endtask
+
+  task automatic paused_disable_episode(bit with_stall);
+    ctx_t         held[$];
+    ctx_t         c_ctx;
+    cell_header_t h;
+    byte          payload[];
+    int           c;
+    int           d;
+    int           count;
+    int           waited;
+
+    release_pauses();
+    wait_processed();
+    c = int'(draw() % NUM_CLASSES);
+    d = (c + 1 + int'(draw() % (NUM_CLASSES - 1))) % NUM_CLASSES;
+
+    // Open packets of class c
+    count = 2 + int'(draw() % 3);
+    for (int k = 0; k < count; k++) begin
+      c_ctx = class_ctx(c);
+      held.push_back(c_ctx);
+      send_plain(c_ctx, 1 + int'(draw() % PAYLOAD_BYTES), 1'b1);
+    end
+    wait_processed();
+
+    // Cells waiting in the paused class, the others toggling
+    keep_classes[c] = 1'b1;
+    pause_drive[c]  = 1'b1;
+    repeat (4) begin
+      @(negedge clk);
+      idle_lane();
+    end
+    count = 2 + int'(draw() % 8);
+    for (int k = 0; k < count; k++) begin
+      if (pct(25)) begin
+        c_ctx = class_ctx(c);
+      end else begin
+        c_ctx = held[draw() % held.size()];
+      end
+      make_random(c_ctx, 80, 20, h, payload);
+      send_cell(h, payload, 1'b0);
+      pdis_removed++;
+      c_ctx = pool[draw() % pool.size()];
+      if (int'(c_ctx.cls) != c) begin
+        make_random(c_ctx, 90, 8, h, payload);
+        send_cell(h, payload, 1'b1);
+      end
+    end
+    wait_held(count);
+
+    if (with_stall) begin
+      keep_classes[d] = 1'b1;
+      pause_drive[d]  = 1'b0;
+      hold_low        = 1'b1;
+      c_ctx           = class_ctx(d);
+      send_plain(c_ctx, PAYLOAD_BYTES, 1'b1);
+      repeat (16) begin
+        @(negedge clk);
+        idle_lane();
+      end
+    end
+
+    cfg.output_enable[OUTPUT_ID] = 1'b0;
+    output_on = 1'b0;
+    ref_terminate_all();
+
+    // Cells arriving while inactive
+    count = int'(draw() % 6);
+    for (int k = 0; k < count; k++) begin
+      c_ctx = pct(50) ? held[draw() % held.size()] : pool[draw() % pool.size()];
+      make_random(c_ctx, 80, 20, h, payload);
+      send_cell(h, payload, 1'b0);
+      pdis_removed++;
+      if (k == 2) hold_low = 1'b0;
+    end
+    hold_low        = 1'b0;
+    keep_classes[d] = 1'b0;
+
+    waited = 0;
+    while (!port_state.egr_quiet) begin
+      @(negedge clk);
+      idle_lane();
+      if (++waited > 4000) begin
+        $error("egr_quiet not high %0d cycles into a disable with class %0d paused", waited, c);
+        errors++;
+        break;
+      end
+    end
+    if ((pending_beats() != 0) || (credits != EGR_FIFO_CELLS)) begin
+      $error("egr_quiet with %0d expected beats not sent and %0d credits", pending_beats(),
+             credits);
+      errors++;
+    end
+    repeat (draw() % 8) begin
+      @(negedge clk);
+      idle_lane();
+    end
+    cfg.output_enable[OUTPUT_ID] = 1'b1;
+    output_on = 1'b1;
+
+    // Class c stays paused: continuations that are now orphans, new packets
+    // and cells of other classes
+    quiet_class = c;
+    count       = 3 + int'(draw() % 10);
+    for (int k = 0; k < count; k++) begin
+      c_ctx = pct(70) ? held[draw() % held.size()] : pool[draw() % pool.size()];
+      if (int'(c_ctx.cls) == c && !(ref_inpkt.exists(ctx_key(c_ctx)) && ref_inpkt[ctx_key(c_ctx)]))
+        begin
+        make_random(c_ctx, 90, 60, h, payload);
+        if (h.cont) pdis_orphans++;
+      end else begin
+        make_random(c_ctx, 90, 8, h, payload);
+      end
+      send_cell(h, payload, 1'b1);
+    end
+    repeat (100 + int'(draw() % 400)) begin
+      @(negedge clk);
+      idle_lane();
+    end
+    quiet_class     = -1;
+    pause_drive[c]  = 1'b0;
+    keep_classes[c] = 1'b0;
+    pause_hold      = 1'b0;
+    pdis_episodes++;
+  endtask
+
   // Pause status, blocked classes, paused slots and the watchdog, checked
   // each cycle against the pause driven one cycle before
   logic [NUM_CLASSES-1:0] pause_last = '0;
@@ -1009,6 +1189,11 @@ module tb_egr;
           errors++;
         end
       end
+    end
+    if ((quiet_class >= 0) && m_axis_tvalid && m_axis_tready &&
+        (int'(m_axis_tid[7:6]) == quiet_class)) begin
+      $error("beat of class %0d left after the enable while the class stays paused", quiet_class);
+      errors++;
     end
     pause_last       = pause_drive;
     outstanding_last = sent - took;
@@ -1243,7 +1428,7 @@ module tb_egr;
       $error("no termination beat or never several sources pending");
       errors++;
     end
-    if (pause_gap != 0 || pterm_pct != 0 || limit_pct != 0) begin
+    if (pause_gap != 0 || pterm_pct != 0 || limit_pct != 0 || pdis_pct != 0) begin
       $display("tb_egr: %0d pause toggles, %0d paused slots, %0d watchdog pulses, %0d cycles blocked by the limit",
                toggles, paused_slots, watchdogs, blocked_seen);
       $display("tb_egr: paused terminations %0d alone, %0d with traffic, %0d paused while waiting, %0d cells discarded, %0d limit episodes",
@@ -1261,7 +1446,15 @@ module tb_egr;
       $error("paused termination cases not all reached");
       errors++;
     end
-    if (limit_pct != 0 && limit_episodes == 0) begin
+    if (pdis_pct != 0) begin
+      $display("tb_egr: %0d disables with a paused class, %0d cells removed, %0d orphans after the enable",
+               pdis_episodes, pdis_removed, pdis_orphans);
+      if (pdis_episodes == 0 || pdis_removed == 0 || pdis_orphans == 0) begin
+        $error("disables with a paused class not all reached");
+        errors++;
+      end
+    end
+        if (limit_pct != 0 && limit_episodes == 0) begin
       $error("no class limit episode");
       errors++;
     end
