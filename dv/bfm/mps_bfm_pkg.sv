@@ -14,12 +14,16 @@ package mps_bfm_pkg;
     int unsigned index;
   } axis_packet_t;
 
-  // Byte k of the packet with index n at input p
+  // Byte k of the packet with index n at input p. Odd bytes also carry the
+  // index bits above 8, so that the first beats of two packets of one input
+  // differ unless their indices are 65,536 or more apart; with 151 * index
+  // alone, packets 256 apart began with the same bytes and the scoreboard
+  // could take a packet for an older one that a disable had removed.
   function automatic logic [7:0] pattern_byte(input int unsigned port,
                                               input int unsigned index,
                                               input int unsigned k);
     int unsigned value;
-    value = 73 * port + 151 * index + k + 59 * (k >> 8);
+    value = 73 * port + 151 * index + k + 59 * (k >> 8) + ((k % 2) * (index >> 8));
     return value[7:0];
   endfunction
 
