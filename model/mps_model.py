@@ -1356,7 +1356,7 @@ def write_sched_vectors(run, out):
     picks = []
     xoff = []
     for record in records:
-        block.append(sum(1 << (NUM_CLASSES * o + c) for o, c in zip(*np.nonzero(record['block']))))
+        block.append(sum(1 << int(NUM_CLASSES * o + c) for o, c in zip(*np.nonzero(record['block']))))
         for i in range(ports):
             elig.append(sum(int(e) << (2 * o) for o, e in enumerate(record['elig'][i])))
             pick = record['picks'][i]
