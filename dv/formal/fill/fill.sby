@@ -1,17 +1,14 @@
 [tasks]
 grants_kind kind default
-grants_pdr  pdr
 reach       cover
 
 [options]
-pdr: mode prove
 kind: mode prove
 kind: depth 24
 cover: mode cover
 cover: depth 40
 
 [engines]
-pdr: abc pdr
 kind: smtbmc yices
 cover: smtbmc yices
 
