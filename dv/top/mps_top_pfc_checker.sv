@@ -3,7 +3,8 @@
 // ============================================================================
 
 module mps_top_pfc_checker #(
-  parameter int NUM_PORTS = 16
+  parameter int NUM_PORTS   = 16,
+  parameter int XOFF_RESET  = 64
 ) (
   input logic                        clk,
   input logic                        rst_n,
@@ -32,6 +33,8 @@ module mps_top_pfc_checker #(
 
   localparam logic [15:0] ADDR_PAUSE_ENABLE_LO = 16'h0070;
   localparam logic [15:0] ADDR_PAUSE_ENABLE_HI = 16'h0074;
+  localparam logic [15:0] ADDR_XOFF_THRESHOLD  = 16'h0080;
+  localparam int          PAYLOAD_BYTES        = 240;
   localparam int          PRINT_LIMIT          = 30;
 
   // --------------------------------------------------------------------------
@@ -42,6 +45,7 @@ module mps_top_pfc_checker #(
   bit          check_xoff;
   logic [3:0]  xoff_allow;
   logic [NUM_PORTS-1:0] xoff_any_inputs;
+  bit          xoff_congestion;
   logic [NUM_PORTS-1:0] ready_inputs;
   longint      ready_from;
   longint      window_start;
@@ -87,12 +91,29 @@ module mps_top_pfc_checker #(
   bit          rst_n_q;
   int unsigned reset_high_edges;
 
+  // Class count bound: bytes not yet seen at the output, per unicast packet
+  // of each input, output and class, oldest first, and multicast bytes taken
+  // as held for good
+  logic [10:0] xoff_threshold[4];
+  longint      pending_bytes[NUM_PORTS][NUM_PORTS][4][$];
+  longint      pending_pushed[NUM_PORTS][NUM_PORTS][4];
+  longint      pending_popped[NUM_PORTS][NUM_PORTS][4];
+  longint      mcast_bytes[NUM_PORTS][4];
+  longint      mcast_packets[NUM_PORTS][4];
+  bit          count_open[NUM_PORTS];
+  logic [8:0]  count_user[NUM_PORTS];
+  longint      congestion_rises;
+
   initial begin
     pause_bound  = -1;
     beats_limit  = 24;
     check_xoff   = 1'b0;
     xoff_allow   = '1;
     xoff_any_inputs = '0;
+    xoff_congestion = 1'b0;
+    congestion_rises = 0;
+    for (int c = 0; c < 4; c++) xoff_threshold[c] = 11'(XOFF_RESET);
+    clear_pending();
     ready_inputs = '0;
     ready_from   = 64'h7FFF_FFFF_FFFF_FFFF;
     window_start = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -149,6 +170,35 @@ module mps_top_pfc_checker #(
     end
   endtask
 
+  task automatic clear_pending();
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      count_open[i] = 1'b0;
+      count_user[i] = '0;
+      for (int c = 0; c < 4; c++) begin
+        mcast_bytes[i][c]   = 0;
+        mcast_packets[i][c] = 0;
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          pending_bytes[i][o][c].delete();
+          pending_pushed[i][o][c] = 0;
+          pending_popped[i][o][c] = 0;
+        end
+      end
+    end
+  endtask
+
+  // Cells of class c that input i can hold at most. A held cell has none of
+  // its bytes at an output, so its bytes are the tail of a packet whose
+  // output has not yet ended it, and a tail of r bytes spans at most
+  // ceil(r / 240) + 1 cells.
+  function automatic longint cells_bound(input int i, input int c);
+    longint total;
+    total = mcast_bytes[i][c] / PAYLOAD_BYTES + 2 * mcast_packets[i][c];
+    for (int o = 0; o < NUM_PORTS; o++)
+      foreach (pending_bytes[i][o][c][k])
+        total += (pending_bytes[i][o][c][k] + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES + 1;
+    return total;
+  endfunction
+
   task automatic fail(input string message);
     errors++;
     if (errors <= PRINT_LIMIT) $error("%s", message);
@@ -186,9 +236,13 @@ module mps_top_pfc_checker #(
     cycle++;
     if (!rst_n) begin
       pause_enable = '0;
+      for (int c = 0; c < 4; c++) xoff_threshold[c] = 11'(XOFF_RESET);
     end else if (psel && penable && pready && pwrite && !pslverr) begin
       if (paddr == ADDR_PAUSE_ENABLE_LO) pause_enable[31:0] = merge(pause_enable[31:0], pwdata, pstrb);
       if (paddr == ADDR_PAUSE_ENABLE_HI) pause_enable[63:32] = merge(pause_enable[63:32], pwdata, pstrb);
+      for (int c = 0; c < 4; c++)
+        if (paddr == ADDR_XOFF_THRESHOLD + 16'(8 * c))
+          xoff_threshold[c] = merge(32'(xoff_threshold[c]), pwdata, pstrb) & 32'h7FF;
     end
     if (!rst_n) begin
       for (int o = 0; o < NUM_PORTS; o++) begin
@@ -265,6 +319,30 @@ module mps_top_pfc_checker #(
   // --------------------------------------------------------------------------
   // XOFF and input tready
   // --------------------------------------------------------------------------
+  // XOFF rises only once the class holds XOFF_THRESHOLD cells, so a rise
+  // with fewer cells of the class not yet seen at any output is a fault. A
+  // run may predict the classes and inputs that rise. With +xoff_congestion
+  // a rise outside them passes when the bound allows it, since congestion
+  // alone can fill any class.
+  task automatic check_rise(input int i, input int c);
+    longint bound;
+    bound = cells_bound(i, c);
+    if (xoff_threshold[c] == 0 || bound < longint'(xoff_threshold[c])) begin
+      fail($sformatf("pfc: input %0d: XOFF of class %0d rose at cycle %0d with at most %0d cells of the class held, threshold %0d",
+                     i, c, cycle, bound, xoff_threshold[c]));
+    end else if (check_xoff && !xoff_allow[c] && !xoff_any_inputs[i]) begin
+      if (xoff_congestion) begin
+        congestion_rises++;
+        if (congestion_rises <= PRINT_LIMIT)
+          $display("pfc: input %0d class %0d: XOFF rose at cycle %0d outside the classes %b the run predicts, with up to %0d cells held, threshold %0d",
+                   i, c, cycle, xoff_allow, bound, xoff_threshold[c]);
+      end else begin
+        fail($sformatf("pfc: input %0d: XOFF of class %0d rose, the run allows classes %b only",
+                       i, c, xoff_allow));
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_high_edges = 0;
@@ -290,9 +368,7 @@ module mps_top_pfc_checker #(
               xoff_rises[i][c]++;
               if (xoff_rises[i][c] == 1)
                 $display("pfc: input %0d class %0d: XOFF first rose at cycle %0d", i, c, cycle);
-              if (check_xoff && !xoff_allow[c] && !xoff_any_inputs[i])
-                fail($sformatf("pfc: input %0d: XOFF of class %0d rose, the run allows classes %b only",
-                               i, c, xoff_allow));
+              check_rise(i, c);
             end
           end
         end
@@ -321,9 +397,37 @@ module mps_top_pfc_checker #(
   always @(posedge clk) begin
     logic [8:0] user;
     int unsigned bytes;
+    int unsigned source;
+    int unsigned dest;
+    int unsigned cls;
+    int          tail;
+    longint      count;
     if (rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         if (s_axis_tvalid[i] && s_axis_tready[i]) begin
+          // Class count bound, inputs
+          if (!count_open[i]) count_user[i] = s_axis_tuser[i];
+          user  = count_user[i];
+          bytes = keep_bytes(s_axis_tkeep[i]);
+          if (user[8]) begin
+            if (!count_open[i]) mcast_packets[i][user[7:6]]++;
+            mcast_bytes[i][user[7:6]] += bytes;
+          end else if (user[5:0] < NUM_PORTS) begin
+            dest = user[5:0];
+            cls  = user[7:6];
+            if (!count_open[i]) begin
+              pending_bytes[i][dest][cls].push_back(0);
+              pending_pushed[i][dest][cls]++;
+            end
+            // A packet that its output already ended takes no more bytes
+            if (pending_popped[i][dest][cls] < pending_pushed[i][dest][cls]) begin
+              tail  = pending_bytes[i][dest][cls].size() - 1;
+              count = pending_bytes[i][dest][cls][tail];
+              pending_bytes[i][dest][cls][tail] = count + bytes;
+            end
+          end
+          count_open[i] = !s_axis_tlast[i];
+
           user = in_open[i] ? in_user[i] : s_axis_tuser[i];
           if (!in_open[i]) in_user[i] = s_axis_tuser[i];
           in_open[i] = !s_axis_tlast[i];
@@ -335,6 +439,21 @@ module mps_top_pfc_checker #(
         end
       end
       for (int o = 0; o < NUM_PORTS; o++) begin
+        // Class count bound, outputs: bytes go to the oldest open packet of
+        // the key, and the packet ends with tlast
+        if (m_axis_tvalid[o] && m_axis_tready[o] && !m_axis_tid[o][8] && m_axis_tid[o][5:0] < NUM_PORTS) begin
+          source = m_axis_tid[o][5:0];
+          cls    = m_axis_tid[o][7:6];
+          bytes  = keep_bytes(m_axis_tkeep[o]);
+          if (pending_bytes[source][o][cls].size() != 0) begin
+            count = pending_bytes[source][o][cls][0];
+            pending_bytes[source][o][cls][0] = (count < longint'(bytes)) ? 0 : count - bytes;
+            if (m_axis_tlast[o]) begin
+              void'(pending_bytes[source][o][cls].pop_front());
+              pending_popped[source][o][cls]++;
+            end
+          end
+        end
         if (m_axis_tvalid[o] && m_axis_tready[o] && in_window()) begin
           bytes = keep_bytes(m_axis_tkeep[o]);
           if (m_axis_tid[o][8]) begin
@@ -347,6 +466,7 @@ module mps_top_pfc_checker #(
       end
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) in_open[i] = 1'b0;
+      clear_pending();
     end
   end
 

@@ -501,7 +501,8 @@ module tb_top
   );
 
   mps_top_pfc_checker #(
-    .NUM_PORTS(NUM_PORTS)
+    .NUM_PORTS (NUM_PORTS),
+    .XOFF_RESET(NUM_CELLS / 8)
   ) u_pfc (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -2524,6 +2525,9 @@ module tb_top
         $display("pfc: input %2d source waited %0d cycles for XOFF and sent %0d packets past a stopped class",
                  i, driver_xoff_waits[i], driver_xoff_passes[i]);
     end
+    if (u_pfc.congestion_rises != 0)
+      $display("pfc: %0d XOFF rises outside the predicted classes and inputs, each with the class able to hold its threshold",
+               u_pfc.congestion_rises);
     if ($value$plusargs("xoff_require=%h", required))
       check((seen & required) == required,
             $sformatf("pfc: XOFF rose for classes %b, the run requires %b", seen, required));
@@ -2632,6 +2636,7 @@ module tb_top
       u_pfc.xoff_allow = allow;
     end
     if ($value$plusargs("xoff_allow_inputs=%h", inputs)) u_pfc.xoff_any_inputs = NUM_PORTS'(inputs);
+    u_pfc.xoff_congestion = $test$plusargs("xoff_congestion");
     if ($value$plusargs("tready_high=%h", inputs)) u_pfc.ready_inputs = NUM_PORTS'(inputs);
   endtask
 
