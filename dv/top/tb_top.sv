@@ -2648,11 +2648,14 @@ module tb_top
   function automatic void widen_null_range(input int p);
     string  mode;
     longint rises;
+    longint high;
     if (!$value$plusargs("null_range=%s", mode)) return;
     rises = 0;
     for (int c = 0; c < 4; c++) rises += u_pfc.activations[p][c];
+    // Saturates, as the model gives no bound where the class limit can block
+    high = longint'(counter_high[NUM_COUNTERS * p + TX_NULL_CELLS]) + NULL_CELLS_PER_RISE * rises;
     if (mode == "pauses")
-      counter_high[NUM_COUNTERS * p + TX_NULL_CELLS] += 32'(NULL_CELLS_PER_RISE * rises);
+      counter_high[NUM_COUNTERS * p + TX_NULL_CELLS] = (high > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(high);
     else if (mode == "open")
       counter_high[NUM_COUNTERS * p + TX_NULL_CELLS] = 32'hFFFF_FFFF;
     else
