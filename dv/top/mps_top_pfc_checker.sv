@@ -34,6 +34,8 @@ module mps_top_pfc_checker #(
   localparam logic [15:0] ADDR_PAUSE_ENABLE_LO = 16'h0070;
   localparam logic [15:0] ADDR_PAUSE_ENABLE_HI = 16'h0074;
   localparam logic [15:0] ADDR_XOFF_THRESHOLD  = 16'h0080;
+  localparam logic [15:0] ADDR_PACK_TIMEOUT    = 16'h0020;
+  localparam int          PACK_TIMEOUT_RESET   = 64;
   localparam int          PAYLOAD_BYTES        = 240;
   localparam int          PRINT_LIMIT          = 30;
 
@@ -95,12 +97,19 @@ module mps_top_pfc_checker #(
   // of each input, output and class, oldest first, and multicast bytes taken
   // as held for good
   logic [10:0] xoff_threshold[4];
+  logic [15:0] pack_timeout;
   longint      pending_bytes[NUM_PORTS][NUM_PORTS][4][$];
+  longint      pending_timeouts[NUM_PORTS][NUM_PORTS][4][$];
   longint      pending_pushed[NUM_PORTS][NUM_PORTS][4];
   longint      pending_popped[NUM_PORTS][NUM_PORTS][4];
   longint      mcast_bytes[NUM_PORTS][4];
   longint      mcast_packets[NUM_PORTS][4];
+  longint      mcast_timeouts[NUM_PORTS][4];
   bit          count_open[NUM_PORTS];
+  longint      count_first[NUM_PORTS];
+  longint      count_closes[NUM_PORTS];
+  longint      count_last[NUM_PORTS];
+  logic [8:0]  count_key[NUM_PORTS];
   logic [8:0]  count_user[NUM_PORTS];
   longint      congestion_rises;
 
@@ -113,6 +122,7 @@ module mps_top_pfc_checker #(
     xoff_congestion = 1'b0;
     congestion_rises = 0;
     for (int c = 0; c < 4; c++) xoff_threshold[c] = 11'(XOFF_RESET);
+    pack_timeout = 16'(PACK_TIMEOUT_RESET);
     clear_pending();
     ready_inputs = '0;
     ready_from   = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -172,13 +182,19 @@ module mps_top_pfc_checker #(
 
   task automatic clear_pending();
     for (int i = 0; i < NUM_PORTS; i++) begin
-      count_open[i] = 1'b0;
-      count_user[i] = '0;
+      count_open[i]   = 1'b0;
+      count_user[i]   = '0;
+      count_first[i]  = 0;
+      count_closes[i] = 0;
+      count_last[i]   = -1;
+      count_key[i]    = '1;
       for (int c = 0; c < 4; c++) begin
-        mcast_bytes[i][c]   = 0;
-        mcast_packets[i][c] = 0;
+        mcast_bytes[i][c]    = 0;
+        mcast_packets[i][c]  = 0;
+        mcast_timeouts[i][c] = 0;
         for (int o = 0; o < NUM_PORTS; o++) begin
           pending_bytes[i][o][c].delete();
+          pending_timeouts[i][o][c].delete();
           pending_pushed[i][o][c] = 0;
           pending_popped[i][o][c] = 0;
         end
@@ -189,14 +205,24 @@ module mps_top_pfc_checker #(
   // Cells of class c that input i can hold at most. A held cell has none of
   // its bytes at an output, so its bytes are the tail of a packet whose
   // output has not yet ended it, and a tail of r bytes spans at most
-  // ceil(r / 240) + 1 cells.
+  // ceil(r / 240) + 1 cells, plus the timeout closes inside the packet. A
+  // cell lives PACK_TIMEOUT cycles at most, so these are one per
+  // PACK_TIMEOUT cycles of the packet, and one more when the packet may
+  // continue a cell of the packet before it.
   function automatic longint cells_bound(input int i, input int c);
     longint total;
-    total = mcast_bytes[i][c] / PAYLOAD_BYTES + 2 * mcast_packets[i][c];
+    total = mcast_bytes[i][c] / PAYLOAD_BYTES + 2 * mcast_packets[i][c] + mcast_timeouts[i][c];
     for (int o = 0; o < NUM_PORTS; o++)
       foreach (pending_bytes[i][o][c][k])
-        total += (pending_bytes[i][o][c][k] + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES + 1;
+        total += (pending_bytes[i][o][c][k] + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES + 1 +
+                 pending_timeouts[i][o][c][k];
     return total;
+  endfunction
+
+  function automatic longint timeout_closes(input int i, input longint now);
+    longint span;
+    span = (pack_timeout == 0) ? 1 : longint'(pack_timeout);
+    return (now - count_first[i]) / span + count_closes[i];
   endfunction
 
   task automatic fail(input string message);
@@ -237,7 +263,9 @@ module mps_top_pfc_checker #(
     if (!rst_n) begin
       pause_enable = '0;
       for (int c = 0; c < 4; c++) xoff_threshold[c] = 11'(XOFF_RESET);
+      pack_timeout = 16'(PACK_TIMEOUT_RESET);
     end else if (psel && penable && pready && pwrite && !pslverr) begin
+      if (paddr == ADDR_PACK_TIMEOUT) pack_timeout = 16'(merge(32'(pack_timeout), pwdata, pstrb));
       if (paddr == ADDR_PAUSE_ENABLE_LO) pause_enable[31:0] = merge(pause_enable[31:0], pwdata, pstrb);
       if (paddr == ADDR_PAUSE_ENABLE_HI) pause_enable[63:32] = merge(pause_enable[63:32], pwdata, pstrb);
       for (int c = 0; c < 4; c++)
@@ -319,27 +347,28 @@ module mps_top_pfc_checker #(
   // --------------------------------------------------------------------------
   // XOFF and input tready
   // --------------------------------------------------------------------------
-  // XOFF rises only once the class holds XOFF_THRESHOLD cells, so a rise
-  // with fewer cells of the class not yet seen at any output is a fault. A
-  // run may predict the classes and inputs that rise. With +xoff_congestion
-  // a rise outside them passes when the bound allows it, since congestion
-  // alone can fill any class.
+  // A run may predict the classes and inputs whose XOFF rises. With
+  // +xoff_congestion a rise outside them passes only while the class can
+  // hold XOFF_THRESHOLD cells by the bound above, since congestion alone can
+  // fill any class. The bound leaves out the error end cell of a truncated
+  // packet, so such runs carry no format errors.
   task automatic check_rise(input int i, input int c);
     longint bound;
+    if (!check_xoff || xoff_allow[c] || xoff_any_inputs[i]) return;
+    if (!xoff_congestion) begin
+      fail($sformatf("pfc: input %0d: XOFF of class %0d rose, the run allows classes %b only",
+                     i, c, xoff_allow));
+      return;
+    end
     bound = cells_bound(i, c);
     if (xoff_threshold[c] == 0 || bound < longint'(xoff_threshold[c])) begin
       fail($sformatf("pfc: input %0d: XOFF of class %0d rose at cycle %0d with at most %0d cells of the class held, threshold %0d",
                      i, c, cycle, bound, xoff_threshold[c]));
-    end else if (check_xoff && !xoff_allow[c] && !xoff_any_inputs[i]) begin
-      if (xoff_congestion) begin
-        congestion_rises++;
-        if (congestion_rises <= PRINT_LIMIT)
-          $display("pfc: input %0d class %0d: XOFF rose at cycle %0d outside the classes %b the run predicts, with up to %0d cells held, threshold %0d",
-                   i, c, cycle, xoff_allow, bound, xoff_threshold[c]);
-      end else begin
-        fail($sformatf("pfc: input %0d: XOFF of class %0d rose, the run allows classes %b only",
-                       i, c, xoff_allow));
-      end
+    end else begin
+      congestion_rises++;
+      if (congestion_rises <= PRINT_LIMIT)
+        $display("pfc: input %0d class %0d: XOFF rose at cycle %0d outside the classes %b the run predicts, with up to %0d cells held, threshold %0d",
+                 i, c, cycle, xoff_allow, bound, xoff_threshold[c]);
     end
   endtask
 
@@ -402,21 +431,31 @@ module mps_top_pfc_checker #(
     int unsigned cls;
     int          tail;
     longint      count;
+    longint      closes;
     if (rst_n) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         if (s_axis_tvalid[i] && s_axis_tready[i]) begin
           // Class count bound, inputs
-          if (!count_open[i]) count_user[i] = s_axis_tuser[i];
-          user  = count_user[i];
-          bytes = keep_bytes(s_axis_tkeep[i]);
+          if (!count_open[i]) begin
+            count_user[i]   = s_axis_tuser[i];
+            count_closes[i] = (count_key[i] == s_axis_tuser[i] && count_last[i] >= 0 &&
+                               cycle - count_last[i] <= longint'(pack_timeout)) ? 1 : 0;
+            count_first[i]  = cycle;
+          end
+          user   = count_user[i];
+          bytes  = keep_bytes(s_axis_tkeep[i]);
+          closes = timeout_closes(i, cycle);
           if (user[8]) begin
             if (!count_open[i]) mcast_packets[i][user[7:6]]++;
+            else mcast_timeouts[i][user[7:6]] -= timeout_closes(i, count_last[i]);
+            mcast_timeouts[i][user[7:6]] += closes;
             mcast_bytes[i][user[7:6]] += bytes;
           end else if (user[5:0] < NUM_PORTS) begin
             dest = user[5:0];
             cls  = user[7:6];
             if (!count_open[i]) begin
               pending_bytes[i][dest][cls].push_back(0);
+              pending_timeouts[i][dest][cls].push_back(0);
               pending_pushed[i][dest][cls]++;
             end
             // A packet that its output already ended takes no more bytes
@@ -424,9 +463,12 @@ module mps_top_pfc_checker #(
               tail  = pending_bytes[i][dest][cls].size() - 1;
               count = pending_bytes[i][dest][cls][tail];
               pending_bytes[i][dest][cls][tail] = count + bytes;
+              pending_timeouts[i][dest][cls][tail] = closes;
             end
           end
           count_open[i] = !s_axis_tlast[i];
+          count_last[i] = cycle;
+          count_key[i]  = user;
 
           user = in_open[i] ? in_user[i] : s_axis_tuser[i];
           if (!in_open[i]) in_user[i] = s_axis_tuser[i];
@@ -450,6 +492,7 @@ module mps_top_pfc_checker #(
             pending_bytes[source][o][cls][0] = (count < longint'(bytes)) ? 0 : count - bytes;
             if (m_axis_tlast[o]) begin
               void'(pending_bytes[source][o][cls].pop_front());
+              void'(pending_timeouts[source][o][cls].pop_front());
               pending_popped[source][o][cls]++;
             end
           end
