@@ -29,6 +29,7 @@ module mps_axis_driver
   int unsigned  random_state;
   bit           junk_enable;
   bit           honour_xoff;
+  bit           keep_schedule;
   int unsigned  xoff_response;
 
   longint       cycle;
@@ -74,6 +75,7 @@ module mps_axis_driver
     random_state = random_seed(1, PORT);
     junk_enable  = 1'b1;
     honour_xoff  = 1'b0;
+    keep_schedule = 1'b0;
     xoff_response = 0;
     xoff_seen    = '0;
     foreach (xoff_history[i]) xoff_history[i] = '0;
@@ -112,6 +114,14 @@ module mps_axis_driver
   task automatic configure_xoff(input bit honour, input int unsigned response);
     honour_xoff   = honour;
     xoff_response = (response >= XOFF_HISTORY) ? XOFF_HISTORY - 1 : response;
+  endtask
+
+  // A source on the planned schedule starts each packet at its planned
+  // cycle, or at once when a stall has made it late. Otherwise the idle
+  // cycles follow the end of the previous packet, and every stall delays the
+  // rest of the schedule.
+  task automatic configure_schedule(input bit keep);
+    keep_schedule = keep;
   endtask
 
   task automatic clear_statistics();
@@ -227,7 +237,8 @@ module mps_axis_driver
           packet       = queue.pop_front();
           packet_start = starts.pop_front();
           active       = 1'b1;
-          wait_cycles  = packet.idle;
+          if (keep_schedule) wait_cycles = (packet_start > cycle) ? int'(packet_start - cycle) : 0;
+          else wait_cycles = packet.idle;
         end else begin
           // Oldest packet of a class that XOFF does not stop
           for (int k = 0; k < queue.size(); k++) begin

@@ -236,6 +236,7 @@ module tb_top
   bit          pfc_registers;
   logic [31:0] int_enable_mask;
   logic [NUM_PORTS-1:0] honour_xoff;
+  bit           keep_schedule;
   int unsigned xoff_response;
   longint      resume_limit;
   longint      null_check_at;
@@ -433,6 +434,7 @@ module tb_top
         u_driver.configure(gap_percent, seed, 1'b1);
         u_driver.configure_pauses(pause_permille, pause_max);
         u_driver.configure_xoff(honour_xoff[p], xoff_response);
+        u_driver.configure_schedule(keep_schedule);
         u_ready.configure(ready_percent, stall_permille, stall_max, seed);
       end
       if (fed_generation != feed_generation) begin
@@ -2800,6 +2802,7 @@ module tb_top
     void'($value$plusargs("class_warmup=%d", class_warmup));
     void'($value$plusargs("class_window=%d", class_window));
     done_in_pause = $test$plusargs("done_in_pause");
+    keep_schedule = $test$plusargs("keep_schedule");
     if (long_stall_max < 2) long_stall_max = 2;
     if (reset_case != "plain" && reset_case != "flush" && reset_case != "mcast" &&
         reset_case != "timeout")
