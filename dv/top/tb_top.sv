@@ -236,6 +236,7 @@ module tb_top
   bit          pfc_registers;
   logic [31:0] int_enable_mask;
   logic [NUM_PORTS-1:0] honour_xoff;
+  bit           keep_schedule;
   int unsigned xoff_response;
   longint      resume_limit;
   longint      null_check_at;
@@ -433,6 +434,7 @@ module tb_top
         u_driver.configure(gap_percent, seed, 1'b1);
         u_driver.configure_pauses(pause_permille, pause_max);
         u_driver.configure_xoff(honour_xoff[p], xoff_response);
+        u_driver.configure_schedule(keep_schedule);
         u_ready.configure(ready_percent, stall_permille, stall_max, seed);
       end
       if (fed_generation != feed_generation) begin
@@ -501,7 +503,8 @@ module tb_top
   );
 
   mps_top_pfc_checker #(
-    .NUM_PORTS(NUM_PORTS)
+    .NUM_PORTS (NUM_PORTS),
+    .XOFF_RESET(NUM_CELLS / 8)
   ) u_pfc (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -2524,6 +2527,9 @@ module tb_top
         $display("pfc: input %2d source waited %0d cycles for XOFF and sent %0d packets past a stopped class",
                  i, driver_xoff_waits[i], driver_xoff_passes[i]);
     end
+    if (u_pfc.congestion_rises != 0)
+      $display("pfc: %0d XOFF rises outside the predicted classes and inputs, each with the class able to hold its threshold",
+               u_pfc.congestion_rises);
     if ($value$plusargs("xoff_require=%h", required))
       check((seen & required) == required,
             $sformatf("pfc: XOFF rose for classes %b, the run requires %b", seen, required));
@@ -2632,6 +2638,7 @@ module tb_top
       u_pfc.xoff_allow = allow;
     end
     if ($value$plusargs("xoff_allow_inputs=%h", inputs)) u_pfc.xoff_any_inputs = NUM_PORTS'(inputs);
+    u_pfc.xoff_congestion = $test$plusargs("xoff_congestion");
     if ($value$plusargs("tready_high=%h", inputs)) u_pfc.ready_inputs = NUM_PORTS'(inputs);
   endtask
 
@@ -2643,11 +2650,14 @@ module tb_top
   function automatic void widen_null_range(input int p);
     string  mode;
     longint rises;
+    longint high;
     if (!$value$plusargs("null_range=%s", mode)) return;
     rises = 0;
     for (int c = 0; c < 4; c++) rises += u_pfc.activations[p][c];
+    // Saturates, as the model gives no bound where the class limit can block
+    high = longint'(counter_high[NUM_COUNTERS * p + TX_NULL_CELLS]) + NULL_CELLS_PER_RISE * rises;
     if (mode == "pauses")
-      counter_high[NUM_COUNTERS * p + TX_NULL_CELLS] += 32'(NULL_CELLS_PER_RISE * rises);
+      counter_high[NUM_COUNTERS * p + TX_NULL_CELLS] = (high > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(high);
     else if (mode == "open")
       counter_high[NUM_COUNTERS * p + TX_NULL_CELLS] = 32'hFFFF_FFFF;
     else
@@ -2792,6 +2802,7 @@ module tb_top
     void'($value$plusargs("class_warmup=%d", class_warmup));
     void'($value$plusargs("class_window=%d", class_window));
     done_in_pause = $test$plusargs("done_in_pause");
+    keep_schedule = $test$plusargs("keep_schedule");
     if (long_stall_max < 2) long_stall_max = 2;
     if (reset_case != "plain" && reset_case != "flush" && reset_case != "mcast" &&
         reset_case != "timeout")
