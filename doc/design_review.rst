@@ -264,8 +264,9 @@ The following table lists the faults found.
 Priority flow control (specification 13) was reviewed before its design work
 by a reviewer who had no part in the plan and had the requirements, the
 architecture and the specification of the built block. The following table
-lists the faults found. No run of the feature exists yet, and every covering
-run is marked as planned.
+lists the faults found. The covering runs are top-level runs of ``make test``
+against the model, and a run that fails today is marked as failing, with its
+entry in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +290,7 @@ run is marked as planned.
        for its weight and in the fill (specification 13.4). A null cell is
        left only for the two grants per output that a rise of B can meet
        (specification 13.5).
-     - ``top/pfc_eligible`` (planned): the egress of B within 1% of its
+     - ``top/pfc_eligible``: the egress of B within 1% of its
        offered load and TX_NULL_CELLS within the bound of specification 13.5
    * - P2
      - A null cell removed on arrival returns its credit in the cycle in which
@@ -299,9 +300,9 @@ run is marked as planned.
      - high
      - Returns go through a pending count with one ``credit.ret`` pulse per
        cycle, and the credit invariant of specification 13.7 is an assertion.
-     - ``top/pfc_null_credit`` (planned), null cells meeting cell reads under
+     - ``top/pfc_null_credit``, null cells meeting cell reads under
        load with the invariant assertion on, and ``top/pfc_mixed_s1``,
-       ``top/pfc_mixed_s2`` and ``top/pfc_mixed_s3`` (planned), random pause
+       ``top/pfc_mixed_s2`` and ``top/pfc_mixed_s3``, random pause
        against the model
    * - P3
      - With a class limit of 32, classes 1 and 2 are paused at output o and
@@ -311,7 +312,7 @@ run is marked as planned.
      - The limit obeys 3(L + K) + R <= 64 with K = 3 and R = 5, which gives
        L <= 16. CLASS_LIMIT resets to 16, a larger write stores 16 and a write
        of 0 stores 1 (specification 3.2 and 13.3).
-     - ``top/pfc_three_paused`` (planned): three classes held at their limit
+     - ``top/pfc_three_paused``: three classes held at their limit
        at one output, the fourth at full rate
    * - P4
      - Class 2 is paused at output o and holds X1, the middle of packet P from
@@ -326,8 +327,9 @@ run is marked as planned.
        credits, so are those of a class paused during the wait, and the
        termination waits only for the source's cells in served classes
        (specification 13.8).
-     - ``top/pfc_disable_paused`` (planned), with other traffic, and
-       ``top/pfc_disable_paused_alone`` (planned), without
+     - ``top/pfc_disable_paused``, with other traffic, and
+       ``top/pfc_disable_paused_alone``, without (failing: the output ends a
+       packet of the disabled input early after the pause)
    * - P5
      - The current multicast head H of input i is of class 3 with fanout
        {o1, o2}, and class 3 is paused at o1. H is sent to o2 and waits for
@@ -343,6 +345,82 @@ run is marked as planned.
        completes once the pause ends. The other multicast classes of the input
        still wait behind H, and their XOFF can rise. This remains a known
        issue.
-     - ``top/pfc_mcast`` (planned), for the rule of this step: no copy of H to
+     - ``top/pfc_mcast``, for the rule of this step: no copy of H to
        o1 while it is blocked, H completes after the pause, and the XOFF of
        the classes behind it may rise
+
+The specification of the feature (section 13) was then worked through with
+concrete cases by a reviewer who had no part in it, with the requirements and
+the new sections. The following table lists the faults found in the
+specification and the runs that cover each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A source honours XOFF of class c at the end of its current packet but
+       sends the rest of a 9,216-byte packet one beat every few hundred
+       cycles. The packing timeout closes each beat into a cell of its own,
+       so the class takes up to 288 cells after XOFF instead of the 39 of one
+       full packet, and the headroom above T_off that section 13.9 gave does
+       not hold.
+     - medium
+     - A source that honours XOFF delivers every further 240 bytes of the
+       packet it has started within PACK_TIMEOUT cycles. The headroom of
+       T_off(c) + 53 cells is stated for such sources, and the cost of slower
+       ones is stated for software that sizes the thresholds (section 13.9).
+     - ``top/pfc_isolation``: sources that honour XOFF at that rate, XOFF of
+       the paused class only, BUF_HWM of those inputs below the buffer size
+   * - S2
+     - Output o is disabled while a cell of a paused class is held behind a
+       cell being sent. The cell in the egress input register and the residue
+       of the cell before it leave together, up to twelve beats, where
+       section 10.2 allowed nine beats after the output became inactive.
+     - low
+     - Section 10.2 allows twelve beats after the output becomes inactive,
+       the residue of the cell before joining the last cell (section 13.7).
+     - ``top/pfc_out_disable``, ``top/dis_out_incast`` and
+       ``top/dis_out_mcast``: the scoreboard allows a packet to start only
+       within twelve beats after the output becomes inactive
+   * - S3
+     - Software writes 0x80 to CLASS_LIMIT. Read as a 32-bit value it is
+       above 16 and stores 16, read on the field's seven bits it is 0 and
+       stores 1. The section allowed both, and the register testbench and the
+       register block could disagree.
+     - low
+     - The clamp reads bits [6:0] only, so 0x80 stores 1 (sections 3.2 and
+       13.3).
+     - every register unit run (``csr/random_s1`` for one) and ``top/pfc_registers``: CLASS_LIMIT after writing
+       0x80 reads 1, random writes against the clamp
+   * - S4
+     - Input i is disabled while XOFF(i, 2) is high. Section 13.9 said that
+       XOFF is low while the input is inactive but not when it falls, so the
+       testbench could not bound it. After reset the section let XOFF rise at
+       the end of phase 7 of slot 0, in which no cell reaches the buffer
+       manager.
+     - low
+     - XOFF falls at the first phase-7 load after the input becomes
+       inactive, at most eight cycles after ACTIVE falls, and can first rise
+       after reset at the end of phase 7 of slot 1 (sections 13.9 and 13.11).
+     - ``top/pfc_disable_paused``, ``top/pfc_reset`` and every run with
+       ``+pfc``: XOFF of an inactive input checked low nine cycles after the
+       disable
+   * - S5
+     - The buffer manager registers e at the end of phase 5, while the copy
+       of the previous slot still holds, so the counts of slot s are formed
+       with B_(s-1), not B_s as section 13.4 said. When B(o, c) rises in copy
+       B_s, the grants presented in slots s and s + 1 were both made eligible
+       with older copies, and both can meet only blocked classes. The bound of
+       one null cell per rise in section 13.5 fails on the second.
+     - medium
+     - Section 13.4 forms e with B_(s-1), and section 13.5 allows at most two
+       null cells per rise at each output, a null cell from the grant of slot
+       g only when some B(o, c) is 0 in B_(g-2) and 1 in B_g.
+     - ``top/pfc_eligible`` and every run with ``+null_range=pauses``: each
+       null cell checked against the rises of the blocked copy
