@@ -980,17 +980,16 @@ packets of source i.
    inputs in parallel, with a flush event for edge (i, j), and discards a
    unicast cell for output j that the ingress hands it while the output is
    inactive. The ingress drops new unicast packets to output j (section 10.1).
-3. The egress of output j completes the cell that it is sending, which takes
-   at most twelve beats after the output becomes inactive because the residue
-   of the cell before joins it (section 13.7), and no packet starts after those beats except one
-   whose bytes are all held in the residue, which its termination beat alone
-   ends. It ends every
-   packet open in its contexts with a termination beat, then removes every
-   cell of every class, paused or not, in its buffer and cell buffers and
-   every cell that arrives while the
-   output is inactive, returning one credit for each, null cells included. A
-   termination request that reaches an inactive output completes once the
-   termination beats already queued have been taken.
+3. The egress of output j completes the cell that it is sending, which takes at
+   most twelve beats after the output becomes inactive because the residue
+   of the cell before joins it (section 13.7), and no packet starts after
+   those beats except one whose bytes are all held in the residue, which its
+   termination beat alone ends. It ends every packet open in its contexts
+   with a termination beat, then removes every cell of every class, paused
+   or not, in its buffer and cell buffers and every cell that arrives while
+   the output is inactive, returning one credit for each, null cells
+   included. A termination request that reaches an inactive output completes
+   once the termination beats already queued have been taken.
    After the terminations ``m_axis_tvalid`` stays low until the output is
    active again.
 
@@ -1208,9 +1207,9 @@ Cycle  Step
 ====== ====================================================================
 
 The loop takes 40 cycles, five slots, so R = 5. The egress must return the
-credit of a cell at most 12 cycles after its beat 7 is held in the egress
-input register while the output sends one cell per slot, which the buffer read above meets with 4
-cycles to spare.
+credit of a cell at most 12 cycles after its beat 7 is held in the egress input
+register while the output sends one cell per slot, which the buffer read above
+meets with 4 cycles to spare.
 
 The class limit must leave the fourth class its full rate while three classes
 hold their limit, which is the rule
@@ -1344,11 +1343,11 @@ only that no further cell of class c starts until P(o, c) falls.
 
 Credits are returned through a pending count of 0 to 64. A stored cell adds 1
 when its last word is read from the buffer, a null cell when its beat 0 is in
-the egress input register, and a discarded cell when it is discarded.
-Several can add in one cycle. ``credit.ret`` pulses in every cycle in which the count is above 0 at
-the start of the cycle, and the count then decreases by 1, so there is at most
-one pulse per cycle and no return is lost. At every rising edge of ``clk`` and
-for every output o:
+the egress input register, and a discarded cell when it is discarded. Several
+can add in one cycle. ``credit.ret`` pulses in every cycle in which the count
+is above 0 at the start of the cycle, and the count then decreases by 1, so
+there is at most one pulse per cycle and no return is lost. At every rising
+edge of ``clk`` and for every output o:
 
     credit(o) + collected(o) + in_flight(o) + held(o) = 64,
 
@@ -1416,12 +1415,12 @@ XOFF(i, c) one cycle later, so the port changes only at the start of phase 1.
 The thresholds must leave headroom for the cells that a source still sends
 after XOFF rises. A source that honours XOFF, as the sources of the testbench
 do where a run says so, presents no first beat of a class-c packet 64 or more
-cycles after ``pfc_xoff[i][c]`` rises, and finishes the packet it has
-started, delivering every further 240 bytes of it within PACK_TIMEOUT cycles
-so that the packing timeout closes no cell early. When N(i, c) reaches T_off at the update of slot s, the port rises
-in phase 1 of slot s + 1, and the last class-c packet of such a source begins
-by phase 0 of slot s + 9. The following table counts the class-c cells that
-can still join after the update of slot s.
+cycles after ``pfc_xoff[i][c]`` rises, and finishes the packet it has started,
+delivering every further 240 bytes of it within PACK_TIMEOUT cycles so that the
+packing timeout closes no cell early. When N(i, c) reaches T_off at the update
+of slot s, the port rises in phase 1 of slot s + 1, and the last class-c packet
+of such a source begins by phase 0 of slot s + 9. The following table counts
+the class-c cells that can still join after the update of slot s.
 
 ============================================================== =====
 Source of cells                                                Cells
@@ -1473,13 +1472,13 @@ section 13.9.
 
 The pause register samples ``pfc_pause`` at every edge at which the units are
 out of reset, from edge 3 in the count of section 10.4. A pause present in the
-first cycle after reset is therefore seen at once, but PAUSE_ENABLE is 0, so
-it pauses nothing and PAUSE_STATUS reads 0 until software sets the enable. The first write of
-PAUSE_ENABLE completes at edge 4 at the earliest, and P(o, c) is then 1 from
-the second cycle after that write. The first APB access after reset, to any
-register of this section, completes as section 10.4 states, and a read returns
-the reset value. XOFF can first rise at the end of phase 7 of slot 1, because
-no cell is handed to the buffer manager in slot 0.
+first cycle after reset is therefore seen at once, but PAUSE_ENABLE is 0, so it
+pauses nothing and PAUSE_STATUS reads 0 until software sets the enable. The
+first write of PAUSE_ENABLE completes at edge 4 at the earliest, and P(o, c) is
+then 1 from the second cycle after that write. The first APB access after
+reset, to any register of this section, completes as section 10.4 states, and a
+read returns the reset value. XOFF can first rise at the end of phase 7 of slot
+1, because no cell is handed to the buffer manager in slot 0.
 
 13.12 Operation without pause
 -----------------------------
