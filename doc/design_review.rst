@@ -300,8 +300,9 @@ entry in the README's known issues.
      - high
      - Returns go through a pending count with one ``credit.ret`` pulse per
        cycle, and the credit invariant of specification 13.7 is an assertion.
-     - ``top/pfc_null_credit``, null cells meeting cell reads under
-       load with the invariant assertion on, and ``top/pfc_mixed_s1``,
+     - ``top/pfc_null_credit``, null cells among cell reads under load
+       with the invariant assertion on (no run yet makes two returns fall due
+       in one cycle, cover point ``cov_returns_meet``), and ``top/pfc_mixed_s1``,
        ``top/pfc_mixed_s2`` and ``top/pfc_mixed_s3``, random pause
        against the model
    * - P3
@@ -328,8 +329,8 @@ entry in the README's known issues.
        termination waits only for the source's cells in served classes
        (specification 13.8).
      - ``top/pfc_disable_paused``, with other traffic, and
-       ``top/pfc_disable_paused_alone``, without (failing: the output ends a
-       packet of the disabled input early after the pause)
+       ``top/pfc_disable_paused_alone``, without (failing: the run requires
+       a cut packet where the open packet of the input is absent)
    * - P5
      - The current multicast head H of input i is of class 3 with fanout
        {o1, o2}, and class 3 is paused at o1. H is sent to o2 and waits for
