@@ -272,7 +272,7 @@ a rise of the level in one cycle leave the new level.
 
 **GROUP_LO, GROUP_HI.** Bit j of group g is set when output j receives the
 group's packets. A write takes effect for every multicast cell that becomes a
-current head after it (section 9.1), so a packet that has started keeps the
+multicast head after it (section 9.1), so a packet that has started keeps the
 fanout of its first cell.
 
 **Enables.** The enable registers hold the requested state of every port and
@@ -723,30 +723,38 @@ the blocked copy B_k (section 13.2). T is the slot
 counter of slot k + 1, and MC_AGE_THRESHOLD is taken as sampled with ledger k.
 Below, input i and output j are enabled when their
 enable bits are set in ledger k, and output j has credit when its credit
-counter is above 0 in ledger k. Every input i keeps a residual R(i), a set of
-outputs, and a loaded flag, both cleared by reset. The steps run in this
-order:
+counter is above 0 in ledger k. Every input i keeps, for each class c, a
+residual R(i, c), a set of outputs, a loaded flag and a held age flag, and one
+nomination pointer p(i), a class. All are cleared by reset. The steps run in
+this order:
 
-1. **Residuals.** For every enabled input whose current head is valid and
-   whose loaded flag is clear, R(i) becomes the head's fanout and the flag is
-   set. Then
-   every residual drops the outputs that are disabled. A dropped output stays
-   dropped when it is enabled again.
-2. **Release.** An enabled input with a valid head and an empty R(i) gets a
-   release grant and no other grant in this computation.
-3. **Aged heads.** The age of the current head is (T - ts) mod 2^16 until a
-   computation finds it at 65,535, and 65,535 from then on until the head
-   leaves or a ledger update finds its input inactive (section 10.2). An
-   enabled input with a valid head, a
-   nonempty R(i) and an age of at least MC_AGE_THRESHOLD is aged. When R(i)
-   holds an output with credit that is not blocked for the head's class, the
-   input reserves those outputs of R(i) (section 13.6). An aged head whose
-   outputs all lack credit or are blocked reserves nothing.
-4. **Edge drop.** Input i keeps its edge to j = C(k)(i) when input i is enabled,
+1. **Residuals.** For every enabled input i and class c whose multicast head
+   is valid and whose loaded flag is clear, R(i, c) becomes the head's fanout
+   and the flag is set. Then every residual drops the outputs that are
+   disabled. A dropped output stays dropped when it is enabled again.
+2. **Nomination.** The head of class c of an enabled input i is ready when it
+   is valid and R(i, c) is empty, or when R(i, c) holds an output that has
+   credit and is not blocked for class c in B_k. Input i nominates the first
+   ready head in the class order p(i), p(i) + 1, p(i) + 2, p(i) + 3 (mod 4),
+   and has no nominated head when none is ready. Below, the head of input i,
+   its class c(i) and R(i) = R(i, c(i)) are those of the nominated head, and
+   the heads that are not nominated take no part in this computation.
+3. **Release.** An input whose nominated head has an empty R(i) gets a release
+   grant and no other grant in this computation.
+4. **Aged heads.** The age of the head of class c of input i is
+   (T - ts) mod 2^16 until a computation finds it at 65,535, and 65,535 from
+   then on until the head leaves or a ledger update finds its input inactive
+   (section 10.2). The age of every valid head is taken in every computation,
+   nominated or not. An input whose nominated head has a nonempty R(i) and an
+   age of at least MC_AGE_THRESHOLD is aged. It reserves the outputs of R(i)
+   that have credit and are not blocked for class c(i) (section 13.6). A
+   nominated head with a nonempty R(i) holds at least one such output (step 2),
+   so an aged input always reserves.
+5. **Edge drop.** Input i keeps its edge to j = C(k)(i) when input i is enabled,
    is neither released nor reserving, output j is enabled, has credit and is
    not reserved, avail(i, j) > 0 and the edge is eligible (section 13.4). A
    kept edge is a unicast grant.
-5. **Round.** An input is free when it is enabled, keeps no edge and is
+6. **Round.** An input is free when it is enabled, keeps no edge and is
    neither released nor reserving. An output is free when it is enabled, has
    credit, and is neither the output of a kept edge nor reserved. Every free
    input i requests every free output j with avail(i, j) > 0 whose edge is
@@ -757,29 +765,33 @@ order:
    (i, j) is a unicast grant and sets g(j) = i + 1 and a(i) = j + 1 modulo N.
    Pointers of grants that are not accepted do not move. Every pointer is 0
    after reset.
-6. **Multicast.** An output remains when it is enabled, has credit and has no
-   unicast grant. An input is a multicast candidate when it is enabled, has a
-   valid head and a nonempty R(i), is not released and has no unicast grant.
+7. **Multicast.** An output remains when it is enabled, has credit and has no
+   unicast grant. An input is a multicast candidate when it has a nominated
+   head with a nonempty R(i), is not released and has no unicast grant.
    Every remaining output j with candidates that hold j in their residual,
-   and whose head's class is not blocked at j in B_k (section 13.6), grants
-   one of them: the first aged candidate in the order m(j), m(j) + 1,
+   and whose nominated class c(i) is not blocked at j in B_k (section 13.6),
+   grants one of them: the first aged candidate in the order m(j), m(j) + 1,
    ... modulo N, or, when none is aged, the first candidate in that order. The
    grant sets m(j) to the granted input plus 1 modulo N. m(j) is 0 after
    reset.
-7. **Residual update.** Every input granted a set G(i) of outputs by step 6
-   gets one multicast grant and R(i) loses G(i). The grant's free bit is set
-   when R(i) is then empty. A grant with free set and a release grant clear
-   the loaded flag.
+8. **Residual update.** Every input granted a set G(i) of outputs by step 7
+   gets one multicast grant of class c(i) and R(i) loses G(i). The grant's
+   free bit is set when R(i) is then empty. A grant with free set and a
+   release grant clear the loaded flag and the held age flag of the class,
+   and set p(i) to c(i) + 1 (mod 4). An input with a nominated head and
+   neither sets p(i) to c(i), so its nominated head is nominated again while
+   it stays ready. An input with no nominated head keeps p(i).
 
-After computation k, every input that is disabled in ledger k has an empty
-R(i) and a clear loaded flag. Every output is therefore granted to at most one input, and every input gets
+After computation k, every input that is disabled in ledger k has every R(i, c)
+empty and every loaded and held age flag clear. Every output is therefore granted to at most one input, and every input gets
 at most one grant, which is unicast, multicast or release. A multicast grant
 can serve many outputs, and a reserved output always goes to an aged head.
-The free bit is set only on a multicast grant, and output_port is meaningful
-only on a unicast grant. Both are 0 on every other grant and when there is no
-grant. Grants are presented in phase 6 of slot k + 1, and the crossbar select of
+The free bit is set only on a multicast grant, output_port is meaningful
+only on a unicast grant, and the grant's class (``mc_class``) only on a
+multicast or release grant. Each is 0 on every other grant and when there is
+no grant. Grants are presented in phase 6 of slot k + 1, and the crossbar select of
 output j is the input granted j in phase 0 of slot k + 3. An output granted to
-no input has no select. The unicast grants of steps 4 and 5 are the grants of
+no input has no select. The unicast grants of steps 5 and 6 are the grants of
 computation k for the ledger (section 6.2) and for the corrected weights of
 computation k + 1 (section 8.2). Multicast and release grants do not enter the
 ledger's occupancy and grant counts.
@@ -821,32 +833,26 @@ in the order c + 1, c + 2, c + 3, c (mod 4) is served, c becomes that class and
 n becomes 1.
 
 Multicast cells go to the multicast queue of their class and present no queue
-events to the scheduler. The buffer manager presents two multicast heads to the
-fill, the current and the next, in fields that change only at the end of phase
-6. The current head is the oldest cell of one multicast queue and stays current
-until it leaves, by a multicast grant with free set or by a release grant. When
-it leaves, or while there is none, the oldest cell of the first nonempty
-multicast queue in the order c + 1, c + 2, c + 3, c (mod 4) becomes current,
-where c is the class of the last head that left, 3 after reset. The next head
-is the cell that this rule would make current if the current head left at this
-update. When the current head leaves at the following update, the next head
-presented in that slot becomes current, unless a multicast cell enqueued in
-that slot opens a queue that comes earlier in the class order, in which case
-that cell becomes current instead. Both are taken on the queues after the update of the slot, so a
-multicast cell enqueued in slot s can be the current head from the end of
-phase 6 of slot s. Each head carries its class and its enqueue slot T.
+events to the scheduler. The buffer manager presents to the fill one multicast
+head per class, in fields that change only at the end of phase 6. The head of
+class c is the oldest cell of multicast queue c, taken on the queues after the
+update of the slot, so a multicast cell enqueued in slot s can be the head of
+its class from the end of phase 6 of slot s. A head leaves by a multicast
+grant of its class with free set or by a release grant of its class, and the
+next cell of its queue is the head from the same update. Each head carries its
+enqueue slot T and its fanout.
 
-When a cell becomes the current head its fanout is latched. It is the group
-table entry of the cell's group when its cont bit is clear, and otherwise the
-fanout latched for the previous current head of the same class at this input
-(zero after reset). The fanout shown for the next head is the value that rule
-gives at this update.
+When a cell becomes the head of its class its fanout is latched. It is the
+group table entry of the cell's group when its cont bit is clear, and otherwise
+the fanout latched for the previous head of the same class at this input (zero
+after reset). The group table is taken as written up to phase 5 of the slot of
+the update.
 
-After a multicast grant in phase 6 of slot g the buffer manager drives the
-current head cell, as presented in slot g, on its lane in phases 0 to 7 of slot
-g + 2. With free set the cell returns to the free list once it is read. A
-release grant returns the current head to the free list and drives nothing.
-Neither presents a dequeue event.
+After a multicast grant of class c in phase 6 of slot g the buffer manager
+drives the head cell of class c, as presented in slot g, on its lane in phases
+0 to 7 of slot g + 2. With free set the cell returns to the free list once it
+is read. A release grant of class c returns the head of class c to the free
+list and drives nothing. Neither presents a dequeue event.
 
 Every RAM of the buffer manager is single-port with at most eight accesses per
 slot. The access plan of every RAM is in the microarchitecture document.
@@ -1045,7 +1051,7 @@ SEED_LOAD in the same slot as the LFSR step                Load wins.
 Credit return and grant of one output in one update        Both apply.
 Enable write and packet first beat in one cycle            The packet sees the old enable.
 Group write and multicast first beat in one cycle          The ingress drop check sees the old group mask.
-Group write and a cell becoming the current head           The head latches the old fanout.
+Group write and a cell becoming a multicast head           The head latches the old fanout.
 Flush and unicast grant of one edge in one slot             The class pick sees the queues of the edge after the splice of that slot, and the grant is answered by a null dequeue event only when all four are then empty.
 Counter LO read and increment in one cycle                 The read and the holding register see the old value.
 Paused bit rise and a cell load start in one cycle         The load sees the new paused bit and takes no cell of that class.
@@ -1280,24 +1286,29 @@ such slot.
 13.6 Multicast
 --------------
 
-Each input keeps one current multicast head, as in section 9.1. Let c be the
-class of the current head of input i. In fill computation k, with the copy B_k:
+Each input presents one multicast head per class (section 9.1), and the fill
+nominates one of them per computation (section 8.4). In fill computation k,
+with the copy B_k:
 
-1. Output o is not granted to input i in step 6 of section 8.4 while
-   B_k(o, c) is set. Output o stays in the residual R(i).
-2. An aged head reserves in step 3 only the outputs of R(i) that have credit
-   and are not blocked for class c. A head whose outputs all lack credit or
-   are blocked reserves nothing.
-3. A release grant is issued only when R(i) is empty (step 2). An output that
-   is only blocked never empties the residual, so it never causes a release.
+1. A head of class c is nominated only when its residual R(i, c) is empty or
+   holds an output with credit that is not blocked for class c. A head whose
+   residual outputs are all blocked or without credit is passed over, and the
+   next ready head of another class of the input is nominated.
+2. Output o is not granted to a nominated head of class c in step 7 of
+   section 8.4 while B_k(o, c) is set. Output o stays in the residual
+   R(i, c).
+3. An aged head reserves in step 4 only the outputs of R(i, c) that have
+   credit and are not blocked for class c.
+4. A release grant is issued only when R(i, c) is empty (step 3). An output
+   that is only blocked never empties the residual, so it never causes a
+   release.
 
-A head of a paused class therefore waits at its input until every output left
-in its residual is unblocked or disabled. Because one current head serves all
-four multicast queues of the input, the multicast cells of the other classes
-of that input wait behind it, and their class counts can reach the XOFF
-threshold, so a pause of one class at one output can raise XOFF of other
-classes at that input. Unicast traffic of the input is not held by the head.
-This build keeps one current multicast head per input, not one per class.
+A head of a paused class therefore waits at its input until an output left in
+its residual is unblocked or disabled, while the heads of the other classes of
+that input are nominated and served. A pause of class c at one output holds
+only the multicast cells of class c behind the head, so it raises XOFF only
+for class c at that input. Unicast traffic of the input is not held by a
+head.
 
 13.7 Egress
 -----------
@@ -1395,8 +1406,8 @@ the termination beats, as section 10.2 states.
 Each buffer manager keeps a class count N(i, c) of the cells of class c that
 it holds. A cell counts from the update of the slot of its handshake. A unicast
 cell counts until its dequeue event, a multicast cell until the update of the
-slot in which it leaves as current head by a grant with free set or by a
-release grant, and a flushed cell until its flush. Cells that the buffer
+slot in which it leaves as the head of its class by a grant with free set or
+by a release grant, and a flushed cell until its flush. Cells that the buffer
 manager discards are never counted.
 
 At the end of phase 7 of slot s the level XOFF(i, c) is loaded with
