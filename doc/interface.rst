@@ -728,28 +728,30 @@ residual R(i, c), a set of outputs, a loaded flag and a held age flag, and one
 nomination pointer p(i), a class. All are cleared by reset. The steps run in
 this order:
 
-1. **Residuals.** For every enabled input i and class c whose multicast head
-   is valid and whose loaded flag is clear, R(i, c) becomes the head's fanout
-   and the flag is set. Then every residual drops the outputs that are
-   disabled. A dropped output stays dropped when it is enabled again.
+1. **Residuals and ages.** For every enabled input i and class c whose
+   multicast head is valid and whose loaded flag is clear, R(i, c) becomes the
+   head's fanout and the flag is set. Then every residual drops the outputs
+   that are disabled. A dropped output stays dropped when it is enabled again.
+   The age of every valid head is (T - ts) mod 2^16 until a computation finds
+   it at 65,535, and 65,535 from then on (the held age flag) until the head
+   leaves or a ledger update finds its input inactive (section 10.2). A head
+   is old when its age is at least MC_AGE_THRESHOLD.
 2. **Nomination.** The head of class c of an enabled input i is ready when it
    is valid and R(i, c) is empty, or when R(i, c) holds an output that has
-   credit and is not blocked for class c in B_k. Input i nominates the first
-   ready head in the class order p(i), p(i) + 1, p(i) + 2, p(i) + 3 (mod 4),
-   and has no nominated head when none is ready. Below, the head of input i,
-   its class c(i) and R(i) = R(i, c(i)) are those of the nominated head, and
-   the heads that are not nominated take no part in this computation.
+   credit and is not blocked for class c in B_k. When a ready head is old,
+   input i nominates the old ready head with the largest age, and among equal
+   ages the first in the class order p(i), p(i) + 1, p(i) + 2, p(i) + 3
+   (mod 4). Otherwise it nominates the first ready head in that order. It has
+   no nominated head when none is ready. Below, the head of input i, its class
+   c(i) and R(i) = R(i, c(i)) are those of the nominated head. Heads that are
+   not nominated get no grant and reserve nothing in this computation.
 3. **Release.** An input whose nominated head has an empty R(i) gets a release
    grant and no other grant in this computation.
-4. **Aged heads.** The age of the head of class c of input i is
-   (T - ts) mod 2^16 until a computation finds it at 65,535, and 65,535 from
-   then on until the head leaves or a ledger update finds its input inactive
-   (section 10.2). The age of every valid head is taken in every computation,
-   nominated or not. An input whose nominated head has a nonempty R(i) and an
-   age of at least MC_AGE_THRESHOLD is aged. It reserves the outputs of R(i)
-   that have credit and are not blocked for class c(i) (section 13.6). A
-   nominated head with a nonempty R(i) holds at least one such output (step 2),
-   so an aged input always reserves.
+4. **Aged heads.** An input whose nominated head is old and has a nonempty
+   R(i) is aged. It reserves the outputs of R(i) that have credit and are not
+   blocked for class c(i) (section 13.6). A nominated head with a nonempty
+   R(i) holds at least one such output (step 2), so an aged input always
+   reserves.
 5. **Edge drop.** Input i keeps its edge to j = C(k)(i) when input i is enabled,
    is neither released nor reserving, output j is enabled, has credit and is
    not reserved, avail(i, j) > 0 and the edge is eligible (section 13.4). A
@@ -777,10 +779,13 @@ this order:
 8. **Residual update.** Every input granted a set G(i) of outputs by step 7
    gets one multicast grant of class c(i) and R(i) loses G(i). The grant's
    free bit is set when R(i) is then empty. A grant with free set and a
-   release grant clear the loaded flag and the held age flag of the class,
-   and set p(i) to c(i) + 1 (mod 4). An input with a nominated head and
-   neither sets p(i) to c(i), so its nominated head is nominated again while
-   it stays ready. An input with no nominated head keeps p(i).
+   release grant clear the loaded flag and the held age flag of the class.
+   p(i) becomes c(i) + 1 (mod 4) after a grant with free set, after a release
+   grant, and when the nominated head is not aged and gets no grant, so a
+   head that waits for outputs taken by unicast grants does not hold the
+   other classes of its input until it is old. After a multicast grant
+   without free set, and when an aged head gets no grant, p(i) becomes c(i).
+   An input with no nominated head keeps p(i).
 
 After computation k, every input that is disabled in ledger k has every R(i, c)
 empty and every loaded and held age flag clear. Every output is therefore granted to at most one input, and every input gets
@@ -957,9 +962,17 @@ bit, and the port becomes active again only after it (section 3.2).
    presented, that is up to phase 6 of the slot after the first ledger update
    that sees it. A unicast grant picks among the class queues of its edge that
    are still queued after the flush of its slot, and drives a null cell with a
-   null dequeue event only when all four are empty. A multicast grant whose
-   queue was flushed drives a null cell, and a release grant then drives
-   nothing.
+   null dequeue event only when all four are empty. A multicast or release
+   grant presented in phase 6 of slot g finds its class queue as left by the
+   splices of slot g. When that queue has been spliced, a multicast grant
+   drives a null cell, a release grant drives nothing, and neither returns a
+   cell to the free list. Otherwise a grant with free set or a release grant
+   takes the head out of its queue at the update of slot g, so no later splice
+   holds it, and the head is read and driven once and returned to the free
+   list once. A multicast grant without free set leaves the head in its queue,
+   and a later splice returns it to the free list with its queue. The grant
+   still reads and drives the cell, because no cell of the input is written
+   while it is inactive.
 3. Once its queues are flushed and every grant it received has been answered
    on its lane, the buffer manager asks every egress to terminate the source,
    once per disable and after its last lane beat. Each egress shows the source
@@ -968,9 +981,10 @@ bit, and the port becomes active again only after it (section 3.2).
    of source i that reached the egress in or before the cycle of the request
    and is sent, with a termination beat (section 10.3). Cells of the source in
    paused classes are discarded and not waited for (section 13.8).
-4. The fill clears the residual, the loaded flag and the held age of the
-   input at every ledger update while it is inactive, so the first head after
-   the enable is aged only once its own age, (T - ts) mod 2^16, reaches
+4. The fill clears the residual, the loaded flag and the held age flag of
+   every class of the input at every ledger update while it is inactive, and
+   keeps its nomination pointer, so the first head of a class after the enable
+   is old only once its own age, (T - ts) mod 2^16, reaches
    MC_AGE_THRESHOLD.
 
 INPUT_DONE[i] rises when the ingress holds no cell of the input, the buffer
@@ -981,7 +995,7 @@ packets of source i.
 
 1. The fill grants nothing to output j and drops it from every residual
    (section 8.4). A multicast head whose residual empties takes a release
-   grant.
+   grant when it is nominated, which the empty residual makes it ready for.
 2. Every buffer manager flushes its four unicast queues for output j, all
    inputs in parallel, with a flush event for edge (i, j), and discards a
    unicast cell for output j that the ingress hands it while the output is
@@ -1287,7 +1301,9 @@ such slot.
 --------------
 
 Each input presents one multicast head per class (section 9.1), and the fill
-nominates one of them per computation (section 8.4). In fill computation k,
+nominates one of them per computation (section 8.4). An old head is nominated
+ahead of younger ones whenever it is ready, so a head that is ready only in
+some slots is not passed over for ever. In fill computation k,
 with the copy B_k:
 
 1. A head of class c is nominated only when its residual R(i, c) is empty or
@@ -1304,7 +1320,8 @@ with the copy B_k:
    release.
 
 A head of a paused class therefore waits at its input until an output left in
-its residual is unblocked or disabled, while the heads of the other classes of
+its residual is unblocked, or every output left in it is disabled, while the
+heads of the other classes of
 that input are nominated and served. A pause of class c at one output holds
 only the multicast cells of class c behind the head, so it raises XOFF only
 for class c at that input. Unicast traffic of the input is not held by a
@@ -1496,8 +1513,12 @@ read returns the reset value. XOFF can first rise at the end of phase 7 of slot
 
 With PAUSE_ENABLE 0 for every output no class is paused, and the read order is
 the arrival order. Apart from an order between tids that section 2.3 leaves
-free, the only change in behaviour from the block without priority flow
-control is the class limit. A class of output o whose count reaches L is
+free, the changes in behaviour from the block without priority flow
+control are the class limit and the multicast heads. Each input presents one
+multicast head per class and the fill nominates one per computation (section
+8.4), where the block without priority flow control kept one current head per
+input until it left, so a head whose outputs have no credit no longer holds
+the multicast cells of the other classes of its input. A class of output o whose count reaches L is
 blocked until a cell of it leaves, and its grants follow the rules of sections
 13.4 and 13.5, including the null cells of section 13.5. An output whose sink
 holds ``m_axis_tready`` low therefore fills its buffer with at most L + K = 19
