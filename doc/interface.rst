@@ -1397,8 +1397,10 @@ is every cell of the source that will reach the output before the input is
 enabled again. While source i is pending:
 
 1. Every marked cell of source i that waits in the list of a class whose P is
-   1 is discarded and returns its credit. This applies at the request and
-   again whenever a class becomes paused during the wait.
+   1 is discarded and returns its credit. This applies from the first cycle
+   in which the source is pending, the cycle after the request, with P as it
+   is in that cycle, and again whenever a class becomes paused during the
+   wait. A class whose P falls in that first cycle has its cells sent.
 2. Marked cells of source i in classes whose P is 0 are sent in the read order
    of section 13.7. A cell already loaded when its class becomes paused is
    sent.
