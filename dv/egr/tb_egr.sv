@@ -114,6 +114,7 @@ module tb_egr;
   int          pterm_pct  = 0;
   int          limit_pct  = 0;
   int          pdis_pct   = 0;
+  int          walk_pct   = 0;
 
   // Pause episodes
   bit pause_hold     = 1'b0;
@@ -128,6 +129,9 @@ module tb_egr;
   int pdis_episodes  = 0;
   int pdis_removed   = 0;
   int pdis_orphans   = 0;
+  int walk_resumed   = 0;
+  int walk_kept      = 0;
+  int walk_nulls     = 0;
 
   task automatic release_pauses();
     pause_hold   = 1'b1;
@@ -526,6 +530,7 @@ module tb_egr;
     void'($value$plusargs("pterm=%d", pterm_pct));
     void'($value$plusargs("limit_test=%d", limit_pct));
     void'($value$plusargs("pdis=%d", pdis_pct));
+    void'($value$plusargs("walk=%d", walk_pct));
     cfg.output_enable  = '1;
     cfg.pause_enable   = '0;
     cfg.pause_enable[OUTPUT_ID] = (pause_en != 0);
@@ -535,6 +540,7 @@ module tb_egr;
     cfg.xon_threshold  = '1;
     cfg.group_mask     = '0;
     global_order = (disable_pct == 0) && (term_pct == 0) && (pterm_pct == 0) && (pdis_pct == 0) &&
+                   (walk_pct == 0) &&
                    ((pause_gap == 0) || (pause_en == 0));
     void'($urandom(seed));
 
@@ -576,6 +582,9 @@ module tb_egr;
       end
       if ((directed.size() == 0) && pct(pdis_pct)) begin
         paused_disable_episode(pct(50));
+      end
+      if ((directed.size() == 0) && pct(walk_pct)) begin
+        walk_episode();
       end
       if (directed.size() != 0) begin
         h       = directed.pop_front();
@@ -1125,6 +1134,115 @@ module tb_egr;
     pdis_episodes++;
   endtask
 
+  // Null cell whose beat 0 is driven at the next falling edge, in any phase
+  task automatic send_null_now();
+    cell_header_t h;
+    byte          payload[];
+    h       = '0;
+    payload = new[PAYLOAD_BYTES];
+    foreach (payload[i]) payload[i] = 8'h00;
+    @(negedge clk);
+    exp_nulls++;
+    credits--;
+    sent++;
+    drive_cell(h, payload);
+  endtask
+
+  // Termination whose discard walk meets the end of the pause. Class c is
+  // paused and holds cells of the source, then one to three cells of another
+  // source. The request marks the source's cells for discard while c is
+  // paused, and the pause then ends at a random offset from the request, or
+  // stays until the termination has completed. The pause register falls one
+  // cycle or more after the request, so P of c is still 1 in the first
+  // cycle in which the source is pending. When the pause ends during the walk
+  // the loader can pop the other source's cells while the walk stands on
+  // them, down to an empty list. Null cells arriving during the walk make
+  // their credit returns meet those of the discarded cells.
+  task automatic walk_episode();
+    ctx_t         held;
+    ctx_t         other;
+    cell_header_t h;
+    byte          payload[];
+    int           source;
+    int           c;
+    int           count;
+    int           tail;
+    int           offset;
+    int           nulls;
+    int           null_delay;
+
+    release_pauses();
+    wait_processed();
+    while (port_state.term_pending != '0) begin
+      @(negedge clk);
+      idle_lane();
+    end
+
+    source          = int'(draw() % NUM_PORTS);
+    c               = int'(draw() % NUM_CLASSES);
+    held.cell_type  = pct(30) ? 2'd2 : 2'd1;
+    held.cls        = 2'(c);
+    held.source     = 8'(source);
+    other.cell_type = pct(30) ? 2'd2 : 2'd1;
+    other.cls       = 2'(c);
+    other.source    = 8'((source + 1 + int'(draw() % (NUM_PORTS - 1))) % NUM_PORTS);
+    count           = 1 + int'(draw() % 24);
+    tail            = 1 + int'(draw() % 3);
+    offset          = pct(20) ? -1 : 1 + int'(draw() % (count + 8));
+    nulls           = int'(draw() % 3);
+    null_delay      = int'(draw() % 4);
+
+    // Cells held in the paused class, all written before the request
+    pause_drive[c] = 1'b1;
+    repeat (4) begin
+      @(negedge clk);
+      idle_lane();
+    end
+    for (int k = 0; k < count; k++) begin
+      make_plain(held, pct(50), 1 + int'(draw() % PAYLOAD_BYTES), h, payload);
+      send_cell(h, payload, 1'b0);
+      discarded++;
+    end
+    for (int k = 0; k < tail; k++) begin
+      send_plain(other, 1 + int'(draw() % PAYLOAD_BYTES), 1'b1);
+    end
+    repeat (16) begin
+      @(negedge clk);
+      idle_lane();
+    end
+
+    // Request, end of the pause and null cells from one falling edge
+    request_one(source);
+    fork
+      begin
+        @(negedge clk);
+        term_request = '0;
+      end
+      begin
+        if (offset >= 0) begin
+          repeat (offset) @(negedge clk);
+          pause_drive[c] = 1'b0;
+        end
+      end
+      begin
+        repeat (null_delay) @(negedge clk);
+        for (int k = 0; k < nulls; k++) send_null_now();
+        @(negedge clk);
+        idle_lane();
+      end
+    join
+    walk_nulls += nulls;
+
+    if (offset >= 0) begin
+      walk_resumed++;
+    end else begin
+      walk_kept++;
+    end
+    wait_source(source, "a termination whose walk meets the end of the pause");
+    pause_drive[c] = 1'b0;
+    pause_hold     = 1'b0;
+  endtask
+
   // Pause status, blocked classes, paused slots and the watchdog, checked
   // each cycle against the pause driven one cycle before
   logic [NUM_CLASSES-1:0] pause_last = '0;
@@ -1219,14 +1337,26 @@ module tb_egr;
   int level_max   = 0;
 
   // FIFO level: every cell whose last beat is in counts until its credit
-  // returns, and no cell counts before its first beat
+  // returns, and no cell counts before its first beat. Returns that fall
+  // due together wait in the pending count, which pulses in every cycle
+  // while it is above 0, so the level may lag the credits by more than one
+  // cell only while credit.ret is high.
+  int backlog_cycles = 0;
+
   function automatic void check_level();
     int level;
     if (rst_n) begin
       level = int'(stat.fifo_level);
-      if (level > sops - took || level < complete - took - 1 || level > EGR_FIFO_CELLS) begin
+      if (level > sops - took || level < complete - took - 1 - EGR_FIFO_CELLS ||
+          level > EGR_FIFO_CELLS) begin
         $error("fifo_level %0d outside %0d to %0d", level, complete - took - 1, sops - took);
         errors++;
+      end else if (level < complete - took - 1) begin
+        backlog_cycles++;
+        if (!credit.ret) begin
+          $error("fifo_level %0d below %0d with no credit returned", level, complete - took - 1);
+          errors++;
+        end
       end
       if (level > level_max) level_max = level;
       if (stat.null_cell) begin
@@ -1332,7 +1462,8 @@ module tb_egr;
         end
       end
       if (!expected.exists(tid) || (expected[tid].size() == 0)) begin
-        $error("unexpected beat on tid %03h", tid);
+        $error("unexpected beat on tid %03h: keep %08h last %0b user %0b", tid, m_axis_tkeep,
+               m_axis_tlast, m_axis_tuser[0]);
         errors++;
       end else begin
         b = expected[tid].pop_front();
@@ -1454,6 +1585,14 @@ module tb_egr;
         errors++;
       end
     end
+    if (walk_pct != 0) begin
+      $display("tb_egr: walk terminations %0d with the pause ending, %0d with it kept, %0d null cells during them",
+               walk_resumed, walk_kept, walk_nulls);
+      if (walk_resumed == 0 || walk_kept == 0 || walk_nulls == 0) begin
+        $error("walk termination cases not all reached");
+        errors++;
+      end
+    end
         if (limit_pct != 0 && limit_episodes == 0) begin
       $error("no class limit episode");
       errors++;
@@ -1488,6 +1627,7 @@ module tb_egr;
              sent, got_beats, got_packets, got_errors, cycle, lowest);
     $display("tb_egr: %0d multicast packets, %0d bytes, %0d null cells, highest fifo_level %0d",
              got_mcast, got_bytes, got_nulls, level_max);
+    $display("tb_egr: %0d cycles with several credit returns pending", backlog_cycles);
     $display("tb_egr: %0d random draws", draws);
     if (errors == 0) begin
       $display("TEST PASSED");
