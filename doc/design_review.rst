@@ -301,8 +301,9 @@ entry in the README's known issues.
      - Returns go through a pending count with one ``credit.ret`` pulse per
        cycle, and the credit invariant of specification 13.7 is an assertion.
      - ``top/pfc_null_credit``, null cells among cell reads under load
-       with the invariant assertion on (no run yet makes two returns fall due
-       in one cycle, cover point ``cov_returns_meet``), and ``top/pfc_mixed_s1``,
+       with the invariant assertion on, ``egr/pause_walk_s63`` and
+       ``egr/pause_walk_mix_s64``, in which returns fall due in one cycle
+       (cover point ``cov_returns_meet``), and ``top/pfc_mixed_s1``,
        ``top/pfc_mixed_s2`` and ``top/pfc_mixed_s3``, random pause
        against the model
    * - P3
