@@ -45,8 +45,9 @@ Queue lengths (flops)     queues x (log2(cells)+1) 68 x 10      260 x 11
 Flush state (flops)       N x 5                    16 x 5       64 x 5
 Head stamps (flops)       queues x 16              68 x 16      260 x 16
 Class state (flops)       N x (2 + 4)              16 x 6       64 x 6
-Multicast window (flops)  4 x 3 x (log2(cells)+23) 12 x 32      12 x 33
+Multicast window (flops)  4 x 2 x (log2(cells)+23) 8 x 32       8 x 33
 Class fanouts (flops)     4 x N                    4 x 16       4 x 64
+Multicast heads (flops)   4 x (N + 17)             4 x 33       4 x 81
 Capped lengths (flops)    4N x 2                   64 x 2       256 x 2
 Class cell counts (flops) 4 x (log2(cells)+1)      4 x 10       4 x 11
 XOFF (flops)              4 + 1                    5            5
@@ -72,7 +73,7 @@ Port        Interface                  Use
 ``cell``    ``mps_cell_if.vbm``        Cells from the ingress
 ``qevt``    ``mps_qevt_if.vbm``        Enqueue and dequeue events
 ``grant``   ``mps_grant_if.vbm``       Grants from the fill
-``mchead``  ``mps_mchead_if.vbm``      Current and next multicast heads
+``mchead``  ``mps_mchead_if.vbm``      Multicast head of every class
 ``stat``    ``mps_stat_if.vbm``        Enqueue pulse, held-cell level, XOFF slots
 ``port``    ``mps_port_if.vbm``        Disable sequence status
 ``pfc``     ``mps_pfc_if.vbm``         XOFF level of the four classes
@@ -185,56 +186,59 @@ enqueued per slot. Ties therefore occur only across a wrap of the slot counter.
 -------------------
 
 The four multicast queues are ordinary lists of the list RAMs. Besides them,
-the first three cells of every multicast queue are held in a window of flops
+the first two cells of every multicast queue are held in a window of flops
 with their pointer, stamp, group and cont bit, and a length counter per
-class counts every cell of the queue. A multicast enqueue enters the window
-when its queue holds fewer than three cells. When the current head leaves,
-the window of its class shifts by one, and when three or more cells remain
-the third entry is refilled from the link word of the new second entry. That
-link word is read in phase 7 and taken in phase 0, so the window is whole
-again before the next update and a head can leave in every slot.
+class counts every cell of the queue. A multicast cell registered in phase 0
+enters the window in phase 1 when its queue holds fewer than two cells. When
+the head of a class leaves, the window of that class shifts by one, and when
+two or more cells remain the second entry is refilled from the link word of
+the new head. That link word is read in phase 7 and taken in phase 0, so the
+window is whole again before the next update and the head of a class can
+leave in every slot. At most one head leaves per slot, because the input
+receives at most one grant, so one refill per slot is enough.
 
-The heads are updated at the end of phase 6 on the window after the enqueue
-of the slot. Because the grant arrives only in phase 6, both outcomes are
-prepared from state that is stable from phase 1 on:
+The head of class c is entry 0 of its window. The head fields of every class
+are registers that change only at the end of phase 6, as follows.
 
 ===== =========================================================================
 Phase Step
 ===== =========================================================================
-0     Multicast enqueue registered, third window entry refilled
-5     Both choices registered: heads when the current head stays, and heads
-      when it leaves
-6     Grant selects a choice, group table read, heads, window, lengths and
-      class fanouts updated at the end of the phase
-7     Link word of the second entry read when a refill is due
+0     Multicast enqueue registered, second window entry refilled
+1     Multicast enqueue enters the window and its class length
+6     Grant applied, group table read, heads, window, lengths and class
+      fanouts updated at the end of the phase
+7     Link word of the new head read when a refill is due
 ===== =========================================================================
 
-A choice holds the current and next head, each with its class and window
-entry, and a flag that marks a current head that changes. When the current
-head leaves, or while there is none, the new current head is the first
-entry 0 in the class order after the class of the last head that left
-(3 after reset). The next head is entry 0 of the first other nonempty class
-after the current class, or else entry 1 of the current class. On a leave
-the new current head is therefore the next head presented in that slot,
-unless a cell enqueued in the same slot opens a class that comes earlier in
-the order.
+At the update a class changes its head in one of two ways. The class named
+by a leaving grant promotes its entry 1 when its length is two or more and
+presents no head otherwise. A class with no valid head and a nonzero length
+opens with entry 0, which can only be the cell enqueued in the slot. Both
+can happen in one update, in different classes, so the group table is read
+twice in phase 6: at the group of entry 1 of the grant's class and at the
+group of the registered enqueue.
 
-The fanout of a new current head is the group table entry of its group when
-its cont bit is clear, and otherwise the class fanout of its class, which is
-the fanout latched by the previous current head of that class. The class
-fanout of its class is then set to the new fanout. The next fanout follows
-the same rule, where a cont cell of the current class takes the new current
-fanout. The group table is read in phase 6 only, so a group write that takes
-effect at the end of phase 6 is not seen by that update. While a head is not
-valid its class, fanout and stamp read zero.
+The fanout of a new head is the group table entry of its group when its
+cont bit is clear, and otherwise the class fanout of its class, which is the
+fanout latched by the previous head of that class. The class fanout is then
+set to the new fanout. The group table is read in phase 6 only, so a write
+that takes effect by the end of phase 5 is seen by the update and a write
+that takes effect at the end of phase 6 is not. While a head is not valid
+its fanout and stamp read zero, and its class fanout is kept.
+
+The path from the grant to the head registers runs through the class select
+of entry 1 (a 4-to-1 multiplexer on 7 bits), the group table read (a
+64-to-1 multiplexer on N bits) and the cont select. The rest of the update
+takes registers that are stable from phase 1 on.
 
 2.6 Multicast and release grants
 --------------------------------
 
-The grant takes the cell and class of the current head as presented in
-phase 6 and moves them to the dequeue stage in phase 7, beside the class
-pick of a unicast grant. A grant is either unicast, multicast or release, so
-the dequeue step of the lists and the read stream of the banks are shared.
+The grant names a class in ``mc_class``. It takes the cell of the head of
+that class as presented in phase 6, which is entry 0 of its window, and moves
+it with the class to the dequeue stage in phase 7, beside the class pick of a
+unicast grant. A grant is either unicast, multicast or release, so the
+dequeue step of the lists and the read stream of the banks are shared.
 
 ============== ============ ============== ===================================
 Grant          List dequeue Bank read      Free list
@@ -244,10 +248,13 @@ Multicast free slot g + 1   slot g + 1, 2  phase 5 of slot g + 2
 Release        slot g + 1   none           phase 5 of slot g + 2
 ============== ============ ============== ===================================
 
-The list dequeue of a multicast queue removes its oldest cell, which is the
+The list dequeue of multicast queue c removes its oldest cell, which is the
 head that the grant named, because the window moved on at the end of
 phase 6 of slot g and the list follows one slot later. A release drives no
-lane beats and no multicast grant presents a dequeue event.
+lane beats and no multicast grant presents a dequeue event. A grant is
+applied to a head only when the head of its class is valid and its queue
+flag is set in phase 6. A grant whose queue has been spliced therefore reads
+a null cell and dequeues nothing (section 5.2).
 
 2.7 Statistics
 --------------
@@ -287,11 +294,15 @@ capped lengths is decoded from the next phase into one kept flop per output.
 
 A counter per class holds the queued cells of that class, unicast and
 multicast. It follows the queue lengths of the list, adding the enqueue and
-removing the dequeue of the slot at the end of phase 2 and removing a
-spliced queue at the end of phase 6, one cycle after its length clears. From
-phase 7 on it therefore counts the queues after every event of the slot.
-Cells that have left their queue but not yet the buffer (a dequeued cell
-being read, a spliced queue on its way to the free list) are not counted.
+removing the unicast dequeue of the slot at the end of phase 2 and removing
+a spliced queue at the end of phase 6, one cycle after its length clears. A
+multicast head that leaves by a grant with free set or by a release grant
+is removed at the end of phase 6 of the grant's slot, with the head update,
+and its list dequeue in the next slot leaves the counter unchanged. From
+phase 7 on the counter therefore counts the queues after every event of the
+slot, less a multicast head that left at its update. Cells that have left
+their queue but not yet the buffer (a dequeued cell being read, a spliced
+queue on its way to the free list) are not counted.
 
 XOFF(i, c) is updated at the end of phase 7 of every slot and holds for the
 next slot. The following table gives the rule, where n is the class count.
@@ -309,10 +320,10 @@ every slot in which any XOFF of the input is high in that cycle. With the XOFF
 threshold of a class at its maximum (2,047) its XOFF never rises, because no
 input holds that many cells.
 
-The unit keeps one current multicast head per input. The fill does not grant
-a head to an output that blocks its class, and the head then waits with the
-multicast queues of the other classes behind it, so their counts can raise
-XOFF of those classes too.
+The unit presents one multicast head per class. A head that waits for an
+output that blocks its class holds only the cells of its own class queue,
+and the heads of the other classes keep leaving, so a pause raises XOFF
+only of its own class at this input.
 
 3. RAM Access Plan
 ==================
@@ -354,7 +365,7 @@ Phase Head RAM                  Tail RAM                  Link RAM
 4     write head(enqueue queue)
 5     read head(spliced queue)  read tail(spliced queue)  write link(retired cell) = free head
 6                                                         read link(free head) for the pop
-7                                                         read link(second window entry)
+7                                                         read link(new multicast head)
 ===== ========================= ========================= ==================================
 
 The link word written in phase 3 holds the new cell's pointer, stamp, group
@@ -565,12 +576,12 @@ a_ready_*       Ready only in phase 0, and always when a free cell exists
 a_refused       A cell offered without ready is not taken
 a_header        Taken cells are unicast to a built output or multicast to one of
                 64 groups, from this input
-a_mc_grant_head A multicast or release grant finds a valid current head
+a_mc_grant_head A multicast or release grant finds a valid head of its class
 a_one_dequeue   No unicast pick beside a multicast read or dequeue
 a_mc_head_cell  A multicast list dequeue removes the cell that its grant named
 a_head_stable   Head fields change only at the end of phase 6
-a_cur_valid     The current head is valid exactly when a multicast cell is queued
-a_next_valid    The next head is valid exactly when two or more are queued
+a_head_valid    The head of each class is valid exactly when a multicast cell of
+                that class is queued after the update
 a_cells_held    The held-cell level matches the free list and the mark
 a_link_word     The link word of a tagged cell's predecessor names the tagged cell
                 with its group and cont bit while the predecessor is queued
@@ -596,7 +607,8 @@ a_load_copy          Every load enable copy equals the decode of phase 5
 a_elig_value         In phase 6 every e equals min(3, lengths of the unblocked classes)
 a_elig_stable        The eligible counts change only at the start of phase 6
 a_class_cells        Each class count equals the sum of the lengths of its queues,
-                     plus a queue spliced in phase 6
+                     plus a queue spliced in phase 6, less a multicast head that left
+                     at the update until its list dequeue
 a_xoff_rule          XOFF of phase 0 follows the hysteresis rule on the counts of
                      phase 7
 a_xoff_hold          XOFF changes only at the start of phase 0 or after an inactive
@@ -647,11 +659,13 @@ ports with 1,024 cells. A reference holds a FIFO per queue, the round robin
 state per edge and the count of held cells. It checks every lane beat of every
 cell, null cells, every event field, and ``cell.ready`` in every phase.
 
-For multicast it holds a FIFO per class, the current head, the class of the
-last head that left and the class fanouts, and applies the head rules of the
-interface specification at every phase 6 with the group table of that cycle.
-It checks both heads in every cycle, the lane beats of multicast grants, and
-the enqueue pulse and held-cell level. The group table is written at random
+For multicast it holds a FIFO per class, the head of every class and the
+class fanouts, and applies the head rules of the interface specification at
+every phase 6 with the group table of that cycle. It checks the head of
+every class in every cycle, the lane beats of multicast grants, and the
+enqueue pulse and held-cell level. Each multicast or release grant names a
+class chosen at random among the valid heads, and its class counts for XOFF
+drop at the update of the grant's slot. The group table is written at random
 cycles, and cont cells are mixed in so that inherited fanouts differ from the
 table. The runs below exercise multicast.
 
@@ -667,8 +681,11 @@ Run                  Traffic
 ``large_mc_*``       The mixed and sustained runs at 64 ports and 1,024 cells
 ==================== =============================================================
 
-The stream and sustained runs also require a valid current head in every
-phase 6 of the run, so a head is available in every slot.
+The stream and sustained runs also require a valid head of some class in
+every phase 6 of the run, so a head is available in every slot. A run with
+more than one class and more than 20 multicast or release grants fails
+unless its grants name two or more classes and, except in the stream run,
+some grant chooses among two or more valid heads.
 
 The disable runs below drive the ACTIVE bits at random cycles. The reference
 applies the splice rule of section 5.1 to its own queues in every phase 6,

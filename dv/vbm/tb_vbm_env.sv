@@ -73,7 +73,6 @@ module tb_vbm_env
 
   typedef struct {
     bit                   valid;
-    int                   cls;
     logic [NUM_PORTS-1:0] fanout;
     int unsigned          stamp;
     int unsigned          tag;
@@ -87,9 +86,7 @@ module tb_vbm_env
 
   ref_cell_t    queues [NUM_PORTS][NUM_CLASSES][$];
   ref_cell_t    mc_queues [NUM_CLASSES][$];
-  ref_head_t    cur_head;
-  ref_head_t    next_head;
-  int           last_class;
+  ref_head_t    heads [NUM_CLASSES];
   logic [NUM_PORTS-1:0] last_fanout [NUM_CLASSES];
   int           rr_pointer [NUM_PORTS];
   int           rr_count [NUM_PORTS];
@@ -140,7 +137,9 @@ module tb_vbm_env
   int           inherited_stale;
   int           group_writes;
   int           head_bubbles;
-  int           next_overtaken;
+  int           crowded_grants;
+  int           opened_beside_leave;
+  int           classes_granted;
   int           enqueue_pulses;
   bit           accepted_slot;
 
@@ -296,82 +295,60 @@ module tb_vbm_env
     return -1;
   endfunction
 
-  // Head update at the end of phase 6: the leaving head goes first, then the
-  // class order picks a new current head, then the next head is found as the
-  // one that would follow if the current head left now.
-  function automatic void update_heads(bit leave);
-    ref_head_t presented_next;
-    presented_next = next_head;
+  // Head update at the end of phase 6. A head that leaves is popped, and every
+  // class without a valid head takes the front of its queue, latching its
+  // fanout from the group table or, with cont set, from the previous head of
+  // its class.
+  function automatic void update_heads(bit leave, int leave_class);
+    int opened;
+    opened = 0;
     if (leave) begin
-      void'(mc_queues[cur_head.cls].pop_front());
-      last_class     = cur_head.cls;
-      cur_head.valid = 1'b0;
+      void'(mc_queues[leave_class].pop_front());
+      heads[leave_class].valid = 1'b0;
     end
-
-    if (!cur_head.valid) begin
-      for (int step = 1; step <= NUM_CLASSES; step++) begin
-        int c;
-        c = (last_class + step) % NUM_CLASSES;
-        if (mc_queues[c].size() != 0) begin
-          ref_cell_t front;
-          front           = mc_queues[c][0];
-          cur_head.valid  = 1'b1;
-          cur_head.cls    = c;
-          cur_head.stamp  = front.stamp;
-          cur_head.tag    = front.tag;
-          cur_head.fanout = front.cont ? last_fanout[c] : cfg.group_mask[front.group];
-          last_fanout[c]  = cur_head.fanout;
-          head_changes++;
-          if (leave && presented_next.valid && (presented_next.tag != front.tag)) begin
-            next_overtaken++;
-          end
-          if (front.cont && (cur_head.fanout != cfg.group_mask[front.group])) inherited_stale++;
-          break;
-        end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (!heads[c].valid && (mc_queues[c].size() != 0)) begin
+        ref_cell_t front;
+        front               = mc_queues[c][0];
+        heads[c].valid      = 1'b1;
+        heads[c].stamp      = front.stamp;
+        heads[c].tag        = front.tag;
+        heads[c].fanout     = front.cont ? last_fanout[c] : cfg.group_mask[front.group];
+        last_fanout[c]      = heads[c].fanout;
+        head_changes++;
+        opened++;
+        if (front.cont && (heads[c].fanout != cfg.group_mask[front.group])) inherited_stale++;
       end
     end
-
-    next_head.valid = 1'b0;
-    if (cur_head.valid) begin
-      ref_cell_t candidate;
-      int        c;
-      bit        found;
-      found = 1'b0;
-      for (int step = 1; step < NUM_CLASSES; step++) begin
-        c = (cur_head.cls + step) % NUM_CLASSES;
-        if (mc_queues[c].size() != 0) begin
-          found     = 1'b1;
-          candidate = mc_queues[c][0];
-          break;
-        end
-      end
-      if (!found && (mc_queues[cur_head.cls].size() >= 2)) begin
-        found     = 1'b1;
-        c         = cur_head.cls;
-        candidate = mc_queues[c][1];
-      end
-      if (found) begin
-        next_head.valid  = 1'b1;
-        next_head.cls    = c;
-        next_head.stamp  = candidate.stamp;
-        next_head.tag    = candidate.tag;
-        next_head.fanout = candidate.cont ? last_fanout[c] : cfg.group_mask[candidate.group];
-      end
-    end
+    if (opened >= 2) opened_beside_leave++;
   endfunction
 
-  task automatic check_head(string name, logic valid, logic [CLASS_W-1:0] cls,
-                            logic [NUM_PORTS-1:0] fanout, logic [TS_W-1:0] stamp,
-                            ref_head_t expected);
-    check(valid == expected.valid,
-          $sformatf("%s head valid %0b, expected %0b", name, valid, expected.valid));
-    if (valid && expected.valid) begin
-      check(int'(cls) == expected.cls,
-            $sformatf("%s head class %0d, expected %0d", name, cls, expected.cls));
-      check(fanout == expected.fanout,
-            $sformatf("%s head fanout %0h, expected %0h", name, fanout, expected.fanout));
-      check(int'(stamp) == (expected.stamp & 32'hFFFF),
-            $sformatf("%s head stamp %0d, expected %0d", name, stamp, expected.stamp & 32'hFFFF));
+  function automatic void clear_heads();
+    for (int c = 0; c < NUM_CLASSES; c++) heads[c].valid = 1'b0;
+  endfunction
+
+  function automatic int valid_heads();
+    int count;
+    count = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (heads[c].valid) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic check_heads();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      check(mchead.valid[c] == heads[c].valid,
+            $sformatf("head of class %0d valid %0b, expected %0b", c, mchead.valid[c],
+                      heads[c].valid));
+      if (mchead.valid[c] && heads[c].valid) begin
+        check(mchead.fanout[c] == heads[c].fanout,
+              $sformatf("head of class %0d fanout %0h, expected %0h", c, mchead.fanout[c],
+                        heads[c].fanout));
+        check(int'(mchead.ts[c]) == (heads[c].stamp & 32'hFFFF),
+              $sformatf("head of class %0d stamp %0d, expected %0d", c, mchead.ts[c],
+                        heads[c].stamp & 32'hFFFF));
+      end
     end
   endtask
 
@@ -682,10 +659,7 @@ module tb_vbm_env
     if (stat.cell_enqueued) enqueue_pulses++;
 
     // Multicast heads, as left by the last update
-    check_head("current", mchead.cur_valid, mchead.cur_class, mchead.cur_fanout, mchead.cur_ts,
-               cur_head);
-    check_head("next", mchead.next_valid, mchead.next_class, mchead.next_fanout, mchead.next_ts,
-               next_head);
+    check_heads();
 
     // Reset clears the event fields, and they change only at the start of
     // phase 6, whether or not an event is valid.
@@ -770,10 +744,9 @@ module tb_vbm_env
                         expected));
       end
       elig_q = qevt.elig;
-      for (int c = 0; c < NUM_CLASSES; c++) xoff_cells[c] = class_cells(c);
 
       if ((mode == "mc_stream") || (mode == "mc_sustained")) begin
-        if ((slot_index >= 1) && (slot_index < total_slots) && !cur_head.valid) head_bubbles++;
+        if ((slot_index >= 1) && (slot_index < total_slots) && (valid_heads() == 0)) head_bubbles++;
       end
 
       // Ledger view of the port for the grant windows
@@ -782,15 +755,20 @@ module tb_vbm_env
         if (!cfg.output_enable[j] && (output_seen_slot[j] < 0)) output_seen_slot[j] = slot_index;
       end
 
-      // Multicast and release grants act on the head as presented in this
-      // slot. A head whose queue is flushed reads a null cell.
+      // Multicast and release grants act on the head of their class as
+      // presented in this slot. A head whose queue is flushed reads a null
+      // cell.
       if ((grant.kind == GRANT_MULTICAST) || (grant.kind == GRANT_RELEASE)) begin
         ref_cell_t head_cell;
         bit        leave;
         bit        live;
-        check(cur_head.valid, "multicast grant driven without a current head");
-        live      = cur_head.valid && (mc_queues[cur_head.cls].size() != 0);
-        if (live) head_cell = mc_queues[cur_head.cls][0];
+        int        c;
+        c = int'(grant.mc_class);
+        check(heads[c].valid, $sformatf("multicast grant of class %0d driven without a head", c));
+        if (valid_heads() >= 2) crowded_grants++;
+        classes_granted |= 1 << c;
+        live      = heads[c].valid && (mc_queues[c].size() != 0);
+        if (live) head_cell = mc_queues[c][0];
         leave     = (grant.kind == GRANT_RELEASE) || grant.free;
         if (grant.kind == GRANT_MULTICAST) begin
           lane_expect_t plan;
@@ -808,21 +786,20 @@ module tb_vbm_env
           else mc_frees++;
         end
         if (input_flush) begin
-          if (leave && live) begin
-            void'(mc_queues[cur_head.cls].pop_front());
-            last_class = cur_head.cls;
-          end
-          cur_head.valid  = 1'b0;
-          next_head.valid = 1'b0;
+          if (leave && live) void'(mc_queues[c].pop_front());
+          clear_heads();
         end else begin
-          update_heads(leave);
+          update_heads(leave && live, c);
         end
       end else if (input_flush) begin
-        cur_head.valid  = 1'b0;
-        next_head.valid = 1'b0;
+        clear_heads();
       end else begin
-        update_heads(1'b0);
+        update_heads(1'b0, 0);
       end
+
+      // Class counts after the update: a multicast head that left is gone,
+      // a unicast cell granted in this slot counts until its dequeue event
+      for (int c = 0; c < NUM_CLASSES; c++) xoff_cells[c] = class_cells(c);
 
       deq_expected = (grant.kind == GRANT_UNICAST);
       if (deq_expected) begin
@@ -1009,10 +986,16 @@ module tb_vbm_env
     grant.kind        <= GRANT_NONE;
     grant.output_port <= PORT_W'($urandom_range(NUM_PORTS - 1));
     grant.free        <= 1'($urandom_range(1));
+    grant.mc_class    <= CLASS_W'($urandom_range(NUM_CLASSES - 1));
     if ((next_phase == int'(PHASE_EVENT)) && !input_grantable()) begin
       grant.kind <= GRANT_NONE;
     end else if (next_phase == int'(PHASE_EVENT)) begin
-      if (cur_head.valid && chance(mc_grant_percent)) begin
+      if ((valid_heads() != 0) && chance(mc_grant_percent)) begin
+        int candidates [$];
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (heads[c].valid) candidates.push_back(c);
+        end
+        grant.mc_class <= CLASS_W'(candidates[$urandom_range(candidates.size() - 1)]);
         if (chance(release_percent)) begin
           grant.kind <= GRANT_RELEASE;
         end else begin
@@ -1076,6 +1059,7 @@ module tb_vbm_env
     grant.kind        = GRANT_NONE;
     grant.output_port = '0;
     grant.free        = 1'b0;
+    grant.mc_class    = '0;
     cfg.input_enable  = '1;
     cfg.output_enable = '1;
     cfg.class_weight  = 16'h1111;
@@ -1158,9 +1142,9 @@ module tb_vbm_env
     for (int c = 0; c < NUM_CLASSES; c++) begin
       last_fanout[c] = '0;
     end
-    cur_head   = '{valid: 1'b0, cls: 0, fanout: '0, stamp: 0, tag: 0};
-    next_head  = '{valid: 1'b0, cls: 0, fanout: '0, stamp: 0, tag: 0};
-    last_class = NUM_CLASSES - 1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      heads[c] = '{valid: 1'b0, fanout: '0, stamp: 0, tag: 0};
+    end
     accepted_slot = 1'b0;
     port_id = PORT_W'($urandom_range(NUM_PORTS - 1));
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -1242,11 +1226,19 @@ module tb_vbm_env
     check(enqueue_pulses == enqueued,
           $sformatf("%0d enqueue pulses for %0d cells", enqueue_pulses, enqueued));
     check(head_bubbles == 0,
-          $sformatf("%0d slots without a current head in a multicast stream", head_bubbles));
+          $sformatf("%0d slots without a multicast head in a multicast stream", head_bubbles));
+    // A stream keeps one cell per class queue at most, so only the other
+    // multicast runs must grant among several heads
+    if ((class_span > 1) && (mc_reads + mc_releases > 20)) begin
+      check($countones(classes_granted) >= 2, "multicast grants named a single class");
+      if (mode != "mc_stream") begin
+        check(crowded_grants != 0, "no multicast grant chose among two or more valid heads");
+      end
+    end
     if (mc_percent != 0) begin
-      $display("[%0dx%0d] multicast: %0d cells, %0d heads, %0d reads, %0d freed, %0d released, %0d inherited fanouts differing from the table, %0d group writes, %0d next heads overtaken by an enqueue",
+      $display("[%0dx%0d] multicast: %0d cells, %0d heads, %0d reads, %0d freed, %0d released, %0d inherited fanouts differing from the table, %0d group writes, %0d grants among several heads, class mask %0b, %0d updates opening two heads",
                NUM_PORTS, NUM_CELLS, mc_enqueued, head_changes, mc_reads, mc_frees, mc_releases,
-               inherited_stale, group_writes, next_overtaken);
+               inherited_stale, group_writes, crowded_grants, classes_granted, opened_beside_leave);
     end
     $display("[%0dx%0d] seed %0d mode %s: %0d slots, %0d cells in, %0d out, %0d null grants, %0d slots with enqueue and dequeue, %0d slots not ready, %0d refusals, %0d errors",
              NUM_PORTS, NUM_CELLS, seed, mode, slot_index, enqueued, dequeued, null_grants, both_slots,

@@ -32,10 +32,10 @@ module mps_vbm
   localparam int CELL_W = $clog2(NUM_CELLS);
   localparam int COUNT_W = CELL_W + 1;
 
-  localparam int WINDOW = 3;
+  localparam int WINDOW = 2;
 
   localparam logic [PHASE_W-1:0] PHASE_EVENT_LOAD = 3'd5;
-  localparam logic [PHASE_W-1:0] PHASE_CHOICE = 3'd5;
+  localparam logic [PHASE_W-1:0] PHASE_MC_INSERT = 3'd1;
   localparam logic [PHASE_W-1:0] PHASE_RETIRE = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_PICK = 3'd7;
   localparam logic [PHASE_W-1:0] PHASE_FLUSH_PICK = 3'd5;
@@ -53,52 +53,6 @@ module mps_vbm
     logic [GROUP_W-1:0] group;
     logic               cont;
   } mc_entry_t;
-
-  typedef struct packed {
-    logic               cur_valid;
-    logic               cur_new;
-    logic [CLASS_W-1:0] cur_class;
-    mc_entry_t          cur_entry;
-    logic               next_valid;
-    logic [CLASS_W-1:0] next_class;
-    mc_entry_t          next_entry;
-  } head_choice_t;
-
-  // First nonempty class in the order base + 1, base + 2, base + 3 and, when
-  // with_base is set, base itself, returned as {found, class}
-  function automatic logic [CLASS_W:0] pick_after(input logic [NUM_CLASSES-1:0] nonempty_classes,
-                                                  input logic [CLASS_W-1:0] base,
-                                                  input logic with_base);
-    logic [CLASS_W:0] result;
-    result = {1'b0, base};
-    for (int step = NUM_CLASSES; step >= 1; step--) begin
-      if (((step < NUM_CLASSES) || with_base)
-          && nonempty_classes[CLASS_W'(base + CLASS_W'(step))]) begin
-        result = {1'b1, CLASS_W'(base + CLASS_W'(step))};
-      end
-    end
-    return result;
-  endfunction
-
-  // Next head behind a chosen current head: the first other nonempty class
-  // after it, or else the second cell of its own queue
-  function automatic head_choice_t with_next(input head_choice_t choice,
-                                             input logic [NUM_CLASSES-1:0] nonempty_classes,
-                                             input mc_entry_t [NUM_CLASSES-1:0][WINDOW-1:0] entries,
-                                             input logic [NUM_CLASSES-1:0][COUNT_W-1:0] lengths);
-    logic [CLASS_W:0] after;
-    after = pick_after(nonempty_classes, choice.cur_class, 1'b0);
-    if (after[CLASS_W]) begin
-      choice.next_valid = choice.cur_valid;
-      choice.next_class = after[CLASS_W-1:0];
-      choice.next_entry = entries[after[CLASS_W-1:0]][0];
-    end else begin
-      choice.next_valid = choice.cur_valid && (lengths[choice.cur_class] >= COUNT_W'(2));
-      choice.next_class = choice.cur_class;
-      choice.next_entry = entries[choice.cur_class][1];
-    end
-    return choice;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Slot phase and count
@@ -233,9 +187,9 @@ module mps_vbm
   // --------------------------------------------------------------------------
   // Multicast grant
   // --------------------------------------------------------------------------
-  // The grant names the current head as presented in its slot, which the head
-  // update at the end of the same phase may replace, so its cell and class
-  // are taken in phase 6 and handed on with the class pick in phase 7.
+  // The grant names the head of its class as presented in its slot, which the
+  // head update at the end of the same phase may replace, so its cell and
+  // class are taken in phase 6 and handed on with the class pick in phase 7.
   logic               mc_leave;
   logic               mc_live;
   logic               mc_grant_null;
@@ -248,7 +202,7 @@ module mps_vbm
   logic               mc_dequeue;
   logic [CLASS_W-1:0] mc_class;
   logic [ CELL_W-1:0] mc_cell;
-  logic [ CELL_W-1:0] cur_cell;
+  logic [ CELL_W-1:0] grant_head_cell;
 
   assign mc_leave = (phase == PHASE_EVENT)
                     && ((grant.kind == GRANT_RELEASE)
@@ -256,7 +210,7 @@ module mps_vbm
 
   // A head whose queue has been spliced is gone, so its grant reads a null
   // cell and dequeues nothing.
-  assign mc_live = nonempty[NUM_UC_QUEUES+int'(mchead.cur_class)];
+  assign mc_live = mchead.valid[grant.mc_class] && nonempty[NUM_UC_QUEUES+int'(grant.mc_class)];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -275,8 +229,8 @@ module mps_vbm
         mc_grant_read    <= (grant.kind == GRANT_MULTICAST);
         mc_grant_null    <= !mc_live;
         mc_grant_dequeue <= mc_leave && mc_live;
-        mc_grant_class   <= mchead.cur_class;
-        mc_grant_cell    <= cur_cell;
+        mc_grant_class   <= grant.mc_class;
+        mc_grant_cell    <= grant_head_cell;
       end
       if (phase == PHASE_PICK) begin
         mc_read    <= mc_grant_read;
@@ -521,52 +475,34 @@ module mps_vbm
   // --------------------------------------------------------------------------
   // Multicast window
   // --------------------------------------------------------------------------
-  // The first three cells of every multicast queue are kept in flops, so the
-  // heads can advance at every update. After the front cell of a class
-  // leaves, its third entry is refilled from the link word of the second,
-  // peeked in phase 7 and taken in phase 0.
+  // The first two cells of every multicast queue are kept in flops, so the
+  // head of a class can advance at every update. A multicast enqueue enters
+  // the window in phase 1. After the head of a class leaves, the second
+  // entry is refilled from the link word of the new head, peeked in phase 7
+  // and taken in phase 0.
   mc_entry_t [NUM_CLASSES-1:0][ WINDOW-1:0] window;
   logic      [NUM_CLASSES-1:0][COUNT_W-1:0] mc_length;
   logic                                     refill_valid;
   logic      [    CLASS_W-1:0]              refill_class;
-  logic      [    CLASS_W-1:0]              last_class;
 
-  mc_entry_t [NUM_CLASSES-1:0][ WINDOW-1:0] stay_window;
-  logic      [NUM_CLASSES-1:0][COUNT_W-1:0] stay_length;
-  logic      [NUM_CLASSES-1:0]              stay_nonempty;
-  mc_entry_t [NUM_CLASSES-1:0][ WINDOW-1:0] leave_window;
+  logic      [NUM_CLASSES-1:0]              leave;
+  logic      [NUM_CLASSES-1:0]              promote;
+  logic      [NUM_CLASSES-1:0]              opening;
   logic      [NUM_CLASSES-1:0][COUNT_W-1:0] leave_length;
-  logic      [NUM_CLASSES-1:0]              leave_nonempty;
 
-  assign peek_valid = refill_valid;
-  assign peek_cell  = window[refill_class][1].pointer;
+  assign peek_valid      = refill_valid;
+  assign peek_cell       = window[refill_class][WINDOW-2].pointer;
+  assign grant_head_cell = window[grant.mc_class][0].pointer;
 
-  // Queues after the enqueue of the slot, then after the current head leaves
+  // A class whose head leaves promotes its second cell. A class whose head is
+  // not valid and whose queue holds a cell was opened by the enqueue of this
+  // slot, as the update leaves every nonempty class with a valid head.
   always_comb begin
-    stay_window = window;
-    stay_length = mc_length;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (mc_arrival_valid && (mc_arrival_class == CLASS_W'(c))) begin
-        stay_length[c] = mc_length[c] + COUNT_W'(1);
-        for (int e = 0; e < WINDOW; e++) begin
-          if (mc_length[c] == COUNT_W'(e)) begin
-            stay_window[c][e] = mc_arrival;
-          end
-        end
-      end
-      stay_nonempty[c] = (stay_length[c] != '0);
-    end
-
-    leave_window = stay_window;
-    leave_length = stay_length;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (mchead.cur_class == CLASS_W'(c)) begin
-        leave_length[c] = stay_length[c] - COUNT_W'(1);
-        for (int e = 0; e < WINDOW - 1; e++) begin
-          leave_window[c][e] = stay_window[c][e+1];
-        end
-      end
-      leave_nonempty[c] = (leave_length[c] != '0);
+      leave[c]        = mc_leave && (grant.mc_class == CLASS_W'(c)) && mchead.valid[c];
+      leave_length[c] = mc_length[c] - COUNT_W'(leave[c]);
+      promote[c]      = leave[c] && (mc_length[c] >= COUNT_W'(2));
+      opening[c]      = !mchead.valid[c] && (mc_length[c] != '0);
     end
   end
 
@@ -575,18 +511,17 @@ module mps_vbm
       mc_length    <= '0;
       refill_valid <= 1'b0;
       refill_class <= '0;
-      last_class   <= CLASS_W'(NUM_CLASSES - 1);
     end else begin
       if ((phase == PHASE_CELL_START) && refill_valid) begin
         refill_valid <= 1'b0;
       end
+      if ((phase == PHASE_MC_INSERT) && mc_arrival_valid) begin
+        mc_length[mc_arrival_class] <= mc_length[mc_arrival_class] + COUNT_W'(1);
+      end
       if (phase == PHASE_EVENT) begin
-        mc_length    <= mc_leave ? leave_length : stay_length;
-        refill_valid <= mc_leave && (leave_length[mchead.cur_class] >= COUNT_W'(WINDOW));
-        refill_class <= mchead.cur_class;
-        if (mc_leave && mc_live) begin
-          last_class <= mchead.cur_class;
-        end
+        mc_length    <= leave_length;
+        refill_valid <= (leave != '0) && (leave_length[grant.mc_class] >= COUNT_W'(WINDOW));
+        refill_class <= grant.mc_class;
         if (input_flush) begin
           mc_length    <= '0;
           refill_valid <= 1'b0;
@@ -604,130 +539,80 @@ module mps_vbm
         cont: peek_info[GROUP_W]
       };
     end
+    if ((phase == PHASE_MC_INSERT) && mc_arrival_valid) begin
+      for (int e = 0; e < WINDOW; e++) begin
+        if (mc_length[mc_arrival_class] == COUNT_W'(e)) begin
+          window[mc_arrival_class][e] <= mc_arrival;
+        end
+      end
+    end
     if (phase == PHASE_EVENT) begin
-      window <= mc_leave ? leave_window : stay_window;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Head choice
-  // --------------------------------------------------------------------------
-  // Both outcomes of the grant are chosen in phase 5 from state that is
-  // stable from phase 1 on. Phase 6 only selects one and reads the group
-  // table, so a group write up to phase 5 is seen by the head update.
-  head_choice_t stay_choice;
-  head_choice_t leave_choice;
-  head_choice_t stay_choice_q;
-  head_choice_t leave_choice_q;
-
-  always_comb begin
-    logic               found;
-    logic [CLASS_W-1:0] chosen;
-
-    // Current head kept, or the first queue after the last class that left
-    stay_choice = '0;
-    if (mchead.cur_valid) begin
-      stay_choice.cur_valid = 1'b1;
-      stay_choice.cur_class = mchead.cur_class;
-    end else begin
-      {found, chosen} = pick_after(stay_nonempty, last_class, 1'b1);
-      stay_choice.cur_valid = found;
-      stay_choice.cur_new = found;
-      stay_choice.cur_class = chosen;
-      stay_choice.cur_entry = stay_window[chosen][0];
-    end
-    stay_choice = with_next(stay_choice, stay_nonempty, stay_window, stay_length);
-
-    // Current head gone, the rule applied from its class
-    leave_choice = '0;
-    {found, chosen} = pick_after(leave_nonempty, mchead.cur_class, 1'b1);
-    leave_choice.cur_valid = found;
-    leave_choice.cur_new = found;
-    leave_choice.cur_class = chosen;
-    leave_choice.cur_entry = leave_window[chosen][0];
-    leave_choice = with_next(leave_choice, leave_nonempty, leave_window, leave_length);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stay_choice_q  <= '0;
-      leave_choice_q <= '0;
-    end else if (phase == PHASE_CHOICE) begin
-      stay_choice_q  <= stay_choice;
-      leave_choice_q <= leave_choice;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (leave[c]) begin
+          for (int e = 0; e < WINDOW - 1; e++) begin
+            window[c][e] <= window[c][e+1];
+          end
+        end
+      end
     end
   end
 
   // --------------------------------------------------------------------------
   // Head update and fanout latch
   // --------------------------------------------------------------------------
-  head_choice_t                                  choice;
-  logic         [NUM_CLASSES-1:0][NUM_PORTS-1:0] last_fanout;
-  logic         [  NUM_PORTS-1:0]                cur_fanout;
-  logic         [  NUM_PORTS-1:0]                next_fanout;
+  // At most one class promotes, the one of the grant, and at most one opens,
+  // the one of the enqueue, so two reads of the group table serve every
+  // update. The table is read in phase 6 only, so a write up to phase 5 is
+  // seen by the update.
+  logic                                       promote_cont;
+  logic      [    GROUP_W-1:0]                promote_group;
+  logic      [NUM_CLASSES-1:0][NUM_PORTS-1:0] last_fanout;
+  logic      [  NUM_PORTS-1:0]                promote_fanout;
+  logic      [  NUM_PORTS-1:0]                open_fanout;
 
-  assign choice = mc_leave ? leave_choice_q : stay_choice_q;
+  assign promote_cont  = window[grant.mc_class][1].cont;
+  assign promote_group = window[grant.mc_class][1].group;
 
-  // A cell with cont set takes the fanout of the previous current head of
-  // its class, which is the new current head when both share the class.
+  // A cell with cont set takes the fanout of the previous head of its class
   always_comb begin
-    cur_fanout = mchead.cur_fanout;
-    if (choice.cur_new) begin
-      if (choice.cur_entry.cont) begin
-        cur_fanout = last_fanout[choice.cur_class];
-      end else begin
-        cur_fanout = cfg.group_mask[choice.cur_entry.group];
-      end
-    end
-    if (!choice.next_entry.cont) begin
-      next_fanout = cfg.group_mask[choice.next_entry.group];
-    end else if (choice.next_class == choice.cur_class) begin
-      next_fanout = cur_fanout;
+    if (promote_cont) begin
+      promote_fanout = last_fanout[grant.mc_class];
     end else begin
-      next_fanout = last_fanout[choice.next_class];
+      promote_fanout = cfg.group_mask[promote_group];
     end
-    if (!choice.next_valid) begin
-      next_fanout = '0;
+    if (mc_arrival.cont) begin
+      open_fanout = last_fanout[mc_arrival_class];
+    end else begin
+      open_fanout = cfg.group_mask[mc_arrival.group];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_fanout        <= '0;
-      cur_cell           <= '0;
-      mchead.cur_valid   <= 1'b0;
-      mchead.cur_class   <= '0;
-      mchead.cur_fanout  <= '0;
-      mchead.cur_ts      <= '0;
-      mchead.next_valid  <= 1'b0;
-      mchead.next_class  <= '0;
-      mchead.next_fanout <= '0;
-      mchead.next_ts     <= '0;
+      last_fanout   <= '0;
+      mchead.valid  <= '0;
+      mchead.fanout <= '0;
+      mchead.ts     <= '0;
     end else if ((phase == PHASE_EVENT) && input_flush) begin
-      mchead.cur_valid   <= 1'b0;
-      mchead.cur_class   <= '0;
-      mchead.cur_fanout  <= '0;
-      mchead.cur_ts      <= '0;
-      mchead.next_valid  <= 1'b0;
-      mchead.next_class  <= '0;
-      mchead.next_fanout <= '0;
-      mchead.next_ts     <= '0;
+      mchead.valid  <= '0;
+      mchead.fanout <= '0;
+      mchead.ts     <= '0;
     end else if (phase == PHASE_EVENT) begin
-      if (choice.cur_new) begin
-        last_fanout[choice.cur_class] <= cur_fanout;
-        cur_cell                      <= choice.cur_entry.pointer;
-        mchead.cur_ts                 <= choice.cur_entry.ts;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        mchead.valid[c] <= (leave_length[c] != '0);
+        if (promote[c]) begin
+          last_fanout[c]   <= promote_fanout;
+          mchead.fanout[c] <= promote_fanout;
+          mchead.ts[c]     <= window[c][1].ts;
+        end else if (opening[c]) begin
+          last_fanout[c]   <= open_fanout;
+          mchead.fanout[c] <= open_fanout;
+          mchead.ts[c]     <= window[c][0].ts;
+        end else if (leave[c]) begin
+          mchead.fanout[c] <= '0;
+          mchead.ts[c]     <= '0;
+        end
       end
-      if (!choice.cur_valid) begin
-        mchead.cur_ts <= '0;
-      end
-      mchead.cur_valid   <= choice.cur_valid;
-      mchead.cur_class   <= choice.cur_valid ? choice.cur_class : '0;
-      mchead.cur_fanout  <= choice.cur_valid ? cur_fanout : '0;
-      mchead.next_valid  <= choice.next_valid;
-      mchead.next_class  <= choice.next_valid ? choice.next_class : '0;
-      mchead.next_fanout <= next_fanout;
-      mchead.next_ts     <= choice.next_valid ? choice.next_entry.ts : '0;
     end
   end
 
@@ -837,8 +722,10 @@ module mps_vbm
     .queue_lengths (queue_lengths),
     .enq_active    (obs_enq_active),
     .enq_class     (obs_enq_queue[CLASS_W-1:0]),
-    .deq_valid     (list_deq_valid),
-    .deq_class     (list_deq_queue[CLASS_W-1:0]),
+    .deq_valid     (deq_valid),
+    .deq_class     (pick_class),
+    .mc_leave      (mc_leave && mc_live),
+    .mc_leave_class(grant.mc_class),
     .splice_valid  (splice_valid),
     .splice_queue  (splice_queue),
     .splice_length (splice_length),

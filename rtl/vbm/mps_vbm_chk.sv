@@ -12,7 +12,7 @@ module mps_vbm_chk
   localparam int QUEUE_W       = $clog2(NUM_QUEUES),
   localparam int CELL_W        = $clog2(NUM_CELLS),
   localparam int COUNT_W       = CELL_W + 1,
-  localparam int HEAD_FIELDS_W = 2 * (1 + CLASS_W + NUM_PORTS + TS_W)
+  localparam int HEAD_FIELDS_W = NUM_CLASSES * (1 + NUM_PORTS + TS_W)
 ) (
   input logic               clk,
   input logic               rst_n,
@@ -33,6 +33,7 @@ module mps_vbm_chk
   input grant_kind_e                 grant_kind,
   input logic        [   PORT_W-1:0] grant_output,
   input logic                        grant_free,
+  input logic        [  CLASS_W-1:0] grant_class,
 
   input logic enq_event,
   input logic deq_event,
@@ -75,8 +76,7 @@ module mps_vbm_chk
   input logic                                      mc_dequeue,
   input logic [       CELL_W-1:0]                  mc_cell,
   input logic [HEAD_FIELDS_W-1:0]                  head_fields,
-  input logic                                      cur_valid,
-  input logic                                      next_valid,
+  input logic [  NUM_CLASSES-1:0]                  head_valid,
   input logic [  BUF_COUNT_W-1:0]                  cells_held,
 
   input logic              peek_valid,
@@ -269,24 +269,38 @@ module mps_vbm_chk
   // Multicast cells as the heads see them
   // --------------------------------------------------------------------------
   // Enqueues and leaving heads both count at the head update of phase 6.
-  logic               mc_arrival;
-  logic               mc_leave;
-  logic [COUNT_W-1:0] mc_cells;
+  logic                                    mc_arrival;
+  logic [    CLASS_W-1:0]                  mc_arrival_class;
+  logic                                    mc_leave;
+  logic [NUM_CLASSES-1:0][    COUNT_W-1:0] mc_cells;
+  logic [NUM_CLASSES-1:0]                  mc_nonempty;
 
   assign mc_leave = (phase == PHASE_EVENT)
                     && ((grant_kind == GRANT_RELEASE)
                         || ((grant_kind == GRANT_MULTICAST) && grant_free));
 
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      mc_nonempty[c] = (mc_cells[c] != '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mc_arrival <= 1'b0;
-      mc_cells   <= '0;
+      mc_arrival       <= 1'b0;
+      mc_arrival_class <= '0;
+      mc_cells         <= '0;
     end else begin
       if (phase == PHASE_CELL_START) begin
-        mc_arrival <= take && (header.cell_type == CELL_MULTICAST);
+        mc_arrival       <= take && (header.cell_type == CELL_MULTICAST);
+        mc_arrival_class <= header.cls;
       end
       if (phase == PHASE_EVENT) begin
-        mc_cells <= input_flush ? '0 : mc_cells + COUNT_W'(mc_arrival) - COUNT_W'(mc_leave);
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          mc_cells[c] <= input_flush ? '0
+                         : mc_cells[c] + COUNT_W'(mc_arrival && (mc_arrival_class == CLASS_W'(c)))
+                           - COUNT_W'(mc_leave && (grant_class == CLASS_W'(c)));
+        end
       end
     end
   end
@@ -446,7 +460,7 @@ module mps_vbm_chk
                                   (phase == PHASE_EVENT)
                                   && ((grant_kind == GRANT_MULTICAST)
                                       || (grant_kind == GRANT_RELEASE))
-                                  |-> cur_valid);
+                                  |-> head_valid[grant_class]);
   // A unicast pick, stable from phase 0, serves a nonempty class that the
   // slot copy of the blocked matrix leaves open, or finds none
   a_pick_open :
@@ -498,10 +512,8 @@ module mps_vbm_chk
   assert property (@(posedge clk) disable iff (!rst_n) (phase != PHASE_EVENT) |=> $stable(
     head_fields
   ));
-  a_cur_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) cur_valid == (mc_cells != '0));
-  a_next_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) next_valid == (mc_cells > COUNT_W'(1)));
+  a_head_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid == mc_nonempty);
 
   // Held cells are those taken and not yet back on the free list
   a_cells_held :
@@ -576,6 +588,7 @@ bind mps_vbm mps_vbm_chk #(
   .grant_kind(grant.kind),
   .grant_output(grant.output_port),
   .grant_free(grant.free),
+  .grant_class(grant.mc_class),
   .enq_event(qevt.enq_valid),
   .deq_event(qevt.deq_valid),
   .flush_event(qevt.flush_valid),
@@ -613,18 +626,8 @@ bind mps_vbm mps_vbm_chk #(
   .mc_read(mc_read),
   .mc_dequeue(mc_dequeue),
   .mc_cell(mc_cell),
-  .head_fields({
-    mchead.cur_valid,
-    mchead.cur_class,
-    mchead.cur_fanout,
-    mchead.cur_ts,
-    mchead.next_valid,
-    mchead.next_class,
-    mchead.next_fanout,
-    mchead.next_ts
-  }),
-  .cur_valid(mchead.cur_valid),
-  .next_valid(mchead.next_valid),
+  .head_fields({mchead.valid, mchead.fanout, mchead.ts}),
+  .head_valid(mchead.valid),
   .cells_held(stat.cells_held),
   .peek_valid(peek_valid),
   .peek_cell(peek_cell),

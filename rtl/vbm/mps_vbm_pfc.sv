@@ -22,6 +22,8 @@ module mps_vbm_pfc
   input logic [   CLASS_W-1:0]              enq_class,
   input logic                               deq_valid,
   input logic [   CLASS_W-1:0]              deq_class,
+  input logic                               mc_leave,
+  input logic [   CLASS_W-1:0]              mc_leave_class,
   input logic                               splice_valid,
   input logic [   QUEUE_W-1:0]              splice_queue,
   input logic [   COUNT_W-1:0]              splice_length,
@@ -110,9 +112,11 @@ module mps_vbm_pfc
   // --------------------------------------------------------------------------
   // Class cell counts
   // --------------------------------------------------------------------------
-  // The counts follow the queue lengths of the list, enqueue and dequeue at
-  // the end of phase 2 and a splice one cycle after its queue is cleared. The
-  // class of a queue is its low index bits, multicast queues included.
+  // Enqueues and unicast dequeues follow the list at the end of phase 2. A
+  // multicast cell leaves its count with the head update of phase 6, a slot
+  // ahead of its list dequeue, and a spliced queue one cycle after its queue
+  // is cleared. The class of a queue is its low index bits, multicast queues
+  // included.
   logic [NUM_CLASSES-1:0][COUNT_W-1:0] class_cells;
 
   always_ff @(posedge clk) begin
@@ -124,9 +128,11 @@ module mps_vbm_pfc
           class_cells[c] <= class_cells[c]
                             + COUNT_W'(enq_active && (enq_class == CLASS_W'(c)))
                             - COUNT_W'(deq_valid && (deq_class == CLASS_W'(c)));
-        end else if ((phase == PHASE_SPLICE_COUNT) && splice_valid
-                     && (splice_queue[CLASS_W-1:0] == CLASS_W'(c))) begin
-          class_cells[c] <= class_cells[c] - splice_length;
+        end else if (phase == PHASE_SPLICE_COUNT) begin
+          class_cells[c] <= class_cells[c]
+                            - ((splice_valid && (splice_queue[CLASS_W-1:0] == CLASS_W'(c)))
+                               ? splice_length : '0)
+                            - COUNT_W'(mc_leave && (mc_leave_class == CLASS_W'(c)));
         end
       end
     end

@@ -22,6 +22,8 @@ module mps_vbm_pfc_chk
   input logic                               splice_valid,
   input logic [   CLASS_W-1:0]              splice_class,
   input logic [   COUNT_W-1:0]              splice_length,
+  input logic                               mc_leave,
+  input logic [   CLASS_W-1:0]              mc_leave_class,
 
   input logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked,
   input logic [NUM_CLASSES-1:0][THRESHOLD_W-1:0] xoff_threshold,
@@ -36,6 +38,7 @@ module mps_vbm_pfc_chk
   localparam logic [PHASE_W-1:0] PHASE_LOAD = 3'd5;
   localparam logic [PHASE_W-1:0] PHASE_SPLICE_COUNT = 3'd6;
   localparam logic [PHASE_W-1:0] PHASE_XOFF_LOAD = 3'd0;
+  localparam logic [PHASE_W-1:0] PHASE_LIST_UPDATE = 3'd2;
 
   // --------------------------------------------------------------------------
   // Expected values from the queue lengths
@@ -49,6 +52,19 @@ module mps_vbm_pfc_chk
   end
   logic [NUM_CLASSES-1:0][COUNT_W-1:0] cells_expected;
   logic [NUM_CLASSES-1:0]              xoff_rule;
+  logic [NUM_CLASSES-1:0]              mc_gone;
+
+  // A multicast head that left at the update is still in its list until the
+  // dequeue of phase 2 of the next slot
+  always_ff @(posedge clk) begin
+    if (!rst_n || (phase == PHASE_LIST_UPDATE)) begin
+      mc_gone <= '0;
+    end else if (phase == PHASE_SPLICE_COUNT) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        mc_gone[c] <= mc_leave && (mc_leave_class == CLASS_W'(c));
+      end
+    end
+  end
 
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -71,6 +87,7 @@ module mps_vbm_pfc_chk
       if ((phase == PHASE_SPLICE_COUNT) && splice_valid && (splice_class == CLASS_W'(c))) begin
         cells_expected[c] += splice_length;
       end
+      cells_expected[c] -= COUNT_W'(mc_gone[c]);
     end
 
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -135,6 +152,8 @@ bind mps_vbm_pfc mps_vbm_pfc_chk #(
   .splice_valid  (splice_valid),
   .splice_class  (splice_queue[CLASS_W-1:0]),
   .splice_length (splice_length),
+  .mc_leave      (mc_leave),
+  .mc_leave_class(mc_leave_class),
   .blocked       (blocked),
   .xoff_threshold(xoff_threshold),
   .xon_threshold (xon_threshold),

@@ -35,14 +35,10 @@ module mps_syn_vbm
   input  grant_kind_e                                             grant_kind,
   input  logic        [              PORT_W-1:0]                  grant_output,
   input  logic                                                    grant_free,
-  output logic                                                    mchead_cur_valid,
-  output logic        [             CLASS_W-1:0]                  mchead_cur_class,
-  output logic        [           NUM_PORTS-1:0]                  mchead_cur_fanout,
-  output logic        [                TS_W-1:0]                  mchead_cur_ts,
-  output logic                                                    mchead_next_valid,
-  output logic        [             CLASS_W-1:0]                  mchead_next_class,
-  output logic        [           NUM_PORTS-1:0]                  mchead_next_fanout,
-  output logic        [                TS_W-1:0]                  mchead_next_ts,
+  input  logic        [             CLASS_W-1:0]                  grant_mc_class,
+  output logic        [         NUM_CLASSES-1:0]                  mchead_valid,
+  output logic        [         NUM_CLASSES-1:0][NUM_PORTS-1:0]   mchead_fanout,
+  output logic        [         NUM_CLASSES-1:0][     TS_W-1:0]   mchead_ts,
   output logic                                                    stat_cell_enqueued,
   output logic        [         BUF_COUNT_W-1:0]                  stat_cells_held,
   output logic                                                    vbm_flushed,
@@ -87,14 +83,10 @@ module mps_syn_vbm
   assign grant.kind         = grant_kind;
   assign grant.output_port  = grant_output;
   assign grant.free         = grant_free;
-  assign mchead_cur_valid   = mchead.cur_valid;
-  assign mchead_cur_class   = mchead.cur_class;
-  assign mchead_cur_fanout  = mchead.cur_fanout;
-  assign mchead_cur_ts      = mchead.cur_ts;
-  assign mchead_next_valid  = mchead.next_valid;
-  assign mchead_next_class  = mchead.next_class;
-  assign mchead_next_fanout = mchead.next_fanout;
-  assign mchead_next_ts     = mchead.next_ts;
+  assign grant.mc_class     = grant_mc_class;
+  assign mchead_valid       = mchead.valid;
+  assign mchead_fanout      = mchead.fanout;
+  assign mchead_ts          = mchead.ts;
   assign stat_cell_enqueued = stat.cell_enqueued;
   assign stat_cells_held    = stat.cells_held;
   assign vbm_flushed        = port.vbm_flushed;
