@@ -679,10 +679,15 @@ Run                  Traffic
 ``mc_sustained_s13`` The same over four classes with cont cells and group writes
 ``mc_full_s14``      Fill and drain with half multicast and 20% release grants
 ``large_mc_*``       The mixed and sustained runs at 64 ports and 1,024 cells
+``mc_hold_s29``      Multicast only, the class 3 head held without a grant in every
+                     other period of 600 slots, XOFF thresholds near 48 cells
 ==================== =============================================================
 
 The stream and sustained runs also require a valid head of some class in
-every phase 6 of the run, so a head is available in every slot. A run with
+every phase 6 of the run, so a head is available in every slot. The hold
+run stands for a head whose outputs are all paused. It fails unless the
+heads of the other classes are granted while the held head is valid, the
+XOFF of class 3 rises, and the XOFF of no other class rises. A run with
 more than one class and more than 20 multicast or release grants fails
 unless its grants name two or more classes and, except in the stream run,
 some grant chooses among two or more valid heads.

@@ -189,6 +189,10 @@ module tb_vbm_env
   int           elig_masked;
   int           elig_full;
   int           xoff_rises;
+  int           class_rises [NUM_CLASSES];
+  int           hold_slots;
+  bit           holding;
+  int           grants_beside_hold;
   int           xoff_falls;
   int           xoff_slot_pulses;
   int           xoff_inactive_drops;
@@ -766,6 +770,7 @@ module tb_vbm_env
         c = int'(grant.mc_class);
         check(heads[c].valid, $sformatf("multicast grant of class %0d driven without a head", c));
         if (valid_heads() >= 2) crowded_grants++;
+        if (holding && heads[NUM_CLASSES-1].valid) grants_beside_hold++;
         classes_granted |= 1 << c;
         live      = heads[c].valid && (mc_queues[c].size() != 0);
         if (live) head_cell = mc_queues[c][0];
@@ -874,7 +879,10 @@ module tb_vbm_env
         level = xoff_rule(xoff_expected);
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (level[c] && !xoff_expected[c]) xoff_rises++;
+        if (level[c] && !xoff_expected[c]) begin
+          xoff_rises++;
+          class_rises[c]++;
+        end
         if (!level[c] && xoff_expected[c]) xoff_falls++;
       end
       xoff_expected = level;
@@ -915,6 +923,10 @@ module tb_vbm_env
         mc_grant_percent    = 50;
         free_percent        = 100;
       end
+
+      // The head of the last class stands for a head whose outputs are all
+      // paused: it gets no grant in every other period of hold_slots slots
+      holding = (hold_slots != 0) && !stopping && (((slot_index / hold_slots) % 2) == 0);
       if (chance(2)) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           cfg.class_weight[c] <= CLASS_WEIGHT_W'($urandom_range(15));
@@ -993,14 +1005,18 @@ module tb_vbm_env
       if ((valid_heads() != 0) && chance(mc_grant_percent)) begin
         int candidates [$];
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (heads[c].valid) candidates.push_back(c);
+          if (heads[c].valid && !(holding && (c == NUM_CLASSES - 1))) candidates.push_back(c);
         end
-        grant.mc_class <= CLASS_W'(candidates[$urandom_range(candidates.size() - 1)]);
-        if (chance(release_percent)) begin
-          grant.kind <= GRANT_RELEASE;
+        if (candidates.size() == 0) begin
+          grant.kind <= GRANT_NONE;
         end else begin
-          grant.kind <= GRANT_MULTICAST;
-          grant.free <= chance(free_percent);
+          grant.mc_class <= CLASS_W'(candidates[$urandom_range(candidates.size() - 1)]);
+          if (chance(release_percent)) begin
+            grant.kind <= GRANT_RELEASE;
+          end else begin
+            grant.kind <= GRANT_MULTICAST;
+            grant.free <= chance(free_percent);
+          end
         end
       end else if (chance(grant_percent)) begin
         int j;
@@ -1100,6 +1116,8 @@ module tb_vbm_env
     if (!$value$plusargs("group_write_pct=%d", group_write_percent)) group_write_percent = 0;
     if (!$value$plusargs("groups=%d", group_span)) group_span = NUM_GROUPS;
     if (!$value$plusargs("classes=%d", class_span)) class_span = NUM_CLASSES;
+    if (!$value$plusargs("mc_hold=%d", hold_slots)) hold_slots = 0;
+    holding = 1'b0;
     if (!$value$plusargs("input_disable_pml=%d", input_disable_permille)) input_disable_permille = 0;
     if (!$value$plusargs("output_disable_pml=%d", output_disable_permille)) begin
       output_disable_permille = 0;
@@ -1222,6 +1240,18 @@ module tb_vbm_env
       check((xoff_rises != 0) && (xoff_falls != 0), "XOFF neither rose nor fell in an XOFF run");
       $display("[%0dx%0d] XOFF: %0d rises, %0d falls, %0d slots with XOFF, %0d drops by an inactive input",
                NUM_PORTS, NUM_CELLS, xoff_rises, xoff_falls, xoff_slot_pulses, xoff_inactive_drops);
+    end
+    if (hold_slots != 0) begin
+      check(grants_beside_hold != 0, "no multicast grant while the held head was valid");
+      if ($test$plusargs("xoff=")) begin
+        check(class_rises[NUM_CLASSES-1] != 0, "XOFF of the held class never rose");
+        for (int c = 0; c < NUM_CLASSES - 1; c++) begin
+          check(class_rises[c] == 0, $sformatf("XOFF of class %0d rose beside the held head", c));
+        end
+      end
+      $display("[%0dx%0d] held head: %0d grants of other classes while it was valid, XOFF rises per class %0d %0d %0d %0d",
+               NUM_PORTS, NUM_CELLS, grants_beside_hold, class_rises[0], class_rises[1],
+               class_rises[2], class_rises[3]);
     end
     check(enqueue_pulses == enqueued,
           $sformatf("%0d enqueue pulses for %0d cells", enqueue_pulses, enqueued));
