@@ -298,7 +298,9 @@ removing the unicast dequeue of the slot at the end of phase 2 and removing
 a spliced queue at the end of phase 6, one cycle after its length clears. A
 multicast head that leaves by a grant with free set or by a release grant
 is removed at the end of phase 6 of the grant's slot, with the head update,
-and its list dequeue in the next slot leaves the counter unchanged. From
+and its list dequeue in the next slot leaves the counter unchanged. The
+counts with and without that removal are both formed before the grant
+arrives, so the grant only selects one of them. From
 phase 7 on the counter therefore counts the queues after every event of the
 slot, less a multicast head that left at its update. Cells that have left
 their queue but not yet the buffer (a dequeued cell being read, a spliced

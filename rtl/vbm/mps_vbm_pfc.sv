@@ -118,6 +118,20 @@ module mps_vbm_pfc
   // is cleared. The class of a queue is its low index bits, multicast queues
   // included.
   logic [NUM_CLASSES-1:0][COUNT_W-1:0] class_cells;
+  logic [NUM_CLASSES-1:0][COUNT_W-1:0] kept_cells;
+  logic [NUM_CLASSES-1:0][COUNT_W-1:0] kept_less_one;
+
+  // Both results of the head update are formed ahead of the grant, which
+  // arrives late in phase 6 and only selects one of them.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      kept_cells[c] = class_cells[c];
+      if (splice_valid && (splice_queue[CLASS_W-1:0] == CLASS_W'(c))) begin
+        kept_cells[c] = class_cells[c] - splice_length;
+      end
+      kept_less_one[c] = kept_cells[c] - COUNT_W'(1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -129,10 +143,11 @@ module mps_vbm_pfc
                             + COUNT_W'(enq_active && (enq_class == CLASS_W'(c)))
                             - COUNT_W'(deq_valid && (deq_class == CLASS_W'(c)));
         end else if (phase == PHASE_SPLICE_COUNT) begin
-          class_cells[c] <= class_cells[c]
-                            - ((splice_valid && (splice_queue[CLASS_W-1:0] == CLASS_W'(c)))
-                               ? splice_length : '0)
-                            - COUNT_W'(mc_leave && (mc_leave_class == CLASS_W'(c)));
+          if (mc_leave && (mc_leave_class == CLASS_W'(c))) begin
+            class_cells[c] <= kept_less_one[c];
+          end else begin
+            class_cells[c] <= kept_cells[c];
+          end
         end
       end
     end
