@@ -845,7 +845,8 @@ update of the slot, so a multicast cell enqueued in slot s can be the head of
 its class from the end of phase 6 of slot s. A head leaves by a multicast
 grant of its class with free set or by a release grant of its class, and the
 next cell of its queue is the head from the same update. Each head carries its
-enqueue slot T and its fanout.
+enqueue slot T and its fanout, both 0 while the head is not valid. The fill
+grants only a valid head.
 
 When a cell becomes the head of its class its fanout is latched. It is the
 group table entry of the cell's group when its cont bit is clear, and otherwise
@@ -955,8 +956,8 @@ bit, and the port becomes active again only after it (section 3.2).
    by splicing it onto the free list, and presents a flush event for every
    unicast edge that holds a cell when it is flushed (an empty edge needs none,
    because its occupancy is already zero). Its multicast heads are presented
-   invalid from the update after the slot whose cell handshake first finds the
-   input inactive. It discards a cell that the ingress hands it
+   invalid from the update at the end of phase 6 of the slot whose cell
+   handshake first finds the input inactive. It discards a cell that the ingress hands it
    while the input is inactive. Grants keep arriving until the ledger has seen
    the input inactive and the grants of the computation before have been
    presented, that is up to phase 6 of the slot after the first ledger update
