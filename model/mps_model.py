@@ -375,7 +375,7 @@ class ConfigTimeline:
 
 class BufferManagers:
     """Per-(edge, class) FIFOs of enqueue stamps, the class round robin and
-    the multicast queues with their current and next heads."""
+    the multicast queues with one head per class."""
 
     def __init__(self, ports):
         self.ports = ports
@@ -386,10 +386,8 @@ class BufferManagers:
         self.stored = np.zeros(ports, np.int64)
         self.pending = [None] * ports
         self.mqueue = [[deque() for _ in range(NUM_CLASSES)] for _ in range(ports)]
-        self.current = [None] * ports
-        self.last_class = [NUM_CLASSES - 1] * ports
+        self.heads = [[None] * NUM_CLASSES for _ in range(ports)]
         self.last_fanout = [[0] * NUM_CLASSES for _ in range(ports)]
-        self.next = [None] * ports
         self.flush_pending = [set() for _ in range(ports)]
 
     def flush_input(self, i):
@@ -399,8 +397,7 @@ class BufferManagers:
         for queue in self.mqueue[i]:
             self.stored[i] -= len(queue)
             queue.clear()
-        self.current[i] = None
-        self.next[i] = None
+        self.heads[i] = [None] * NUM_CLASSES
 
     def flush_output(self, j):
         for pending in self.flush_pending:
@@ -429,45 +426,34 @@ class BufferManagers:
         """Heads of input i after the update of one slot.
 
         cell is a multicast cell enqueued in the slot ({'cls', 'group', 'cont',
-        'slot'}) or None, and leave is set for a multicast grant with free or a
-        release grant presented in the slot. groups is the group table as
-        sampled at the update.
+        'slot'}) or None, and leave is the class of a multicast grant with free
+        or of a release grant presented in the slot, or None. groups is the
+        group table as sampled at the update.
         """
         queues = self.mqueue[i]
         if cell is not None:
             queues[cell['cls']].append(cell)
             self.stored[i] += 1
-        if leave:
-            head = self.current[i]
-            assert head is not None, f'input {i}: head leaves with none current'
-            assert queues[head['cls']][0] is head['cell']
-            queues[head['cls']].popleft()
+        if leave is not None:
+            head = self.heads[i][leave]
+            assert head is not None, f'input {i}: class {leave} head leaves with none valid'
+            assert queues[leave][0] is head['cell']
+            queues[leave].popleft()
             self.stored[i] -= 1
-            self.last_class[i] = head['cls']
-            self.current[i] = None
-        if self.current[i] is None:
-            head = self._successor(i, self.last_class[i], groups, skip_first=False)
-            if head is not None:
-                self.last_fanout[i][head['cls']] = head['fanout']
-            self.current[i] = head
-        head = self.current[i]
-        self.next[i] = (None if head is None
-                        else self._successor(i, head['cls'], groups, skip_first=True))
+            self.heads[i][leave] = None
 
-    def _successor(self, i, last, groups, skip_first):
-        """Head that the class order after class last makes current."""
-        queues = self.mqueue[i]
-        for step in range(1, NUM_CLASSES + 1):
-            cls = (last + step) % NUM_CLASSES
-            position = 1 if skip_first and cls == last else 0
-            if len(queues[cls]) > position:
-                cell = queues[cls][position]
-                if cell['cont']:
-                    fanout = self.last_fanout[i][cls]
-                else:
-                    fanout = groups[cell['group']] & ((1 << self.ports) - 1)
-                return {'cell': cell, 'cls': cls, 'fanout': fanout, 'slot': cell['slot']}
-        return None
+        # A cell that becomes the head of its class latches its fanout
+        for cls in range(NUM_CLASSES):
+            if self.heads[i][cls] is not None or not queues[cls]:
+                continue
+            cell = queues[cls][0]
+            if cell['cont']:
+                fanout = self.last_fanout[i][cls]
+            else:
+                fanout = groups[cell['group']] & ((1 << self.ports) - 1)
+            self.last_fanout[i][cls] = fanout
+            self.heads[i][cls] = {'cell': cell, 'cls': cls, 'fanout': fanout,
+                                  'slot': cell['slot']}
 
     def head_ts(self, i, j, slot):
         # Oldest by the 16-bit age at the event, the lower class on a tie
@@ -528,22 +514,24 @@ def port_bits(mask, ports):
 
 
 class Fill:
-    """Residuals, release, reservations, edge drop, round and multicast fanout."""
+    """Residuals, nomination, release, reservations, edge drop, round and
+    multicast fanout."""
 
     def __init__(self, ports):
         self.ports = ports
-        self.residual = np.zeros((ports, ports), bool)
-        self.loaded = np.zeros(ports, bool)
+        self.residual = np.zeros((ports, NUM_CLASSES, ports), bool)
+        self.loaded = np.zeros((ports, NUM_CLASSES), bool)
+        self.age_held = np.zeros((ports, NUM_CLASSES), bool)
+        self.nomination = np.zeros(ports, np.int64)
         self.grant_pointer = np.zeros(ports, np.int64)
         self.accept_pointer = np.zeros(ports, np.int64)
         self.mcast_pointer = np.zeros(ports, np.int64)
-        self.age_held = np.zeros(ports, bool)
 
     def run(self, chosen, avail, credit, config, heads, slot_count, blocked=None):
         """Grants of one computation.
 
-        heads holds the current multicast head of every input (None or a dict
-        with 'fanout', 'cls' and the absolute enqueue 'slot'), and slot_count
+        heads[i][c] is the multicast head of class c of input i (None or a
+        dict with 'fanout' and the absolute enqueue 'slot'), and slot_count
         is the absolute slot counter T of the slot after the computation. avail
         is zero on edges that are not eligible, and blocked is the N x 4 matrix
         B of the ledger.
@@ -555,39 +543,48 @@ class Fill:
         out_en = port_bits(config['out_en'], n)
         credited = np.asarray(credit) > 0
         nonzero = np.asarray(avail) > 0
-        valid = np.array([head is not None for head in heads], bool)
+        valid = np.array([[head is not None for head in row] for row in heads], bool)
+        blocked = (np.zeros((n, NUM_CLASSES), bool) if blocked is None
+                   else np.asarray(blocked, bool))
+        # open_outputs[c, j]: output j has credit and is not blocked for class c
+        open_outputs = credited[None, :] & ~blocked.T
 
-        # Outputs blocked for the class of each head
-        head_blocked = np.zeros((n, n), bool)
-        if blocked is not None:
-            blocked = np.asarray(blocked, bool)
-            for i in np.flatnonzero(valid):
-                head_blocked[i] = blocked[:, heads[i]['cls']]
-
-        # Head age, held at AGE_MAX once a computation finds it there. The
-        # flush of an inactive input clears the held age with its head, so the
-        # first head after the enable ages from its own timestamp.
-        self.age_held &= in_en & valid
-        elapsed = np.array([0 if head is None else slot_count - head['slot'] for head in heads],
-                           np.int64)
-        self.age_held |= valid & (elapsed >= AGE_MAX)
+        # Age of every valid head, held at AGE_MAX once a computation finds it
+        # there. An inactive input loses its held ages, so the first head after
+        # the enable ages from its own timestamp.
+        self.age_held &= in_en[:, None] & valid
+        elapsed = np.array([[0 if head is None else slot_count - head['slot'] for head in row]
+                            for row in heads], np.int64)
+        self.age_held |= in_en[:, None] & valid & (elapsed >= AGE_MAX)
         age = np.where(self.age_held, AGE_MAX, elapsed % TS_MOD)
 
         # Residuals, cleared and never loaded while the input is inactive
         self.residual[~in_en] = False
-        self.loaded &= in_en
-        for i in np.flatnonzero(valid & ~self.loaded & in_en):
-            self.residual[i] = port_bits(heads[i]['fanout'], n)
-            self.loaded[i] = True
-        self.residual &= out_en[None, :]
-        holding = self.residual.any(axis=1)
+        self.loaded &= in_en[:, None]
+        for i, cls in zip(*np.nonzero(valid & ~self.loaded & in_en[:, None])):
+            self.residual[i, cls] = port_bits(heads[i][cls]['fanout'], n)
+            self.loaded[i, cls] = True
+        self.residual &= out_en[None, None, :]
+        holding = self.residual.any(axis=2)
+
+        # Nomination, first ready head from p(i)
+        usable = (self.residual & open_outputs[None, :, :]).any(axis=2)
+        ready = in_en[:, None] & valid & (~holding | usable)
+        order = (self.nomination[:, None] + np.arange(NUM_CLASSES)[None, :]) % NUM_CLASSES
+        ready_in_order = ready[rows[:, None], order]
+        nominated = ready_in_order.any(axis=1)
+        nominee = np.where(nominated, order[rows, ready_in_order.argmax(axis=1)], 0)
+        residual = self.residual[rows, nominee] & nominated[:, None]
+        nominee_holding = residual.any(axis=1)
+        nominee_blocked = blocked[:, nominee].T
+        passed_over = in_en[:, None] & valid & holding & ~usable
 
         # Release
-        released = in_en & valid & ~holding
+        released = nominated & ~nominee_holding
 
         # Aged heads and reservations
-        aged = in_en & valid & holding & (age >= config['mc_age_threshold'])
-        reservation = self.residual & aged[:, None] & credited[None, :] & ~head_blocked
+        aged = nominated & nominee_holding & (age[rows, nominee] >= config['mc_age_threshold'])
+        reservation = residual & aged[:, None] & credited[None, :] & ~nominee_blocked
         reserving = reservation.any(axis=1)
         reserved = reservation.any(axis=0)
 
@@ -618,12 +615,12 @@ class Fill:
             self.grant_pointer[j] = (i + 1) % n
             self.accept_pointer[i] = (j + 1) % n
 
-        # Multicast fanout, aged heads first
+        # Multicast fanout of the nominated heads, aged heads first
         granted_output = np.zeros(n, bool)
         granted_output[unicast[unicast >= 0]] = True
         remaining = out_en & credited & ~granted_output
-        candidate = in_en & valid & holding & ~released & (unicast < 0)
-        hold = self.residual & candidate[:, None] & remaining[None, :] & ~head_blocked
+        candidate = nominated & nominee_holding & ~released & (unicast < 0)
+        hold = residual & candidate[:, None] & remaining[None, :] & ~nominee_blocked
         rank = (rows[:, None] - self.mcast_pointer[None, :]) % n + np.where(aged, 0, n)[:, None]
         rank = np.where(hold, rank, 2 * n)
         served = hold.any(axis=0)
@@ -632,28 +629,34 @@ class Fill:
         copies[winner[served], rows[served]] = True
         self.mcast_pointer[served] = (winner[served] + 1) % n
 
-        # Residual update
+        # Residual update and nomination pointer
         multicast = copies.any(axis=1)
-        self.residual &= ~copies
-        free = multicast & ~self.residual.any(axis=1)
-        self.loaded &= ~(free | released)
-        self.age_held &= ~(free | released)
+        self.residual[rows, nominee] &= ~copies
+        free = multicast & ~self.residual[rows, nominee].any(axis=1)
+        leaving = free | released
+        self.loaded[rows[leaving], nominee[leaving]] = False
+        self.age_held[rows[leaving], nominee[leaving]] = False
+        self.nomination = np.where(leaving, (nominee + 1) % NUM_CLASSES,
+                                   np.where(nominated, nominee, self.nomination))
 
         kind = np.where(unicast >= 0, GRANT_UNICAST,
                         np.where(multicast, GRANT_MULTICAST,
                                  np.where(released, GRANT_RELEASE, GRANT_NONE)))
+        mc_class = np.where((kind == GRANT_MULTICAST) | (kind == GRANT_RELEASE), nominee, 0)
         return {
             'grants': [None if j < 0 else int(j) for j in unicast],
             'kind': [int(x) for x in kind],
             'free': [int(x) for x in free],
+            'mc_class': [int(x) for x in mc_class],
             'copies': [int(sum(1 << int(j) for j in np.flatnonzero(row))) for row in copies],
+            'nominated': [int(c) if ok else None for c, ok in zip(nominee, nominated)],
             'round': int(accepting.sum()),
             'aged': int(aged.sum()),
             'reserved': int(reserved.sum()),
             'stolen': int(stolen.sum()),
             'preempted': int(preempted.sum()),
-            'creditless_aged': int((aged & ~reserving).sum()),
-            'blocked_waits': int((self.residual & head_blocked & candidate[:, None]
+            'passed_over': int(passed_over.sum()),
+            'blocked_waits': int((residual & nominee_blocked & candidate[:, None]
                                   & remaining[None, :]).any(axis=1).sum()),
         }
 
@@ -679,7 +682,7 @@ class SchedulerModel:
         self.previous_grants = [None] * ports
         self.random_matching = list(self.identity)
         self.fill = Fill(ports)
-        self.heads = [None] * ports
+        self.heads = [[None] * NUM_CLASSES for _ in range(ports)]
         self.elig = None
         self.blocked = np.zeros((ports, NUM_CLASSES), bool)
 
@@ -975,7 +978,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
     egress_count = np.zeros(ports, np.int64)
     late_returns = np.zeros(ports, np.int64)
     presented = [None] * ports
-    presented_fill = {'kind': [GRANT_NONE] * ports, 'free': [0] * ports, 'copies': [0] * ports}
+    presented_fill = {'kind': [GRANT_NONE] * ports, 'free': [0] * ports,
+                      'mc_class': [0] * ports, 'copies': [0] * ports}
     select_history = []
     records = []
     stats = {'offered': 0, 'accepted': 0, 'refused': 0, 'served': 0, 'null': 0,
@@ -985,7 +989,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
              'mc_offered': 0, 'mc_accepted': 0, 'mc_grants': 0, 'mc_copies': 0,
              'mc_free': 0, 'releases': 0, 'round_grants': 0, 'aged_heads': 0,
              'reserved_outputs': 0, 'reserved_from_matching': 0,
-             'release_while_matched': 0, 'creditless_aged': 0, 'group_changed_in_packet': 0,
+             'release_while_matched': 0, 'passed_over': 0, 'group_changed_in_packet': 0,
              'discarded': 0, 'flushes': 0, 'flushed_cells': 0, 'flushed_mc_cells': 0,
              'input_disables': 0,
              'output_disables': 0, 'null_blocked': 0, 'null_flushed': 0,
@@ -1130,23 +1134,24 @@ def run_scheduler(args, ports, slots, rng, sink=None):
         # Multicast heads after the update, and the credits of multicast copies
         for i in range(ports):
             kind = presented_fill['kind'][i]
-            leave = kind == GRANT_RELEASE or (kind == GRANT_MULTICAST and presented_fill['free'][i])
-            before = bm.current[i]
-            bm.multicast_update(i, mcast_cells[i], leave, ledger_config['groups'])
+            leaving = kind == GRANT_RELEASE or (kind == GRANT_MULTICAST and presented_fill['free'][i])
+            before = list(bm.heads[i])
+            bm.multicast_update(i, mcast_cells[i], presented_fill['mc_class'][i] if leaving else None,
+                                ledger_config['groups'])
             if i in stopped_in:
                 stored = int(bm.stored[i])
                 bm.flush_multicast(i)
                 stats['flushed_cells'] += stored - int(bm.stored[i])
                 stats['flushed_mc_cells'] += stored - int(bm.stored[i])
-            head = bm.current[i]
-            if (head is not None and head is not before and head['cell']['cont']
-                    and head['fanout'] != ledger_config['groups'][head['cell']['group']]):
-                stats['group_changed_in_packet'] += 1
+            for cls, head in enumerate(bm.heads[i]):
+                if (head is not None and head is not before[cls] and head['cell']['cont']
+                        and head['fanout'] != ledger_config['groups'][head['cell']['group']]):
+                    stats['group_changed_in_packet'] += 1
             for j in range(ports):
                 if (presented_fill['copies'][i] >> j) & 1:
                     sched.credit[j] -= 1
-        sched.heads = list(bm.current)
-        heads = [(bm.current[i], bm.next[i]) for i in range(ports)]
+        heads = [list(row) for row in bm.heads]
+        sched.heads = heads
 
         # XOFF from the cells of each class after the update
         held = bm.class_cells(cells)
@@ -1184,7 +1189,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
             stats['reserved_outputs'] += fill['reserved']
             stats['reserved_from_matching'] += fill['stolen']
             stats['release_while_matched'] += fill['preempted']
-            stats['creditless_aged'] += fill['creditless_aged']
+            stats['passed_over'] += fill['passed_over']
             stats['blocked_waits'] += fill['blocked_waits']
             stats['mc_grants'] += fill['kind'].count(GRANT_MULTICAST)
             stats['releases'] += fill['kind'].count(GRANT_RELEASE)
@@ -1217,6 +1222,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
             'arrivals': arrivals, 'enq': enq, 'deq': deq, 'flush': flush,
             'grants': list(presented),
             'grant_kind': list(presented_fill['kind']), 'grant_free': list(presented_fill['free']),
+            'grant_class': list(presented_fill['mc_class']),
             'heads': heads,
             'xsel': xsel, 'snapshot': snapshot, 'result': result, 'line': line,
             'credit_events': credit_events, 'credit_zero': credit_zero,
@@ -1268,10 +1274,10 @@ def config_word(line):
     return word
 
 
-def head_word(head, ports):
+def head_word(head):
     if head is None:
         return 0
-    return 1 | (head['cls'] << 1) | ((head['slot'] % TS_MOD) << 16) | (head['fanout'] << 64)
+    return 1 | ((head['slot'] % TS_MOD) << 16) | (head['fanout'] << 64)
 
 
 def write_sched_vectors(run, out):
@@ -1314,9 +1320,9 @@ def write_sched_vectors(run, out):
             qevt.append(word)
             grant = record['grants'][i]
             grants.append((0 if grant is None else grant) | (record['grant_kind'][i] << 8)
-                          | (record['grant_free'][i] << 12))
-            current, following = record['heads'][i]
-            mchead.append(head_word(current, ports) | (head_word(following, ports) << 128))
+                          | (record['grant_free'][i] << 12) | (record['grant_class'][i] << 13))
+            mchead.append(sum(head_word(head) << (128 * cls)
+                              for cls, head in enumerate(record['heads'][i])))
         for j in range(ports):
             word = int(run['phase'][slot, j]) | (int(run['drain'][slot, j]) << 3)
             word |= record['credit_events'][j] << 4
@@ -1345,7 +1351,7 @@ def write_sched_vectors(run, out):
     hex_lines(os.path.join(out, 'egress.hex'), egress, 2)
     hex_lines(os.path.join(out, 'grant.hex'), grants, 4)
     hex_lines(os.path.join(out, 'xsel.hex'), xsel, 4)
-    hex_lines(os.path.join(out, 'mchead.hex'), mchead, 64)
+    hex_lines(os.path.join(out, 'mchead.hex'), mchead, 128)
     hex_lines(os.path.join(out, 'snapshot.hex'), snapshot, 2 * ports)
     hex_lines(os.path.join(out, 'compute.hex'), compute, 64)
     hex_lines(os.path.join(out, 'compute_row.hex'), compute_row, 32)
