@@ -496,15 +496,28 @@ def test_greedy_candidate_after_reset_and_its_index():
 # =============================================================================
 
 
-def _head(fanout, slot=0):
-    return {'fanout': fanout, 'slot': slot}
+def _head(fanout, slot=0, cls=0):
+    return {'fanout': fanout, 'slot': slot, 'cls': cls}
 
 
-def _fill_run(fill, chosen, avail, heads, credit=(64, 64, 64, 64), slot_count=1, **config):
+def _by_class(heads):
+    """Per-class head lists from one head or None per input, each head in
+    the class that it names."""
+    rows = [[None] * model.NUM_CLASSES for _ in heads]
+    for i, head in enumerate(heads):
+        if head is not None:
+            rows[i][head['cls']] = head
+    return rows
+
+
+def _fill_run(fill, chosen, avail, heads, credit=(64, 64, 64, 64), slot_count=1, blocked=None,
+              **config):
     changes = {'mc_age_threshold': 0x400}
     changes.update(config)
+    if heads and not isinstance(heads[0], list):
+        heads = _by_class(heads)
     return fill.run(chosen, np.array(avail), np.array(credit), _config(4, **changes),
-                    heads, slot_count)
+                    heads, slot_count, blocked)
 
 
 def test_fill_release_and_dropped_outputs():
@@ -516,7 +529,7 @@ def test_fill_release_and_dropped_outputs():
     result = _fill_run(fill, [0, 1, 2, 3], avail, heads, out_en=0b1011)
     assert result['kind'] == [1, 3, 0, 0]
     assert result['grants'] == [0, None, None, None]
-    assert result['copies'] == [0, 0, 0, 0] and not fill.loaded[1]
+    assert result['copies'] == [0, 0, 0, 0] and not fill.loaded[1, 0]
     # A release of a disabled input is not given
     fill = model.Fill(4)
     result = _fill_run(fill, [0, 1, 2, 3], avail, heads, out_en=0b1011, in_en=0b1101)
@@ -526,10 +539,10 @@ def test_fill_release_and_dropped_outputs():
     heads = [None, _head(0b0110), None, None]
     result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads,
                        credit=(64, 0, 64, 64), out_en=0b1011)
-    assert result['kind'] == [0, 0, 0, 0] and list(fill.residual[1]) == [0, 1, 0, 0]
+    assert result['kind'] == [0, 0, 0, 0] and list(fill.residual[1, 0]) == [0, 1, 0, 0]
     result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads)
     assert result['kind'] == [0, 2, 0, 0] and result['copies'] == [0, 0b0010, 0, 0]
-    assert result['free'] == [0, 1, 0, 0] and not fill.loaded[1]
+    assert result['free'] == [0, 1, 0, 0] and not fill.loaded[1, 0]
 
 
 def test_fill_inactive_input_residual_cleared_and_reloaded():
@@ -539,21 +552,21 @@ def test_fill_inactive_input_residual_cleared_and_reloaded():
     # Only output 2 has credit: input 1 sends one copy and keeps {0, 3}
     result = _fill_run(fill, [0, 1, 2, 3], avail, heads, credit=(0, 0, 64, 0))
     assert result['copies'][1] == 0b0100 and result['free'][1] == 0
-    assert list(fill.residual[1]) == [True, False, False, True] and fill.loaded[1]
-    assert fill.loaded[3] and list(fill.residual[3]) == [True, True, False, False]
+    assert list(fill.residual[1, 0]) == [True, False, False, True] and fill.loaded[1, 0]
+    assert fill.loaded[3, 0] and list(fill.residual[3, 0]) == [True, True, False, False]
     # Input 1 inactive: nothing granted, residual and loaded flag cleared,
     # input 3 untouched
     result = _fill_run(fill, [0, 1, 2, 3], avail, heads, credit=(0, 0, 64, 0), in_en=0b1101)
     assert result['kind'][1] == model.GRANT_NONE
-    assert not fill.residual[1].any() and not fill.loaded[1]
-    assert fill.loaded[3] and list(fill.residual[3]) == [True, True, False, False]
+    assert not fill.residual[1].any() and not fill.loaded[1, 0]
+    assert fill.loaded[3, 0] and list(fill.residual[3, 0]) == [True, True, False, False]
     result = _fill_run(fill, [0, 1, 2, 3], avail, heads, in_en=0b1101)
-    assert result['kind'][1] == model.GRANT_NONE and not fill.loaded[1]
+    assert result['kind'][1] == model.GRANT_NONE and not fill.loaded[1, 0]
     # Enabled again, the head is loaded afresh with its whole fanout
     result = _fill_run(fill, [0, 1, 2, 3], avail, heads)
     assert result['kind'][1] == model.GRANT_MULTICAST
     assert result['copies'][1] == 0b1101 and result['free'][1] == 1
-    assert not fill.loaded[1]
+    assert not fill.loaded[1, 0]
 
 
 def test_fill_aged_head_takes_reserved_outputs():
@@ -574,24 +587,30 @@ def test_fill_aged_head_takes_reserved_outputs():
     assert list(fill.mcast_pointer) == [0, 1, 0, 1]
     assert list(fill.grant_pointer) == [2, 0, 0, 0]
     assert list(fill.accept_pointer) == [0, 1, 0, 0]
-    assert list(fill.residual[3]) == [0, 0, 0, 1] and fill.loaded[3]
+    assert list(fill.residual[3, 0]) == [0, 0, 0, 1] and fill.loaded[3, 0]
 
 
-def test_fill_aged_head_without_credit_reserves_nothing():
+def test_fill_head_without_credit_is_not_nominated():
     fill = model.Fill(4)
     avail = np.eye(4, dtype=int)
     heads = [_head(0b0110), None, None, None]
+    # No credit at outputs 1 and 2: the aged head is passed over, reserves
+    # nothing and input 0 keeps its unicast edge
     result = _fill_run(fill, [0, 1, 2, 3], avail, heads, credit=(64, 0, 0, 64),
                        slot_count=50, mc_age_threshold=10)
-    assert result['aged'] == 1 and result['reserved'] == 0 and result['creditless_aged'] == 1
+    assert result['aged'] == 0 and result['reserved'] == 0 and result['passed_over'] == 1
+    assert result['nominated'] == [None] * 4
     assert result['grants'] == [0, None, None, 3]
     assert result['kind'] == [1, 0, 0, 1]
-    # One credit at output 2 makes it reserve output 2 and drop its edge
+    assert fill.loaded[0, 0] and list(fill.residual[0, 0]) == [0, 1, 1, 0]
+    # One credit at output 2 makes it nominated and aged, so it reserves
+    # output 2 and drops its edge
     fill = model.Fill(4)
     result = _fill_run(fill, [0, 1, 2, 3], avail, heads, credit=(64, 0, 1, 64),
                        slot_count=50, mc_age_threshold=10)
+    assert result['nominated'] == [0, None, None, None] and result['aged'] == 1
     assert result['kind'] == [2, 0, 0, 1] and result['copies'][0] == 0b0100
-    assert result['free'] == [0, 0, 0, 0] and list(fill.residual[0]) == [0, 1, 0, 0]
+    assert result['free'] == [0, 0, 0, 0] and list(fill.residual[0, 0]) == [0, 1, 0, 0]
 
 
 def test_fill_head_age_saturates():
@@ -614,25 +633,33 @@ def test_fill_held_head_age_cleared_by_input_flush():
     new_head = [_head(0b0010, slot=65600), None, None, None]
     for disabled in (False, True):
         fill = model.Fill(4)
-        # Output 1 without credit keeps the head at the age limit, held there
+        # Output 1 without credit keeps the head waiting, not nominated, but
+        # its age is taken and held at the limit
         result = _fill_run(fill, [0, 1, 2, 3], avail, old_head, credit=(64, 0, 64, 64),
                            slot_count=65535, mc_age_threshold=0x20)
-        assert result['aged'] == 1 and fill.age_held[0]
+        assert result['aged'] == 0 and result['passed_over'] == 1 and fill.age_held[0, 0]
         result = _fill_run(fill, [0, 1, 2, 3], avail, old_head, credit=(64, 0, 64, 64),
                            slot_count=65540, mc_age_threshold=0x20)
-        assert result['aged'] == 1 and fill.age_held[0]
+        assert result['aged'] == 0 and fill.age_held[0, 0]
         if not disabled:
+            # With credit back the head is aged by its held age, though
+            # (T - ts) mod 2^16 is 5, and leaves with free
+            result = _fill_run(fill, [0, 1, 2, 3], avail, old_head, slot_count=65541,
+                               mc_age_threshold=0x20)
+            assert result['aged'] == 1 and result['kind'] == [2, 0, 1, 1]
+            assert result['copies'][0] == 0b0010 and result['free'][0] == 1
+            assert not fill.age_held[0, 0] and not fill.loaded[0, 0]
             continue
         # The flush of the disabled input takes the head and its held age
         result = _fill_run(fill, [0, 1, 2, 3], avail, [None] * 4, slot_count=65541,
                            in_en=0b1110, mc_age_threshold=0x20)
-        assert result['kind'][0] == model.GRANT_NONE and not fill.age_held[0]
+        assert result['kind'][0] == model.GRANT_NONE and not fill.age_held[0, 0]
         # The first head after the enable is aged only at its own threshold
         for slot_count, aged in ((65601, 0), (65631, 0), (65632, 1)):
-            result = _fill_run(fill, [0, 1, 2, 3], avail, new_head, credit=(64, 0, 64, 64),
+            result = _fill_run(fill, [0, 1, 2, 3], avail, new_head,
                                slot_count=slot_count, mc_age_threshold=0x20)
             assert result['aged'] == aged, (slot_count, result['aged'])
-            assert not fill.age_held[0]
+            assert not fill.age_held[0, 0]
 
 
 def test_fill_round_grant_and_pointers():
@@ -665,12 +692,12 @@ def test_fill_fanout_split_over_two_slots():
     # Slot one: output 1 is kept by input 1, outputs 2 and 3 go to the head
     result = _fill_run(fill, [0, 1, 2, 3], avail, heads, slot_count=5)
     assert result['kind'] == [2, 1, 0, 0] and result['copies'][0] == 0b1100
-    assert result['free'] == [0, 0, 0, 0] and list(fill.residual[0]) == [0, 1, 0, 0]
+    assert result['free'] == [0, 0, 0, 0] and list(fill.residual[0, 0]) == [0, 1, 0, 0]
     assert list(fill.mcast_pointer) == [0, 0, 1, 1]
     # Slot two: output 1 remains and the residual empties with free set
     result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads, slot_count=6)
     assert result['kind'] == [2, 0, 0, 0] and result['copies'][0] == 0b0010
-    assert result['free'] == [1, 0, 0, 0] and not fill.loaded[0]
+    assert result['free'] == [1, 0, 0, 0] and not fill.loaded[0, 0]
     # Slot three: the next head is loaded from its own fanout
     heads = [_head(0b0001, slot=4), None, None, None]
     result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads, slot_count=7)
@@ -699,39 +726,52 @@ def _mcell(cls, group, cont, slot):
     return {'cls': cls, 'group': group, 'cont': cont, 'slot': slot}
 
 
-def test_multicast_heads_class_order_and_fanout():
+def test_multicast_heads_per_class_and_fanout():
     bm = model.BufferManagers(4)
     groups = [0] * model.NUM_GROUPS
     groups[5] = 0b0110
     groups[9] = 0b1001
-    # A cell enqueued into empty queues is current at the end of its slot
-    bm.multicast_update(0, _mcell(1, 5, 0, 10), False, groups)
-    assert bm.current[0]['fanout'] == 0b0110 and bm.next[0] is None
-    # A continuation cell of class 1 inherits, one of class 2 opens with group 9
-    bm.multicast_update(0, _mcell(1, 9, 1, 11), False, groups)
-    assert bm.next[0]['cls'] == 1 and bm.next[0]['fanout'] == 0b0110
-    bm.multicast_update(0, _mcell(2, 9, 0, 12), False, groups)
-    # The next head follows the class order after class 1
-    assert bm.next[0]['cls'] == 2 and bm.next[0]['fanout'] == 0b1001
+    # A cell enqueued into an empty queue is the head of its class at the end
+    # of its slot
+    bm.multicast_update(0, _mcell(1, 5, 0, 10), None, groups)
+    assert bm.heads[0][1]['fanout'] == 0b0110 and bm.heads[0][1]['slot'] == 10
+    assert [h is None for h in bm.heads[0]] == [True, False, True, True]
+    # A continuation cell of class 1 waits behind its head, while a cell of
+    # class 2 is at once the head of class 2
+    bm.multicast_update(0, _mcell(1, 9, 1, 11), None, groups)
+    assert bm.heads[0][1]['slot'] == 10
+    bm.multicast_update(0, _mcell(2, 9, 0, 12), None, groups)
+    assert bm.heads[0][2]['slot'] == 12 and bm.heads[0][2]['fanout'] == 0b1001
+    assert bm.heads[0][1]['slot'] == 10 and bm.stored[0] == 3
     # A group write between the cells of a packet leaves the continuation
-    # cell with the latched fanout
+    # cell with the fanout latched for class 1, and class 2 is untouched
     groups[5] = 0b1111
-    bm.multicast_update(0, None, True, groups)
-    assert bm.current[0]['cls'] == 2 and bm.current[0]['slot'] == 12
-    assert bm.next[0]['cls'] == 1 and bm.next[0]['fanout'] == 0b0110
-    bm.multicast_update(0, None, True, groups)
-    assert bm.current[0]['cls'] == 1 and bm.current[0]['fanout'] == 0b0110
-    bm.multicast_update(0, None, True, groups)
-    assert bm.current[0] is None and bm.stored[0] == 0
-    # After reset class 0 comes first, and the head latches the table of the
-    # update in which it becomes current
+    bm.multicast_update(0, None, 1, groups)
+    assert bm.heads[0][1]['slot'] == 11 and bm.heads[0][1]['fanout'] == 0b0110
+    assert bm.heads[0][2]['slot'] == 12
+    bm.multicast_update(0, None, 2, groups)
+    assert bm.heads[0][2] is None and bm.heads[0][1]['slot'] == 11
+    bm.multicast_update(0, None, 1, groups)
+    assert bm.heads[0] == [None] * 4 and bm.stored[0] == 0
+
+    # The cont rule is per class: a continuation cell of class 3 takes the
+    # fanout of the previous class 3 head, not that of the later class 0 head
     bm = model.BufferManagers(4)
-    bm.multicast_update(1, _mcell(3, 5, 0, 1), False, groups)
-    bm.multicast_update(1, _mcell(0, 9, 0, 2), False, groups)
-    assert bm.current[1]['cls'] == 3 and bm.next[1]['cls'] == 0
+    bm.multicast_update(1, _mcell(3, 5, 0, 1), None, groups)
+    bm.multicast_update(1, _mcell(0, 9, 0, 2), None, groups)
+    bm.multicast_update(1, _mcell(3, 9, 1, 3), None, groups)
+    assert bm.heads[1][3]['fanout'] == 0b1111 and bm.heads[1][0]['fanout'] == 0b1001
     groups[9] = 0b0001
-    bm.multicast_update(1, None, True, groups)
-    assert bm.current[1]['cls'] == 0 and bm.current[1]['fanout'] == 0b0001
+    bm.multicast_update(1, None, 3, groups)
+    assert bm.heads[1][3]['slot'] == 3 and bm.heads[1][3]['fanout'] == 0b1111
+    # The head of class 0 leaves in the slot of an enqueue into its queue, and
+    # the enqueued cell latches the table of that update
+    bm.multicast_update(1, _mcell(0, 9, 0, 5), 0, groups)
+    assert bm.heads[1][0]['slot'] == 5 and bm.heads[1][0]['fanout'] == 0b0001
+    assert bm.stored[1] == 2
+    # A flush takes every head
+    bm.flush_multicast(1)
+    assert bm.heads[1] == [None] * 4 and bm.stored[1] == 0
 
 
 # =============================================================================
@@ -979,22 +1019,25 @@ def test_multicast_run_delivers_every_fanout_once():
     stats = run['stats']
     assert stats['mc_free'] > 100 and stats['reserved_outputs'] > 0
     assert stats['round_grants'] > 0 and stats['group_changed_in_packet'] > 0
-    gathered = [0] * 8
+    gathered = [[0] * model.NUM_CLASSES for _ in range(8)]
     for k, record in enumerate(run['records']):
         fill = record['result']['fill']
         for i in range(8):
-            head = record['heads'][i][0]
+            cls = fill['mc_class'][i]
+            head = record['heads'][i][cls]
             copies = fill['copies'][i]
-            assert gathered[i] & copies == 0
-            gathered[i] |= copies
+            assert gathered[i][cls] & copies == 0
+            gathered[i][cls] |= copies
             if copies:
+                assert fill['nominated'][i] == cls
                 assert head is not None and copies & ~head['fanout'] == 0
             if fill['free'][i]:
-                assert gathered[i] == head['fanout'], (k, i)
-                gathered[i] = 0
+                assert gathered[i][cls] == head['fanout'], (k, i)
+                gathered[i][cls] = 0
             if k + 1 < len(run['records']):
                 after = run['records'][k + 1]
                 assert after['grant_kind'][i] == fill['kind'][i]
+                assert after['grant_class'][i] == cls
                 for j in range(8):
                     selected = run['records'][k + 3]['xsel'][j] if k + 3 < 800 else None
                     if (copies >> j) & 1 and k + 3 < 800:
@@ -1023,7 +1066,7 @@ def test_disables_flush_queues_and_answer_grants_with_nulls():
         if t in range(101, 251):
             assert record['grants'][1] is None and record['grant_kind'][1] == 0
         if in_off:
-            assert record['heads'][1] == (None, None)
+            assert record['heads'][1] == [None] * model.NUM_CLASSES
         # Flushes only on edges of inactive ports
         for i, j in enumerate(record['flush']):
             if j is not None:
@@ -1541,16 +1584,16 @@ def test_xoff_follows_blocked_class_only():
 def test_multicast_blocked_output_stays_in_residual():
     fill = model.Fill(4)
     avail = np.zeros((4, 4), int)
-    heads = [None, {'fanout': 0b1010, 'slot': 0, 'cls': 2}, None, None]
+    heads = _by_class([None, _head(0b1010, cls=2), None, None])
     blocked = np.zeros((4, 4), bool)
     blocked[3, 2] = True
     blocked[1, 0] = True
     result = fill.run([0, 1, 2, 3], avail, np.full(4, 64), _config(4), heads, 1, blocked)
     assert result['copies'][1] == 0b0010 and result['free'][1] == 0
-    assert list(fill.residual[1]) == [0, 0, 0, 1] and result['blocked_waits'] == 1
+    assert list(fill.residual[1, 2]) == [0, 0, 0, 1] and result['blocked_waits'] == 1
     # Still blocked: the head waits and gets no release
     result = fill.run([0, 1, 2, 3], avail, np.full(4, 64), _config(4), heads, 2, blocked)
-    assert result['kind'][1] == model.GRANT_NONE and list(fill.residual[1]) == [0, 0, 0, 1]
+    assert result['kind'][1] == model.GRANT_NONE and list(fill.residual[1, 2]) == [0, 0, 0, 1]
     blocked[3, 2] = False
     result = fill.run([0, 1, 2, 3], avail, np.full(4, 64), _config(4), heads, 3, blocked)
     assert result['copies'][1] == 0b1000 and result['free'][1] == 1
@@ -1558,7 +1601,7 @@ def test_multicast_blocked_output_stays_in_residual():
     # An aged head reserves only its unblocked outputs, so input 3 keeps output 3
     fill = model.Fill(4)
     avail = np.eye(4, dtype=int)
-    heads = [{'fanout': 0b1010, 'slot': 0, 'cls': 1}, None, None, None]
+    heads = _by_class([_head(0b1010, cls=1), None, None, None])
     blocked = np.zeros((4, 4), bool)
     blocked[3, 1] = True
     result = fill.run([0, 1, 2, 3], avail, np.full(4, 64), _config(4, mc_age_threshold=10),
@@ -1571,7 +1614,7 @@ def test_multicast_blocked_output_stays_in_residual():
     result = fill.run([0, 1, 2, 3], avail, np.full(4, 64), _config(4, mc_age_threshold=10),
                       heads, 50, blocked)
     assert result['reserved'] == 0 and result['grants'] == [0, 1, 2, 3]
-    assert result['copies'] == [0, 0, 0, 0]
+    assert result['copies'] == [0, 0, 0, 0] and result['passed_over'] == 1
 
 
 def test_multicast_run_with_blocked_outputs_conserves_copies():
@@ -1587,10 +1630,202 @@ def test_multicast_run_with_blocked_outputs_conserves_copies():
     for k, record in enumerate(run['records'][:-1]):
         fill = record['result']['fill']
         for i in range(ports):
-            head = record['heads'][i][0]
             for j in range(ports):
                 if (fill['copies'][i] >> j) & 1:
-                    assert not record['block'][j, head['cls']], (k, i, j)
+                    assert not record['block'][j, fill['mc_class'][i]], (k, i, j)
+
+
+# =============================================================================
+# Multicast heads per class and their nomination
+# =============================================================================
+
+
+def _class_heads(entries, ports=4):
+    """Head lists from {(input, class): head}."""
+    rows = [[None] * model.NUM_CLASSES for _ in range(ports)]
+    for (i, cls), head in entries.items():
+        rows[i][cls] = head
+    return rows
+
+
+def test_p5_paused_class_head_does_not_hold_other_classes():
+    fill = model.Fill(4)
+    zero = np.zeros((4, 4), int)
+    blocked = np.zeros((4, model.NUM_CLASSES), bool)
+    blocked[1, 3] = True
+    head3 = _head(0b0110, slot=0, cls=3)
+    head0 = _head(0b1000, slot=1, cls=0)
+    # Class 3 at output 1 is paused: the class 3 head is nominated and sends
+    # its copy to output 2 only, keeping output 1
+    result = _fill_run(fill, [0, 1, 2, 3], zero, _class_heads({(0, 3): head3}), blocked=blocked)
+    assert result['nominated'][0] == 3 and result['kind'][0] == model.GRANT_MULTICAST
+    assert result['mc_class'][0] == 3 and result['copies'][0] == 0b0100
+    assert result['free'][0] == 0 and list(fill.residual[0, 3]) == [0, 1, 0, 0]
+    assert fill.nomination[0] == 3
+    # A class 0 head arrives. The class 3 head is not ready and is passed
+    # over, and from p(0) = 3 the order reaches class 0, which is delivered
+    heads = _class_heads({(0, 3): head3, (0, 0): head0})
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, slot_count=2, blocked=blocked)
+    assert result['nominated'][0] == 0 and result['passed_over'] == 1
+    assert result['kind'][0] == model.GRANT_MULTICAST and result['mc_class'][0] == 0
+    assert result['copies'][0] == 0b1000 and result['free'][0] == 1
+    assert fill.nomination[0] == 1 and not fill.loaded[0, 0] and fill.loaded[0, 3]
+    # With class 0 gone and output 1 still paused nothing is nominated and
+    # p(0) stays
+    heads = _class_heads({(0, 3): head3})
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, slot_count=3, blocked=blocked)
+    assert result['nominated'][0] is None and result['kind'][0] == model.GRANT_NONE
+    assert fill.nomination[0] == 1 and list(fill.residual[0, 3]) == [0, 1, 0, 0]
+    # The pause ends: the class 3 head takes output 1 and leaves
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, slot_count=4)
+    assert result['mc_class'][0] == 3 and result['copies'][0] == 0b0010
+    assert result['free'][0] == 1 and fill.nomination[0] == 0
+
+
+def test_p5_run_raises_xoff_of_the_paused_class_only():
+    # Input 0 alternates single-cell multicast packets of class 3 to group 1
+    # (outputs 1 and 2) and of class 0 to group 2 (output 3), while class 3
+    # is paused at output 1 for the whole run
+    slots = 200
+    offered = [[{'cls': 3, 'group': 1, 'cont': 0} if slot % 2 == 0 else
+                {'cls': 0, 'group': 2, 'cont': 0}] + [None] * 3 for slot in range(slots)]
+    saved = model.make_arrivals
+    model.make_arrivals = lambda *args, **kwargs: offered
+    try:
+        run = _scheduler_records(['--mode', 'sched', '--ports', '4', '--traffic', 'uniform',
+                                  '--load', '0', '--slots', str(slots), '--seed', '1',
+                                  '--groups', '1=6,2=8', '--block', f'1:3:0:{slots + 3}',
+                                  '--event', '0:0:xoff_threshold0=10',
+                                  '--event', '0:0:xoff_threshold3=10'])
+    finally:
+        model.make_arrivals = saved
+    records = run['records']
+    # Computation 0 sends the first class 3 head to output 2 only
+    fill = records[0]['result']['fill']
+    assert fill['mc_class'][0] == 3 and fill['copies'][0] == 0b0100 and not fill['free'][0]
+    # Every class 0 cell is the head of its class at the end of its slot and
+    # is delivered whole by the computation of that slot, with free
+    for slot in range(1, slots, 2):
+        fill = records[slot]['result']['fill']
+        assert records[slot]['heads'][0][0]['slot'] == slot
+        assert fill['mc_class'][0] == 0 and fill['copies'][0] == 0b1000 and fill['free'][0]
+    # No other class 3 copy leaves, the class 3 queue grows by one cell every
+    # two slots and only its XOFF rises
+    assert all(record['result']['fill']['mc_class'][0] == 0 for record in records[1:])
+    assert all(record['held'][0, 0] <= 1 and not record['xoff'][0, 0] for record in records)
+    assert records[slots - 1]['held'][0, 3] == slots // 2
+    rise = next(slot for slot, record in enumerate(records) if record['xoff'][0, 3])
+    assert records[rise]['held'][0, 3] == 16 and rise == 30
+    assert run['stats']['mc_free'] == slots // 2 and run['stats']['xoff_rises'] == 1
+
+
+def test_nomination_passes_over_blocked_and_creditless_heads():
+    fill = model.Fill(4)
+    zero = np.zeros((4, 4), int)
+    blocked = np.zeros((4, model.NUM_CLASSES), bool)
+    blocked[2, 1] = True
+    # Class 0 waits on output 1 without credit, class 1 on output 2 blocked
+    # for class 1, class 2 holds output 2, class 3 holds outputs 1 and 3
+    heads = _class_heads({(0, 0): _head(0b0010, cls=0), (0, 1): _head(0b0100, cls=1),
+                          (0, 2): _head(0b0100, cls=2), (0, 3): _head(0b1010, cls=3)})
+    credit = (64, 0, 64, 64)
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, credit=credit, blocked=blocked)
+    assert result['nominated'][0] == 2 and result['passed_over'] == 2
+    assert result['mc_class'][0] == 2 and result['copies'][0] == 0b0100 and result['free'][0]
+    assert fill.nomination[0] == 3
+    # Class 3 next: output 3 now, output 1 kept for later
+    heads[0][2] = None
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, credit=credit, blocked=blocked)
+    assert result['mc_class'][0] == 3 and result['copies'][0] == 0b1000
+    assert not result['free'][0] and fill.nomination[0] == 3
+    # Every head left waits on output 1 or on the blocked output 2
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, credit=credit, blocked=blocked)
+    assert result['nominated'][0] is None and result['passed_over'] == 3
+    assert result['kind'][0] == model.GRANT_NONE and fill.nomination[0] == 3
+    # Credit at output 1 again: class 3 comes first from p(0) = 3, then class 0
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, blocked=blocked)
+    assert result['mc_class'][0] == 3 and result['copies'][0] == 0b0010 and result['free'][0]
+    assert fill.nomination[0] == 0
+    heads[0][3] = None
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, blocked=blocked)
+    assert result['mc_class'][0] == 0 and result['copies'][0] == 0b0010 and result['free'][0]
+    assert fill.nomination[0] == 1
+
+
+def test_nomination_pointer_stays_on_a_partly_served_head():
+    fill = model.Fill(4)
+    avail = np.zeros((4, 4), int)
+    avail[2, 2] = 1
+    heads = _class_heads({(0, 1): _head(0b0110, cls=1), (0, 2): _head(0b1000, cls=2)})
+    # Input 2 keeps output 2, so the class 1 head gets output 1 only
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads)
+    assert result['grants'] == [None, None, 2, None]
+    assert result['mc_class'][0] == 1 and result['copies'][0] == 0b0010
+    assert not result['free'][0] and fill.nomination[0] == 1
+    # Output 2 stays ready, so class 1 is nominated again though the kept
+    # edge takes output 2, and class 2 waits
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads)
+    assert result['nominated'][0] == 1 and result['kind'][0] == model.GRANT_NONE
+    assert fill.nomination[0] == 1
+    # Output 2 free: the head leaves and p(0) moves to class 2
+    result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads)
+    assert result['mc_class'][0] == 1 and result['copies'][0] == 0b0100 and result['free'][0]
+    assert fill.nomination[0] == 2
+    heads[0][1] = None
+    result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads)
+    assert result['mc_class'][0] == 2 and result['copies'][0] == 0b1000 and result['free'][0]
+    assert fill.nomination[0] == 3
+
+
+def test_release_of_a_nominated_head_with_empty_residual():
+    fill = model.Fill(4)
+    avail = np.zeros((4, 4), int)
+    avail[0, 0] = 1
+    heads = _class_heads({(0, 0): _head(0b1000, cls=0), (0, 2): _head(0b0010, cls=2)})
+    # Output 1 disabled empties the class 2 residual, but class 0 comes
+    # first from p(0) = 0 and takes output 3 instead of the edge (0, 0)
+    result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads, out_en=0b1101)
+    assert result['mc_class'][0] == 0 and result['copies'][0] == 0b1000 and result['free'][0]
+    assert not fill.residual[0, 2].any() and fill.loaded[0, 2] and fill.nomination[0] == 1
+    # Output 1 enabled again stays dropped. The class 2 head is nominated
+    # with an empty residual and released, without the open edge (0, 0)
+    heads[0][0] = None
+    result = _fill_run(fill, [0, 1, 2, 3], avail, heads)
+    assert result['nominated'][0] == 2 and result['kind'][0] == model.GRANT_RELEASE
+    assert result['mc_class'][0] == 2 and result['grants'][0] is None
+    assert result['free'][0] == 0 and result['copies'][0] == 0 and result['preempted'] == 1
+    assert not fill.loaded[0, 2] and fill.nomination[0] == 3
+    # Grants that are not multicast or release carry class 0
+    assert result['mc_class'][1:] == [0, 0, 0]
+
+
+def test_input_disable_clears_every_class():
+    fill = model.Fill(4)
+    zero = np.zeros((4, 4), int)
+    heads = _class_heads({(0, 0): _head(0b0110, slot=0, cls=0),
+                          (0, 3): _head(0b0010, slot=0, cls=3)})
+    # Output 1 without credit: class 0 sends to output 2, class 3 waits, and
+    # both ages reach the limit and are held
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, credit=(64, 0, 64, 64),
+                       slot_count=65535)
+    assert result['mc_class'][0] == 0 and result['copies'][0] == 0b0100
+    assert list(fill.loaded[0]) == [1, 0, 0, 1] and list(fill.age_held[0]) == [1, 0, 0, 1]
+    assert fill.nomination[0] == 0
+    # Input 0 inactive: no grant, and every residual, loaded and held age flag
+    # of the input is cleared while its heads are still shown
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, slot_count=65536, in_en=0b1110)
+    assert result['kind'][0] == model.GRANT_NONE and result['nominated'][0] is None
+    assert not fill.residual[0].any() and not fill.loaded[0].any() and not fill.age_held[0].any()
+    assert fill.nomination[0] == 0
+    # Enabled again, the heads presented then load their whole fanouts and
+    # age from their own timestamps, 1 below the threshold of 2
+    heads = _class_heads({(0, 0): _head(0b0110, slot=65536, cls=0),
+                          (0, 3): _head(0b0010, slot=65536, cls=3)})
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, credit=(64, 0, 64, 64),
+                       slot_count=65537, mc_age_threshold=2)
+    assert result['aged'] == 0 and not fill.age_held[0].any()
+    assert list(fill.residual[0, 0]) == [0, 1, 0, 0] and list(fill.residual[0, 3]) == [0, 1, 0, 0]
+    assert result['mc_class'][0] == 0 and result['copies'][0] == 0b0100
 
 
 # =============================================================================
