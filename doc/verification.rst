@@ -99,14 +99,18 @@ so its cells are consecutive in one class queue, and only its first cell has
 cont clear. Its group and class are drawn when it starts, and a packet to a
 group whose mask is zero in that slot is dropped, as at the ingress. At the
 update of every slot the buffer manager first enqueues the multicast cell of
-the slot, then removes the current head after a multicast grant with free set
-or a release grant presented in that slot, and then makes a new head current
-in the class order. The group table is the one on the configuration timeline
-at the ledger sample (section 1.2). The fill of computation k works on the
-current heads after the update of slot k, and a head's age is taken from the
-absolute slot count, held at 65,535. Every output of a multicast grant takes
-one credit at the update of its grant slot and receives one crossbar select
-two slots later.
+the slot, then removes the head of class c after a multicast grant of class c
+with free set or a release grant of class c presented in that slot, and then
+makes the oldest cell of every multicast queue without a head the head of its
+class, latching its fanout. The group table is the one on the configuration
+timeline at the ledger sample (section 1.2). The fill of computation k works
+on the four heads of every input after the update of slot k and nominates one
+of them. The age of every valid head is taken from the absolute slot count in
+every computation, nominated or not, and held at 65,535. Every output of a
+multicast grant takes one credit at the update of its grant slot and receives
+one crossbar select two slots later. A multicast cell counts in the class
+count of its input until the update in which it leaves as the head of its
+class.
 
 The buffer managers see a port as inactive in slot s when its enable is clear
 in the configuration sampled by ledger s, and follow section 10.2 of the
@@ -134,10 +138,11 @@ specification with the timing below.
   presented, because its DONE bit rises no earlier. The model stops with an
   error when a stimulus enables an edge that is still marked.
 
-The fill of computation k neither keeps nor loads the residual of an input that
-is inactive in ledger k, so after that computation its residual is empty and
-its loaded flag clear. An input enabled again loads the whole fanout of its
-current head.
+The fill of computation k neither keeps nor loads the residuals of an input
+that is inactive in ledger k, so after that computation the residual of every
+class is empty and every loaded and held age flag clear. The nomination
+pointer keeps its value. An input enabled again loads the whole fanout of
+each of its heads.
 
 1.2 Configuration timeline
 --------------------------
@@ -295,14 +300,25 @@ outputs. For the fill it works hand cases at four ports: a release when
 disabled outputs empty a residual (and none for a disabled input), an output
 that stays dropped once enabled again, an aged head that takes two reserved
 outputs from the matching ahead of a younger head first in the order of m(j),
-an aged head whose outputs all lack credit and so reserves nothing, a held age
-of 65,535, a held age cleared by the flush of its disabled input so that the
-first head after the enable is aged only at its own age, round grants with the moves of g(j) and a(i) and a grant that is not
-accepted, and a fanout split over two slots with free. For the multicast heads
-it checks the class order after the last head, the next head, and a group
-write between the cells of a packet. A 16-port multicast run must deliver
-every head's fanout exactly once, with every copy selected two slots after its
-grant. For the searchers it checks the seed states (with the forced bit 0 of
+a head whose outputs all lack credit and so is passed over by the nomination
+and reserves nothing, a held age of 65,535 taken while the head is not
+nominated, a held age cleared by the flush of its disabled input so that the
+first head after the enable is aged only at its own age, round grants with the
+moves of g(j) and a(i) and a grant that is not accepted, and a fanout split
+over two slots with free. For the nomination it works the case of a class 3
+head with outputs 1 and 2 and class 3 paused at output 1, which sends to
+output 2 and waits while a class 0 head of the same input is nominated and
+delivered, nomination past heads whose outputs are all blocked or without
+credit, the pointer staying on a partly served head and moving to the next
+class when the head leaves, the release of a nominated head with an empty
+residual and the class on its grant, and an input disable that clears the
+residual, loaded and held age flags of every class. A scheduler run of the
+same class 3 and class 0 heads must raise XOFF of class 3 alone. For the
+multicast heads it checks a head per class from the slot of its enqueue, the
+cont rule per class, and a group write between the cells of a packet. A
+multicast run must deliver every head's fanout exactly once, with every copy
+selected two slots after its grant and the class of the grant on the grant
+presented the slot after. For the searchers it checks the seed states (with the forced bit 0 of
 the reset SEARCH_SEED for searcher 0), the step of taps 31 and 28, hand-worked
 pairing draws and exchanges at four ports (a gain of exactly 0 keeps the pair),
 that a draw is never 0 and covers 1 to N - 1, that no iteration lowers the
@@ -328,7 +344,7 @@ drop counters, and that a malformed ``--disable`` is refused.
 
 Scheduler vectors are text files for ``$readmemh`` with one hexadecimal word per
 line. Per-slot files hold N lines for every slot, port p of slot s on line
-sN + p. The following table lists the files.
+sN + p. Bits that no field names are 0. The following table lists the files.
 
 =================== ========== ===================== ==========================================================
 File                Digits     Lines                 Fields
@@ -347,12 +363,12 @@ File                Digits     Lines                 Fields
                                                      [63:48] deq_head_ts
 ``egress.hex``      2          slot, output          [2:0] return phase, [3] drain, [4] credit returned,
                                                      [5] credit counter zero after the ledger update
-``grant.hex``       4          slot, input           Grant in phase 6: [9:8] kind (0 none, 1 unicast,
-                                                     2 multicast, 3 release), [12] free, [7:0] output
-``mchead.hex``      64         slot, input           Heads after the update of the slot: [0] cur_valid,
-                                                     [2:1] cur_class, [31:16] cur_ts, [127:64]
-                                                     cur_fanout, and the next head at [128] upwards in
-                                                     the same layout
+``grant.hex``       4          slot, input           Grant in phase 6: [7:0] output, [9:8] kind (0 none,
+                                                     1 unicast, 2 multicast, 3 release), [12] free,
+                                                     [14:13] mc_class
+``mchead.hex``      128        slot, input           Heads after the update of the slot, the head of class
+                                                     c at [128c+127:128c]: [0] valid, [31:16] ts,
+                                                     [127:64] fanout
 ``xsel.hex``        4          slot, output          [8] select in phase 0, [7:0] input
 ``snapshot.hex``    2N         slot, input           Snapshot of the slot, weight of output j at [8j+7:8j]
 ``compute.hex``     64         computation           [7:0] chosen index, [16c+31:16c+16] sum of candidate c
@@ -378,9 +394,11 @@ credit lost (``creditless_held_lost``). For the fill it counts round grants,
 multicast grants, copies, grants with free, releases, aged heads, reserved
 outputs, outputs that an aged head reserved from another input's edge of the
 matching (``reserved_from_matching``), releases of inputs whose edge would
-otherwise have been kept (``release_while_matched``), aged heads without
-credit (``creditless_aged``) and continuation cells that became current with
-a fanout that the group table no longer holds (``group_changed_in_packet``).
+otherwise have been kept (``release_while_matched``), heads passed over by
+the nomination because every output of their residual is blocked or without
+credit (``passed_over``, one per head and computation) and continuation cells
+that became a head with a fanout that the group table no longer holds
+(``group_changed_in_packet``).
 
 2.2 Top-level vectors
 ---------------------
@@ -556,7 +574,7 @@ groupwrite16_s24   16    Multicast packets of up to 8 cells with eight group wri
                          them to zero, so continuation cells keep the fanout of their first
                          cell and heads that latch an empty group are released
 b2b16_s25          16    Input 0 sends only single-cell multicast packets, the other inputs
-                         uniform unicast at 0.45, so new heads become current in consecutive
+                         uniform unicast at 0.45, so new heads of a class follow in consecutive
                          slots
 round16_s26        16    Traffic single at 1.0 with egress stalls at 10%, so the matching
                          drops many edges and the round refills them
