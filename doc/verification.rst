@@ -102,8 +102,9 @@ update of every slot the buffer manager first enqueues the multicast cell of
 the slot, then removes the head of class c after a multicast grant of class c
 with free set or a release grant of class c presented in that slot, and then
 makes the oldest cell of every multicast queue without a head the head of its
-class, latching its fanout. The group table is the one on the configuration
-timeline at the ledger sample (section 1.2). The fill of computation k works
+class, latching its fanout. A head latches the group table as driven up to
+phase 5 of the slot of the update, so a group write in phase 6 or 7 reaches
+only the heads of later slots. The fill of computation k works
 on the four heads of every input after the update of slot k and nominates one
 of them. The age of every valid head is taken from the absolute slot count in
 every computation, nominated or not, and held at 65,535. Every output of a
@@ -315,7 +316,8 @@ residual and the class on its grant, and an input disable that clears the
 residual, loaded and held age flags of every class. A scheduler run of the
 same class 3 and class 0 heads must raise XOFF of class 3 alone. For the
 multicast heads it checks a head per class from the slot of its enqueue, the
-cont rule per class, and a group write between the cells of a packet. A
+cont rule per class, a group write between the cells of a packet, and that a
+head latches a group write of phase 5 of its slot but not one of phase 6 or 7. A
 multicast run must deliver every head's fanout exactly once, with every copy
 selected two slots after its grant and the class of the grant on the grant
 presented the slot after. For the searchers it checks the seed states (with the forced bit 0 of

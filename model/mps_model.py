@@ -975,6 +975,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
     sched = SchedulerModel(ports, timeline.reset_value, searchers, greedy_on)
     random_index = searchers + 1
     wire = dict(timeline.reset_value)
+    group_wire = wire['groups']
     egress_count = np.zeros(ports, np.int64)
     late_returns = np.zeros(ports, np.int64)
     presented = [None] * ports
@@ -1010,6 +1011,10 @@ def run_scheduler(args, ports, slots, rng, sink=None):
         ledger_config = wire
         if line['phase'] == 7:
             wire = line['value']
+
+        # Heads latch the group table as written up to phase 5
+        head_groups = line['value']['groups'] if line['phase'] <= 5 else group_wire
+        group_wire = line['value']['groups']
 
         # Disables as the buffer managers see them, with the ledger sample
         in_en = port_bits(ledger_config['in_en'], ports)
@@ -1137,7 +1142,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
             leaving = kind == GRANT_RELEASE or (kind == GRANT_MULTICAST and presented_fill['free'][i])
             before = list(bm.heads[i])
             bm.multicast_update(i, mcast_cells[i], presented_fill['mc_class'][i] if leaving else None,
-                                ledger_config['groups'])
+                                head_groups)
             if i in stopped_in:
                 stored = int(bm.stored[i])
                 bm.flush_multicast(i)
@@ -1145,7 +1150,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 stats['flushed_mc_cells'] += stored - int(bm.stored[i])
             for cls, head in enumerate(bm.heads[i]):
                 if (head is not None and head is not before[cls] and head['cell']['cont']
-                        and head['fanout'] != ledger_config['groups'][head['cell']['group']]):
+                        and head['fanout'] != head_groups[head['cell']['group']]):
                     stats['group_changed_in_packet'] += 1
             for j in range(ports):
                 if (presented_fill['copies'][i] >> j) & 1:

@@ -1828,6 +1828,23 @@ def test_input_disable_clears_every_class():
     assert result['mc_class'][0] == 0 and result['copies'][0] == 0b0100
 
 
+def test_head_latches_group_table_written_up_to_phase_5():
+    offered = [[None] * 4 for _ in range(20)]
+    offered[10][0] = {'cls': 2, 'group': 1, 'cont': 0}
+    saved = model.make_arrivals
+    model.make_arrivals = lambda *args, **kwargs: offered
+    fanouts = {}
+    try:
+        for phase in (5, 6, 7):
+            run = _scheduler_records(['--mode', 'sched', '--ports', '4', '--traffic', 'uniform',
+                                      '--load', '0', '--slots', '20', '--seed', '1',
+                                      '--groups', '1=6', '--event', f'10:{phase}:group1=9'])
+            fanouts[phase] = run['records'][10]['heads'][0][2]['fanout']
+    finally:
+        model.make_arrivals = saved
+    assert fanouts == {5: 0b1001, 6: 0b0110, 7: 0b0110}
+
+
 # =============================================================================
 # Priority flow control at the top level
 # =============================================================================
