@@ -104,14 +104,13 @@ with free set or a release grant of class c presented in that slot, and then
 makes the oldest cell of every multicast queue without a head the head of its
 class, latching its fanout. A head latches the group table as driven up to
 phase 5 of the slot of the update, so a group write in phase 6 or 7 reaches
-only the heads of later slots. The fill of computation k works
-on the four heads of every input after the update of slot k and nominates one
-of them. The age of every valid head is taken from the absolute slot count in
-every computation, nominated or not, and held at 65,535. Every output of a
-multicast grant takes one credit at the update of its grant slot and receives
-one crossbar select two slots later. A multicast cell counts in the class
-count of its input until the update in which it leaves as the head of its
-class.
+only the heads of later slots. The fill of computation k works on the four
+heads of every input after the update of slot k and nominates one of them. The
+age of every valid head is taken from the absolute slot count in every
+computation, nominated or not, and held at 65,535. Every output of a multicast
+grant takes one credit at the update of its grant slot and receives one
+crossbar select two slots later. A multicast cell counts in the class count of
+its input until the update in which it leaves as the head of its class.
 
 The buffer managers see a port as inactive in slot s when its enable is clear
 in the configuration sampled by ledger s, and follow section 10.2 of the
@@ -291,52 +290,53 @@ testbench narrows that in the random runs (top-level test plan, section 4.5).
 -------------
 
 ``model/test_model.py`` runs under pytest or as a plain script. It checks the
-LFSR periods of lengths 3 to 19 by stepping, the primitivity of every tap set of
-the specification by the order of x modulo its polynomial, the stage lengths,
-the seed and step rules, that the Benes network reaches all 24 permutations at
-four ports, the points of the compression table, both weight modes and the zero
-rules, the held matching winning a tie, the corrected weights, the fill rules,
-the class round robin, and the packet outcome of format errors and disabled
-outputs. For the fill it works hand cases at four ports: a release when
-disabled outputs empty a residual (and none for a disabled input), an output
-that stays dropped once enabled again, an aged head that takes two reserved
-outputs from the matching ahead of a younger head first in the order of m(j),
-a head whose outputs all lack credit and so is passed over by the nomination
-and reserves nothing, a held age of 65,535 taken while the head is not
-nominated, a held age cleared by the flush of its disabled input so that the
-first head after the enable is aged only at its own age, round grants with the
-moves of g(j) and a(i) and a grant that is not accepted, and a fanout split
-over two slots with free. For the nomination it works the case of a class 3
-head with outputs 1 and 2 and class 3 paused at output 1, which sends to
-output 2 and waits while a class 0 head of the same input is nominated and
-delivered, nomination past heads whose outputs are all blocked or without
-credit, the pointer staying on a partly served head and moving to the next
-class when the head leaves, the release of a nominated head with an empty
+LFSR periods of lengths 3 to 19 by stepping, the primitivity of every tap set
+of the specification by the order of x modulo its polynomial, the stage
+lengths, the seed and step rules, that the Benes network reaches all 24
+permutations at four ports, the points of the compression table, both weight
+modes and the zero rules, the held matching winning a tie, the corrected
+weights, the fill rules, the class round robin, and the packet outcome of
+format errors and disabled outputs. For the fill it works hand cases at four
+ports: a release when disabled outputs empty a residual (and none for a
+disabled input), an output that stays dropped once enabled again, an aged head
+that takes two reserved outputs from the matching ahead of a younger head first
+in the order of m(j), a head whose outputs all lack credit and so is passed
+over by the nomination and reserves nothing, a held age of 65,535 taken while
+the head is not nominated, a held age cleared by the flush of its disabled
+input so that the first head after the enable is aged only at its own age,
+round grants with the moves of g(j) and a(i) and a grant that is not accepted,
+and a fanout split over two slots with free. For the nomination it works the
+case of a class 3 head with outputs 1 and 2 and class 3 paused at output 1,
+which sends to output 2 and waits while a class 0 head of the same input is
+nominated and delivered, nomination past heads whose outputs are all blocked or
+without credit, the pointer staying on a partly served head and moving to the
+next class when the head leaves, the release of a nominated head with an empty
 residual and the class on its grant, and an input disable that clears the
-residual, loaded and held age flags of every class. A scheduler run of the
-same class 3 and class 0 heads must raise XOFF of class 3 alone. For the
-multicast heads it checks a head per class from the slot of its enqueue, the
-cont rule per class, a group write between the cells of a packet, and that a
-head latches a group write of phase 5 of its slot but not one of phase 6 or 7. A
-multicast run must deliver every head's fanout exactly once, with every copy
-selected two slots after its grant and the class of the grant on the grant
-presented the slot after. For the searchers it checks the seed states (with the forced bit 0 of
-the reset SEARCH_SEED for searcher 0), the step of taps 31 and 28, hand-worked
-pairing draws and exchanges at four ports (a gain of exactly 0 keeps the pair),
-that a draw is never 0 and covers 1 to N - 1, that no iteration lowers the
-weight of a searcher's matching on its snapshot, that a searcher of computation
-k starts from C_k-2 with the draws of the state held in slot k - 1, and that a
-seed load reloads the searchers at the end of its slot. For the packet part it
-checks that a multicast packet reaches exactly the outputs of its group entry
-in order per output and tid, that an empty group is counted in RX_DROP_GROUP,
-that RX_DROPS is the sum of the four causes, a hand-worked packing in which a
-continued multicast cell closes at its first packet end, the optional copies
-and counter ranges of a group write, that a packet with two drop causes is
-refused, and that permutation traffic sends every input to every output once
-in each round of N packets. For the port disables it checks that only the
-copies of the disabled input and at the disabled output are cut, that their
-counters widen as the table above gives while the other inputs keep exact
-drop counters, and that a malformed ``--disable`` is refused.
+residual, loaded and held age flags of every class. A scheduler run of the same
+class 3 and class 0 heads must raise XOFF of class 3 alone. For the multicast
+heads it checks a head per class from the slot of its enqueue, the cont rule
+per class, a group write between the cells of a packet, and that a head latches
+a group write of phase 5 of its slot but not one of phase 6 or 7. A multicast
+run must deliver every head's fanout exactly once, with every copy selected two
+slots after its grant and the class of the grant on the grant presented the
+slot after. For the searchers it checks the seed states (with the forced bit 0
+of the reset SEARCH_SEED for searcher 0), the step of taps 31 and 28,
+hand-worked pairing draws and exchanges at four ports (a gain of exactly 0
+keeps the pair), that a draw is never 0 and covers 1 to N - 1, that no
+iteration lowers the weight of a searcher's matching on its snapshot, that a
+searcher of computation k starts from C_k-2 with the draws of the state held in
+slot k - 1, and that a seed load reloads the searchers at the end of its slot.
+For the packet part it checks that a multicast packet reaches exactly the
+outputs of its group entry in order per output and tid, that an empty group is
+counted in RX_DROP_GROUP, that RX_DROPS is the sum of the four causes, a
+hand-worked packing in which a continued multicast cell closes at its first
+packet end, the optional copies and counter ranges of a group write, that a
+packet with two drop causes is refused, and that permutation traffic sends
+every input to every output once in each round of N packets. For the port
+disables it checks that only the copies of the disabled input and at the
+disabled output are cut, that their counters widen as the table above gives
+while the other inputs keep exact drop counters, and that a malformed
+``--disable`` is refused.
 
 2. Vector Formats
 =================
