@@ -387,19 +387,19 @@ design. Candidate c follows the numbering of the specification: 0 is the held
 matching, 1 to S are the searchers, S + 1 is the random candidate and S + 2 is
 the greedy candidate.
 ``summary.txt`` counts offered, accepted, refused and served cells, grants,
-null dequeues, the computations won by a searcher (``chosen_searcher``), by
-the random candidate (``chosen_random``) and by the greedy candidate
-(``chosen_greedy``), ties kept by the held matching, and
-the computations in which the corrected weights reversed the choice of the
-uncorrected ones (``r1_flips``) or a held matching through an output without
-credit lost (``creditless_held_lost``). For the fill it counts round grants,
-multicast grants, copies, grants with free, releases, aged heads, reserved
-outputs, outputs that an aged head reserved from another input's edge of the
-matching (``reserved_from_matching``), releases of inputs whose edge would
-otherwise have been kept (``release_while_matched``), heads passed over by
-the nomination because every output of their residual is blocked or without
-credit (``passed_over``, one per head and computation) and continuation cells
-that became a head with a fanout that the group table no longer holds
+null dequeues, the computations won by a searcher (``chosen_searcher``), by the
+random candidate (``chosen_random``) and by the greedy candidate
+(``chosen_greedy``), ties kept by the held matching, and the computations in
+which the corrected weights reversed the choice of the uncorrected ones
+(``r1_flips``) or a held matching through an output without credit lost
+(``creditless_held_lost``). For the fill it counts round grants, multicast
+grants, copies, grants with free, releases, aged heads, reserved outputs,
+outputs that an aged head reserved from another input's edge of the matching
+(``reserved_from_matching``), releases of inputs whose edge would otherwise
+have been kept (``release_while_matched``), heads that are not ready for the
+nomination because every output of their residual is blocked or without credit
+(``passed_over``, one per head and computation) and continuation cells that
+became a head with a fanout that the group table no longer holds
 (``group_changed_in_packet``).
 
 2.2 Top-level vectors
@@ -628,17 +628,17 @@ Run                Round     Multicast  Releases Reserved   Reserved     Release
                    grants    grants              outputs    from the     while
                                                             matching     matched
 ================== ========= ========== ======== ========== ============ ==========
-mcast16_s21        15,464    4,919      0        1,570      502          0
-agedmc16_s22       1         1,196      0        2,586      594          0
-release16_s23      1,095     226        84       100        89           31
-groupwrite16_s24   9,580     6,002      48       214        24           5
-b2b16_s25          10,051    1,027      0        0          0            0
-round16_s26        7,874     0          0        0          0            0
-mcast64_s27        15,484    1,673      0        4,412      1,361        0
-mcage16_s28        1,929     3,860      0        9,303      22           0
+mcast16_s21        13,651    5,213      0        1,437      534          0
+agedmc16_s22       1         1,199      0        2,585      604          0
+release16_s23      502       222        120      93         86           70
+groupwrite16_s24   8,636     5,919      81       222        31           11
+b2b16_s25          9,168     1,025      0        0          0            0
+round16_s26        7,926     0          0        0          0            0
+mcast64_s27        13,580    1,626      0        4,455      1,588        0
+mcage16_s28        1,839     4,149      0        9,308      0            0
 ================== ========= ========== ======== ========== ============ ==========
 
-The continuation cells of groupwrite16_s24 met a changed group 242 times.
+The continuation cells of groupwrite16_s24 met a changed group 269 times.
 
 The following table gives the disable events of the runs that disable ports,
 counted by the model over the run. Flushed cells include the multicast cells,
@@ -648,14 +648,14 @@ which are also given alone. Discarded arrivals are those of inactive ports.
 Run                Flush    Flushed  Flushed   Null     Discarded  Releases
                    events   cells    multicast dequeues arrivals
 ================== ======== ======== ========= ======== ========== ========
-config16_s7        13       14       0         2        503        0
-mcast16_s21        4        51       37        1        402        0
-release16_s23      4        28       0         2        728        84
-indis16_s30        140      191      0         19       3,592      0
-outdis16_s31       32       4,422    0         2        3,593      291
-multiout16_s32     108      246      108       15       4,730      58
-mcdis16_s33        14       1,125    1,109     2        1,286      0
-disable4_s34       31       215      163       12       2,174      156
+config16_s7        15       17       0         2        503        0
+mcast16_s21        3        52       40        1        402        0
+release16_s23      4        12       0         2        728        120
+indis16_s30        148      189      0         17       3,592      0
+outdis16_s31       32       4,422    0         2        3,593      319
+multiout16_s32     118      240      100       14       4,730      92
+mcdis16_s33        19       1,135    1,114     4        1,286      0
+disable4_s34       32       206      158       11       2,174      155
 ================== ======== ======== ========= ======== ========== ========
 
 4. Quality Run
