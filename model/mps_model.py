@@ -567,13 +567,19 @@ class Fill:
         self.residual &= out_en[None, None, :]
         holding = self.residual.any(axis=2)
 
-        # Nomination, first ready head from p(i)
+        # Nomination: the oldest ready head that is old, else the first ready
+        # head from p(i); equal ages go by the order from p(i)
         usable = (self.residual & open_outputs[None, :, :]).any(axis=2)
         ready = in_en[:, None] & valid & (~holding | usable)
+        old = valid & (age >= config['mc_age_threshold'])
         order = (self.nomination[:, None] + np.arange(NUM_CLASSES)[None, :]) % NUM_CLASSES
         ready_in_order = ready[rows[:, None], order]
+        old_in_order = ready_in_order & old[rows[:, None], order]
+        age_in_order = np.where(old_in_order, age[rows[:, None], order], -1)
+        oldest_in_order = old_in_order & (age_in_order == age_in_order.max(axis=1)[:, None])
+        pick_in_order = np.where(old_in_order.any(axis=1)[:, None], oldest_in_order, ready_in_order)
         nominated = ready_in_order.any(axis=1)
-        nominee = np.where(nominated, order[rows, ready_in_order.argmax(axis=1)], 0)
+        nominee = np.where(nominated, order[rows, pick_in_order.argmax(axis=1)], 0)
         residual = self.residual[rows, nominee] & nominated[:, None]
         nominee_holding = residual.any(axis=1)
         nominee_blocked = blocked[:, nominee].T
@@ -636,7 +642,10 @@ class Fill:
         leaving = free | released
         self.loaded[rows[leaving], nominee[leaving]] = False
         self.age_held[rows[leaving], nominee[leaving]] = False
-        self.nomination = np.where(leaving, (nominee + 1) % NUM_CLASSES,
+        # The pointer passes a head that leaves, or that is not aged and got
+        # nothing, and stays on a partly served or aged one
+        passed = leaving | (nominated & ~aged & ~multicast & ~released)
+        self.nomination = np.where(passed, (nominee + 1) % NUM_CLASSES,
                                    np.where(nominated, nominee, self.nomination))
 
         kind = np.where(unicast >= 0, GRANT_UNICAST,

@@ -1762,19 +1762,63 @@ def test_nomination_pointer_stays_on_a_partly_served_head():
     assert result['grants'] == [None, None, 2, None]
     assert result['mc_class'][0] == 1 and result['copies'][0] == 0b0010
     assert not result['free'][0] and fill.nomination[0] == 1
-    # Output 2 stays ready, so class 1 is nominated again though the kept
-    # edge takes output 2, and class 2 waits
+    # Output 2 stays ready, so class 1 is nominated again, but the kept edge
+    # takes output 2. The head is not aged and gets nothing, so p(0) passes it
     result = _fill_run(fill, [0, 1, 2, 3], avail, heads)
     assert result['nominated'][0] == 1 and result['kind'][0] == model.GRANT_NONE
-    assert fill.nomination[0] == 1
-    # Output 2 free: the head leaves and p(0) moves to class 2
-    result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads)
-    assert result['mc_class'][0] == 1 and result['copies'][0] == 0b0100 and result['free'][0]
     assert fill.nomination[0] == 2
-    heads[0][1] = None
+    # Class 2 comes next and leaves, then class 1 from p(0) = 3
     result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads)
     assert result['mc_class'][0] == 2 and result['copies'][0] == 0b1000 and result['free'][0]
     assert fill.nomination[0] == 3
+    heads[0][2] = None
+    result = _fill_run(fill, [0, 1, 2, 3], np.zeros((4, 4), int), heads)
+    assert result['mc_class'][0] == 1 and result['copies'][0] == 0b0100 and result['free'][0]
+    assert fill.nomination[0] == 2
+
+
+def test_nomination_takes_the_oldest_old_head_first():
+    fill = model.Fill(4)
+    zero = np.zeros((4, 4), int)
+    # p(0) = 0. Class 0 is young, classes 1 and 3 are old, class 3 the older
+    heads = _class_heads({(0, 0): _head(0b0010, slot=1000, cls=0),
+                          (0, 1): _head(0b0100, slot=100, cls=1),
+                          (0, 3): _head(0b1000, slot=50, cls=3)})
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, slot_count=1010, mc_age_threshold=500)
+    assert result['nominated'][0] == 3 and result['aged'] == 1
+    assert result['mc_class'][0] == 3 and result['free'][0]
+    assert fill.nomination[0] == 0
+    # With class 3 gone, class 1 is the only old head and goes before class 0
+    heads[0][3] = None
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, slot_count=1011, mc_age_threshold=500)
+    assert result['nominated'][0] == 1 and result['mc_class'][0] == 1
+    assert fill.nomination[0] == 2
+    # Equal ages go by the order from p(0) = 2: class 2 before class 0
+    heads = _class_heads({(0, 0): _head(0b0010, slot=0, cls=0),
+                          (0, 2): _head(0b0100, slot=0, cls=2)})
+    result = _fill_run(fill, [0, 1, 2, 3], zero, heads, slot_count=600, mc_age_threshold=500)
+    assert result['nominated'][0] == 2
+
+
+def test_old_head_ready_in_odd_slots_is_not_starved():
+    # Class 2 is blocked at output 3 in even computations. Classes 0 and 1
+    # always hold a fresh head, so by the pointer alone class 2 would be
+    # skipped for ever; once old it is nominated the first time it is ready
+    fill = model.Fill(4)
+    zero = np.zeros((4, 4), int)
+    served = None
+    for k in range(40):
+        heads = _class_heads({(0, 0): _head(0b0010, slot=k, cls=0),
+                              (0, 1): _head(0b0100, slot=k, cls=1),
+                              (0, 2): _head(0b1000, slot=0, cls=2)})
+        blocked = np.zeros((4, model.NUM_CLASSES), bool)
+        blocked[3, 2] = (k % 2 == 0)
+        result = _fill_run(fill, [0, 1, 2, 3], zero, heads, slot_count=k,
+                           blocked=blocked, mc_age_threshold=10)
+        if result['mc_class'][0] == 2 and result['free'][0]:
+            served = k
+            break
+    assert served is not None and 10 <= served <= 11
 
 
 def test_release_of_a_nominated_head_with_empty_residual():
