@@ -29,6 +29,7 @@ module mps_fill
   localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int RETURN_W = 3;
 
+  localparam logic [PHASE_W-1:0] PHASE_NOMINATE = 3'd0;
   localparam logic [PHASE_W-1:0] PHASE_LOAD = 3'd1;
   localparam logic [PHASE_W-1:0] PHASE_RESERVE = 3'd2;
   localparam logic [PHASE_W-1:0] PHASE_REQUEST = 3'd3;
@@ -62,6 +63,8 @@ module mps_fill
   (* keep *)
   logic                 ledger_update;
   (* keep *)
+  logic [NUM_PORTS-1:0] nominate_row_q;
+  (* keep *)
   logic [NUM_PORTS-1:0] load_row_q;
   (* keep *)
   logic [NUM_PORTS-1:0] reserve_row_q;
@@ -81,6 +84,7 @@ module mps_fill
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ledger_update <= (PHASE_RESET == PHASE_EVENT);
+      nominate_row_q <= {NUM_PORTS{PHASE_RESET == PHASE_NOMINATE}};
       load_row_q    <= {NUM_PORTS{PHASE_RESET == PHASE_LOAD}};
       reserve_row_q <= {NUM_PORTS{PHASE_RESET == PHASE_RESERVE}};
       request_row_q <= {NUM_PORTS{PHASE_RESET == PHASE_REQUEST}};
@@ -90,6 +94,7 @@ module mps_fill
       stamp         <= '0;
     end else begin
       ledger_update <= (phase_next == PHASE_EVENT);
+      nominate_row_q <= {NUM_PORTS{phase_next == PHASE_NOMINATE}};
       load_row_q    <= {NUM_PORTS{phase_next == PHASE_LOAD}};
       reserve_row_q <= {NUM_PORTS{phase_next == PHASE_RESERVE}};
       request_row_q <= {NUM_PORTS{phase_next == PHASE_REQUEST}};
@@ -122,16 +127,14 @@ module mps_fill
   // --------------------------------------------------------------------------
   // Multicast heads
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0]                head_valid;
-  logic [NUM_PORTS-1:0][  CLASS_W-1:0] head_class;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_fanout;
-  logic [NUM_PORTS-1:0][     TS_W-1:0] head_ts;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                head_valid;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_fanout;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][     TS_W-1:0] head_ts;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_head
-    assign head_valid[i]  = mchead[i].cur_valid;
-    assign head_class[i]  = mchead[i].cur_class;
-    assign head_fanout[i] = mchead[i].cur_fanout;
-    assign head_ts[i]     = mchead[i].cur_ts;
+    assign head_valid[i]  = mchead[i].valid;
+    assign head_fanout[i] = mchead[i].fanout;
+    assign head_ts[i]     = mchead[i].ts;
   end
 
   // --------------------------------------------------------------------------
@@ -152,6 +155,8 @@ module mps_fill
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0][ CREDIT_W-1:0] credit_q;
   logic [NUM_PORTS-1:0]                credit_nonzero;
+  logic [NUM_PORTS-1:0]                nominated_q;
+  logic [NUM_PORTS-1:0][  CLASS_W-1:0] nominee_class_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] residual_q;
   logic [NUM_PORTS-1:0]                release_q;
   logic [NUM_PORTS-1:0]                aged_q;
@@ -182,6 +187,7 @@ module mps_fill
   ) u_mcast (
     .clk            (clk),
     .rst_n          (rst_n),
+    .nominate_row   (nominate_row_q),
     .load_row       (load_row_q),
     .reserve_row    (reserve_row_q),
     .accept_row     (accept_row_q),
@@ -194,7 +200,6 @@ module mps_fill
     .age_threshold  (mc_age_threshold_q),
     .blocked        (block.blocked),
     .head_valid     (head_valid),
-    .head_class     (head_class),
     .head_fanout    (head_fanout),
     .head_ts        (head_ts),
     .round_valid    (round_valid_q),
@@ -202,6 +207,8 @@ module mps_fill
     .kept_output    (kept_output_q),
     .offered        (offered_q),
     .accepted_output(accepted_output),
+    .nominated_q    (nominated_q),
+    .nominee_class_q(nominee_class_q),
     .residual_q     (residual_q),
     .release_q      (release_q),
     .aged_q         (aged_q),
@@ -277,6 +284,7 @@ module mps_fill
   grant_kind_e [NUM_PORTS-1:0]             grant_kind_q;
   logic        [NUM_PORTS-1:0][PORT_W-1:0] grant_output_q;
   logic        [NUM_PORTS-1:0]             grant_free_q;
+  logic        [NUM_PORTS-1:0][CLASS_W-1:0] grant_class_q;
   logic        [NUM_PORTS-1:0]             grant_unicast_q;
   logic        [NUM_PORTS-1:0]             output_granted_q;
   logic        [NUM_PORTS-1:0][PORT_W-1:0] output_source_q;
@@ -287,16 +295,20 @@ module mps_fill
         grant_kind_q[i]     <= GRANT_NONE;
         grant_unicast_q[i]  <= 1'b0;
         grant_free_q[i]     <= 1'b0;
+        grant_class_q[i]    <= '0;
         output_granted_q[i] <= 1'b0;
       end else if (accept_row_q[i] && round_valid_q) begin
         grant_kind_q[i]     <= grant_kind[i];
         grant_unicast_q[i]  <= (grant_kind[i] == GRANT_UNICAST);
         grant_free_q[i]     <= free[i];
+        grant_class_q[i]    <= (grant_kind[i] inside {GRANT_MULTICAST, GRANT_RELEASE})
+                               ? nominee_class_q[i] : '0;
         output_granted_q[i] <= output_granted[i];
       end else begin
         grant_kind_q[i]     <= GRANT_NONE;
         grant_unicast_q[i]  <= 1'b0;
         grant_free_q[i]     <= 1'b0;
+        grant_class_q[i]    <= '0;
         output_granted_q[i] <= 1'b0;
       end
     end
@@ -314,6 +326,7 @@ module mps_fill
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_grant
     assign grant[i].kind        = grant_kind_q[i];
     assign grant[i].output_port = grant_output_q[i];
+    assign grant[i].mc_class    = grant_class_q[i];
     assign grant[i].free        = grant_free_q[i];
   end
 

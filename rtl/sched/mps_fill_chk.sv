@@ -15,6 +15,7 @@ module mps_fill_chk
   input logic        [  PHASE_W-1:0]                              phase,
   input logic        [     TS_W-1:0]                              slot_count,
   input logic                                                     ledger_update,
+  input logic        [NUM_PORTS-1:0]                              nominate_row,
   input logic        [NUM_PORTS-1:0]                              load_row,
   input logic        [NUM_PORTS-1:0]                              reserve_row,
   input logic        [NUM_PORTS-1:0]                              request_row,
@@ -30,14 +31,18 @@ module mps_fill_chk
   input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]             blocked,
   input logic                                                     chosen_valid,
   input logic        [NUM_PORTS-1:0][     PORT_W-1:0]             chosen_perm,
-  input logic        [NUM_PORTS-1:0]                              head_valid,
-  input logic        [NUM_PORTS-1:0][    CLASS_W-1:0]             head_class,
+  input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]             head_valid,
+  input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_fanout,
+  input logic        [NUM_PORTS-1:0]                              nominated,
+  input logic        [NUM_PORTS-1:0][    CLASS_W-1:0]             nominee_class,
+  input logic        [NUM_PORTS-1:0][    CLASS_W-1:0]             pointer_class,
   input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0]             residual,
   input logic        [NUM_PORTS-1:0]                              aged,
   input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0]             source_set,
   input grant_kind_e [NUM_PORTS-1:0]                              grant_kind,
   input logic        [NUM_PORTS-1:0][     PORT_W-1:0]             grant_output,
   input logic        [NUM_PORTS-1:0]                              grant_free,
+  input logic        [NUM_PORTS-1:0][    CLASS_W-1:0]             grant_class,
   input logic        [NUM_PORTS-1:0]                              output_granted,
   input logic        [NUM_PORTS-1:0][     PORT_W-1:0]             output_source,
   input logic        [NUM_PORTS-1:0]                              issue_valid,
@@ -50,11 +55,12 @@ module mps_fill_chk
   input logic        [NUM_PORTS-1:0]                              xsel_valid,
   input logic        [NUM_PORTS-1:0][     PORT_W-1:0]             xsel_input,
   input logic        [NUM_PORTS-1:0]                              credit_full,
-  input logic        [NUM_PORTS-1:0]                              loaded,
-  input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0]             held_residual
+  input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]             loaded,
+  input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] held_residual
 );
 
   localparam int CREDIT_MAX = EGR_FIFO_CELLS;
+  localparam logic [PHASE_W-1:0] PHASE_NOMINATE = 3'd0;
   localparam logic [PHASE_W-1:0] PHASE_LOAD = 3'd1;
   localparam logic [PHASE_W-1:0] PHASE_RESERVE = 3'd2;
   localparam logic [PHASE_W-1:0] PHASE_REQUEST = 3'd3;
@@ -72,6 +78,7 @@ module mps_fill_chk
   assert property (
     @(posedge clk) disable iff (!rst_n)
     (ledger_update == event_phase)
+    && (nominate_row == {NUM_PORTS{phase == PHASE_NOMINATE}})
     && (load_row == {NUM_PORTS{phase == PHASE_LOAD}})
     && (reserve_row == {NUM_PORTS{phase == PHASE_RESERVE}})
     && (request_row == {NUM_PORTS{phase == PHASE_REQUEST}})
@@ -134,6 +141,7 @@ module mps_fill_chk
   logic [NUM_PORTS-1:0]                copied;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] eligible;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_blocked;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] grant_blocked;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] open_residual;
 
   always_comb begin
@@ -141,10 +149,11 @@ module mps_fill_chk
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         eligible[i][j]     = int'(elig[i][j]) > int'(gif[i][j]);
-        head_blocked[i][j] = blocked_s[j][head_class[i]];
+        head_blocked[i][j] = blocked_s[j][nominee_class[i]];
+        grant_blocked[i][j] = blocked_s[j][grant_class[i]];
       end
       open_residual[i] = residual[i] & ~head_blocked[i];
-      releasing[i] = input_enable_s[i] && head_valid[i] && (residual[i] == '0);
+      releasing[i] = input_enable_s[i] && nominated[i] && (residual[i] == '0);
       reserving[i] = aged[i] && ((open_residual[i] & credit_nonzero) != '0);
       if (reserving[i]) begin
         reserved = reserved | (open_residual[i] & credit_nonzero);
@@ -163,6 +172,37 @@ module mps_fill_chk
                   && (output_source[j] == PORT_W'(unsigned'(i)));
       end
       copied[i] = (copy[i] != '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Readiness of every head, from the state held between computations
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] class_residual;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                class_ready;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                passed_over;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [NUM_PORTS-1:0] open_credit;
+        class_residual[i][c] = (head_valid[i][c] && !loaded[i][c]) ? head_fanout[i][c]
+                                                                     : held_residual[i][c];
+        class_residual[i][c] &= output_enable_s;
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          open_credit[j] = class_residual[i][c][j] && credit_nonzero[j] && !blocked_s[j][c];
+        end
+        class_ready[i][c] = input_enable_s[i] && head_valid[i][c]
+                         && ((class_residual[i][c] == '0) || (open_credit != '0));
+      end
+      // Classes that come before the nominated one in the order from p(i)
+      passed_over[i] = '0;
+      for (int n = 0; n < NUM_CLASSES; n++) begin
+        int c;
+        c = (int'(pointer_class[i]) + n) % NUM_CLASSES;
+        if (c == int'(nominee_class[i])) break;
+        passed_over[i][c] = 1'b1;
+      end
     end
   end
 
@@ -220,10 +260,52 @@ module mps_fill_chk
     multicast_unblocked :
     assert property (
       @(posedge clk) disable iff (!rst_n)
-      (grant_kind[i] == GRANT_MULTICAST) |-> (copy[i] & head_blocked[i]) == '0
+      (grant_kind[i] == GRANT_MULTICAST) |-> (copy[i] & grant_blocked[i]) == '0
     )
     else
-      $error("multicast grant of input %0d to an output blocked for class %0d", i, head_class[i]);
+      $error("multicast grant of input %0d to an output blocked for class %0d", i, grant_class[i]);
+
+    grant_class_valid :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (grant_kind[i] inside {GRANT_MULTICAST, GRANT_RELEASE}) |->
+        head_valid[i][grant_class[i]] && nominated[i] && (grant_class[i] == nominee_class[i])
+    )
+    else $error("multicast or release grant of input %0d names class %0d without a head", i,
+                grant_class[i]);
+
+    grant_class_zero :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !(grant_kind[i] inside {GRANT_MULTICAST, GRANT_RELEASE}) |-> (grant_class[i] == '0)
+    )
+    else $error("grant of input %0d carries class %0d", i, grant_class[i]);
+
+    one_grant :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (grant_kind[i] != GRANT_NONE) |=> (grant_kind[i] == GRANT_NONE) [* (SLOT_CYCLES - 1)]
+    )
+    else $error("input %0d granted twice in one slot", i);
+
+    nominee_ready :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (phase == PHASE_LOAD) |->
+        (nominated[i] == (class_ready[i] != '0))
+        && (!nominated[i] || class_ready[i][nominee_class[i]])
+        && ((class_ready[i] & passed_over[i]) == '0)
+    )
+    else $error("input %0d nominated class %0d of ready set %b from pointer %0d", i,
+                nominee_class[i], class_ready[i], pointer_class[i]);
+
+    nominee_residual :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (phase == PHASE_RESERVE) |->
+        (residual[i] == (nominated[i] ? class_residual[i][nominee_class[i]] : '0))
+    )
+    else $error("input %0d loaded a residual other than that of its nominated head", i);
 
     round_between_free :
     assert property (
@@ -250,7 +332,8 @@ module mps_fill_chk
     assert property (
       @(posedge clk) disable iff (!rst_n)
       (grant_kind[i] == GRANT_MULTICAST) |->
-        copied[i] && ((copy[i] & ~residual[i]) == '0) && input_enable_s[i] && head_valid[i]
+        copied[i] && ((copy[i] & ~residual[i]) == '0) && input_enable_s[i]
+        && head_valid[i][grant_class[i]]
     )
     else $error("multicast grant of input %0d outside its residual", i);
 
@@ -363,7 +446,7 @@ module mps_fill_chk
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_inactive
     inactive_cleared :
     assert property (@(posedge clk) disable iff (!rst_n) event_phase && !input_enable[i] |=>
-      !loaded[i] && held_residual[i] == '0)
+      (loaded[i] == '0) && (held_residual[i] == '0))
     else $error("inactive input %0d kept its residual past a ledger update", i);
   end
 
@@ -445,9 +528,9 @@ module mps_fill_chk
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       blocked_partial[i] = (grant_kind[i] == GRANT_MULTICAST) && !grant_free[i]
-                        && ((residual[i] & ~copy[i] & head_blocked[i]) != '0);
-      blocked_waiting[i] = (phase == PHASE_EVENT) && input_enable_s[i] && head_valid[i]
-                        && (residual[i] != '0) && (open_residual[i] == '0);
+                        && ((residual[i] & ~copy[i] & grant_blocked[i]) != '0);
+      blocked_waiting[i] = (phase == PHASE_LOAD) && input_enable_s[i]
+                        && ((head_valid[i] & ~class_ready[i]) != '0);
     end
   end
 
@@ -456,6 +539,38 @@ module mps_fill_chk
 
   cov_blocked_waiting :
   cover property (@(posedge clk) disable iff (!rst_n) blocked_waiting != '0);
+
+  // An input nominates class c and, while that head is still valid and has
+  // not left, nominates another class in a later computation
+  logic [NUM_PORTS-1:0]              watch_valid;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0] watch_class;
+  logic [NUM_PORTS-1:0]              nominate_turn;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      nominate_turn[i] = (phase == PHASE_LOAD) && nominated[i] && watch_valid[i]
+                      && head_valid[i][watch_class[i]] && (nominee_class[i] != watch_class[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!rst_n) begin
+        watch_valid[i] <= 1'b0;
+        watch_class[i] <= '0;
+      end else if ((phase == PHASE_LOAD) && nominated[i]) begin
+        watch_valid[i] <= 1'b1;
+        watch_class[i] <= nominee_class[i];
+      end else if (event_phase && (!input_enable[i]
+                   || (grant_kind[i] == GRANT_RELEASE)
+                   || ((grant_kind[i] == GRANT_MULTICAST) && grant_free[i]))) begin
+        watch_valid[i] <= 1'b0;
+      end
+    end
+  end
+
+  cov_nominate_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) nominate_turn != '0);
 
   cov_ineligible_chosen :
   cover property (@(posedge clk) disable iff (!rst_n) (phase == PHASE_EVENT) && $past(
@@ -480,6 +595,7 @@ bind mps_fill mps_fill_chk #(
   .phase         (slot.phase),
   .slot_count    (slot.slot),
   .ledger_update (ledger_update),
+  .nominate_row  (nominate_row_q),
   .load_row      (load_row_q),
   .reserve_row   (reserve_row_q),
   .request_row   (request_row_q),
@@ -496,13 +612,17 @@ bind mps_fill mps_fill_chk #(
   .chosen_valid  (chosen.valid),
   .chosen_perm   (chosen.perm),
   .head_valid    (head_valid),
-  .head_class    (head_class),
+  .head_fanout   (head_fanout),
+  .nominated     (nominated_q),
+  .nominee_class (nominee_class_q),
+  .pointer_class (u_mcast.pointer_class_q),
   .residual      (residual_q),
   .aged          (aged_q),
   .source_set    (output_source_set),
   .grant_kind    (grant_kind_q),
   .grant_output  (grant_output_q),
   .grant_free    (grant_free_q),
+  .grant_class   (grant_class_q),
   .output_granted(output_granted_q),
   .output_source (output_source_q),
   .issue_valid   (issue.grant_valid),

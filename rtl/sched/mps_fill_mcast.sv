@@ -1,5 +1,5 @@
 // ============================================================================
-// mps_fill_mcast.sv : multicast residuals, aged heads and fanout
+// mps_fill_mcast.sv : multicast residuals, nomination, aged heads and fanout
 // ============================================================================
 
 module mps_fill_mcast
@@ -8,81 +8,166 @@ module mps_fill_mcast
   parameter  int NUM_PORTS = 16,
   localparam int PORT_W    = $clog2(NUM_PORTS)
 ) (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
-  input  logic [NUM_PORTS-1:0]                  load_row,
-  input  logic [NUM_PORTS-1:0]                  reserve_row,
-  input  logic [NUM_PORTS-1:0]                  accept_row,
-  input  logic [NUM_PORTS-1:0]                  ledger_row,
-  input  logic [     TS_W-1:0]                  slot_count,
-  input  logic [NUM_PORTS-1:0]                  input_enable,
-  input  logic [NUM_PORTS-1:0]                  output_enable,
-  input  logic [NUM_PORTS-1:0]                  credit_nonzero,
-  input  logic [NUM_PORTS-1:0]                  input_inactive,
-  input  logic [     TS_W-1:0]                  age_threshold,
-  input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked,
-  input  logic [NUM_PORTS-1:0]                  head_valid,
-  input  logic [NUM_PORTS-1:0][    CLASS_W-1:0] head_class,
-  input  logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] head_fanout,
-  input  logic [NUM_PORTS-1:0][       TS_W-1:0] head_ts,
-  input  logic                                  round_valid,
-  input  logic [NUM_PORTS-1:0]                  kept,
-  input  logic [NUM_PORTS-1:0]                  kept_output,
-  input  logic [NUM_PORTS-1:0]                  offered,
-  input  logic [NUM_PORTS-1:0]                  accepted_output,
-  output logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] residual_q,
-  output logic [NUM_PORTS-1:0]                  release_q,
-  output logic [NUM_PORTS-1:0]                  aged_q,
-  output logic [NUM_PORTS-1:0]                  reserving_q,
-  output logic [NUM_PORTS-1:0]                  reserved_q,
-  output logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] copy_grant,
-  output logic [NUM_PORTS-1:0]                  copy_output,
-  output logic [NUM_PORTS-1:0]                  multicast,
-  output logic [NUM_PORTS-1:0]                  free
+  input  logic                                                 clk,
+  input  logic                                                 rst_n,
+  input  logic [  NUM_PORTS-1:0]                               nominate_row,
+  input  logic [  NUM_PORTS-1:0]                               load_row,
+  input  logic [  NUM_PORTS-1:0]                               reserve_row,
+  input  logic [  NUM_PORTS-1:0]                               accept_row,
+  input  logic [  NUM_PORTS-1:0]                               ledger_row,
+  input  logic [       TS_W-1:0]                               slot_count,
+  input  logic [  NUM_PORTS-1:0]                               input_enable,
+  input  logic [  NUM_PORTS-1:0]                               output_enable,
+  input  logic [  NUM_PORTS-1:0]                               credit_nonzero,
+  input  logic [  NUM_PORTS-1:0]                               input_inactive,
+  input  logic [       TS_W-1:0]                               age_threshold,
+  input  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]              blocked,
+  input  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]              head_valid,
+  input  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_fanout,
+  input  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0][     TS_W-1:0] head_ts,
+  input  logic                                                 round_valid,
+  input  logic [  NUM_PORTS-1:0]                               kept,
+  input  logic [  NUM_PORTS-1:0]                               kept_output,
+  input  logic [  NUM_PORTS-1:0]                               offered,
+  input  logic [  NUM_PORTS-1:0]                               accepted_output,
+  output logic [  NUM_PORTS-1:0]                               nominated_q,
+  output logic [  NUM_PORTS-1:0][    CLASS_W-1:0]              nominee_class_q,
+  output logic [  NUM_PORTS-1:0][  NUM_PORTS-1:0]              residual_q,
+  output logic [  NUM_PORTS-1:0]                               release_q,
+  output logic [  NUM_PORTS-1:0]                               aged_q,
+  output logic [  NUM_PORTS-1:0]                               reserving_q,
+  output logic [  NUM_PORTS-1:0]                               reserved_q,
+  output logic [  NUM_PORTS-1:0][  NUM_PORTS-1:0]              copy_grant,
+  output logic [  NUM_PORTS-1:0]                               copy_output,
+  output logic [  NUM_PORTS-1:0]                               multicast,
+  output logic [  NUM_PORTS-1:0]                               free
 );
 
   localparam logic [TS_W-1:0] AGE_MAX = '1;
 
-  // --------------------------------------------------------------------------
-  // Residual state between computations
-  // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] held_residual_q;
-  logic [NUM_PORTS-1:0]                loaded_q;
-  logic [NUM_PORTS-1:0]                saturated_q;
+  typedef logic [NUM_CLASSES-1:0] class_set_t;
 
   // --------------------------------------------------------------------------
-  // Residual load, release and age, phase 1
+  // Per-class state between computations
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] residual;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_blocked;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] open_residual_q;
-  logic [NUM_PORTS-1:0][     TS_W-1:0] age_raw;
-  logic [NUM_PORTS-1:0]                age_max;
-  logic [NUM_PORTS-1:0]                age_reached;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] held_residual_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                loaded_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                saturated_q;
+  logic [NUM_PORTS-1:0][    CLASS_W-1:0]                pointer_class_q;
+
+  // --------------------------------------------------------------------------
+  // Residual of every class after load and drop
+  // --------------------------------------------------------------------------
+  // The heads, held residuals, enables and credits hold from the ledger
+  // update to the grant registers, so this one network serves the
+  // nomination, the load of the nominated residual and the write-back of the
+  // other classes.
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] class_residual;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] class_blocked;
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      residual[i]    = ((head_valid[i] && !loaded_q[i]) ? head_fanout[i] : held_residual_q[i])
-                     & output_enable;
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        head_blocked[i][j] = blocked[j][head_class[i]];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_residual[i][c] = ((head_valid[i][c] && !loaded_q[i][c]) ? head_fanout[i][c]
+                                                                        : held_residual_q[i][c])
+                             & output_enable;
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          class_blocked[i][c][j] = blocked[j][c];
+        end
       end
-      age_raw[i] = slot_count - head_ts[i];
-      age_max[i] = saturated_q[i] || (age_raw[i] == AGE_MAX);
-      age_reached[i] = age_max[i] || (age_raw[i] >= age_threshold);
     end
   end
 
-  // Outputs blocked for the head's class stay in the residual, so they
-  // neither release the head nor free it. Only the open copy, taken here from
-  // the blocked matrix of the slot, reaches the reservations and arbiters.
+  // --------------------------------------------------------------------------
+  // Nomination, phase 0
+  // --------------------------------------------------------------------------
+  class_set_t [NUM_PORTS-1:0]              ready;
+  class_set_t [NUM_PORTS-1:0]              ready_rotated;
+  logic       [NUM_PORTS-1:0][CLASS_W-1:0] ready_offset;
+  logic       [NUM_PORTS-1:0][CLASS_W-1:0] nominee_class;
+  class_set_t [NUM_PORTS-1:0]              nominee_onehot_q;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        ready[i][c] = input_enable[i] && head_valid[i][c]
+                   && ((class_residual[i][c] == '0)
+                       || ((class_residual[i][c] & credit_nonzero & ~class_blocked[i][c]) != '0));
+      end
+      for (int n = 0; n < NUM_CLASSES; n++) begin
+        ready_rotated[i][n] = ready[i][CLASS_W'(pointer_class_q[i] + CLASS_W'(n))];
+      end
+      ready_offset[i] = '0;
+      for (int n = NUM_CLASSES - 1; n >= 0; n--) begin
+        if (ready_rotated[i][n]) begin
+          ready_offset[i] = CLASS_W'(n);
+        end
+      end
+      nominee_class[i] = pointer_class_q[i] + ready_offset[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!rst_n) begin
+        nominated_q[i]      <= 1'b0;
+        nominee_class_q[i]  <= '0;
+        nominee_onehot_q[i] <= '0;
+      end else if (nominate_row[i]) begin
+        nominated_q[i]      <= (ready[i] != '0);
+        nominee_class_q[i]  <= nominee_class[i];
+        nominee_onehot_q[i] <= (ready[i] != '0) ? class_set_t'(1) << nominee_class[i] : '0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Nominated residual, release and age, phase 1
+  // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] residual;
+  logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] head_blocked;
+  logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] open_residual_q;
+  logic [NUM_PORTS-1:0][       TS_W-1:0] nominee_ts;
+  logic [NUM_PORTS-1:0]                  nominee_saturated;
+  logic [NUM_PORTS-1:0][       TS_W-1:0] age_raw;
+  logic [NUM_PORTS-1:0]                  age_reached;
+  logic [       TS_W-1:0]                stamp_next;
+  class_set_t [NUM_PORTS-1:0]            age_max;
+
+  // A head is 65,535 slots old when its stamp is one ahead of the count
+  assign stamp_next = slot_count + 1'b1;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      residual[i]          = '0;
+      head_blocked[i]      = '0;
+      nominee_ts[i]        = '0;
+      nominee_saturated[i] = 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        age_max[i][c] = saturated_q[i][c] || (head_ts[i][c] == stamp_next);
+        if (nominee_onehot_q[i][c]) begin
+          residual[i]          |= class_residual[i][c];
+          head_blocked[i]      |= class_blocked[i][c];
+          nominee_ts[i]        |= head_ts[i][c];
+          nominee_saturated[i] |= saturated_q[i][c];
+        end
+      end
+      age_raw[i]     = slot_count - nominee_ts[i];
+      age_reached[i] = nominee_saturated[i] || (age_raw[i] == AGE_MAX)
+                    || (age_raw[i] >= age_threshold);
+    end
+  end
+
+  // Outputs blocked for the nominated class stay in the residual, so they
+  // neither release the head nor free it. Only the open copy reaches the
+  // reservations and arbiters.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (load_row[i]) begin
-        residual_q[i] <= residual[i];
+        residual_q[i]      <= residual[i];
         open_residual_q[i] <= residual[i] & ~head_blocked[i];
-        release_q[i] <= input_enable[i] && head_valid[i] && (residual[i] == '0);
-        aged_q[i] <= input_enable[i] && head_valid[i] && (residual[i] != '0) && age_reached[i];
+        release_q[i]       <= nominated_q[i] && (residual[i] == '0);
+        aged_q[i]          <= nominated_q[i] && (residual[i] != '0) && age_reached[i];
       end
     end
   end
@@ -127,7 +212,7 @@ module mps_fill_mcast
   logic [NUM_PORTS-1:0][   PORT_W-1:0] pointer_q;
   logic [NUM_PORTS-1:0]                remaining;
 
-  assign candidate = input_enable & head_valid & ~release_q & ~kept & ~offered;
+  assign candidate = nominated_q & ~release_q & ~kept & ~offered;
   assign remaining = output_enable & credit_nonzero & ~kept_output & ~accepted_output;
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_output
@@ -176,40 +261,62 @@ module mps_fill_mcast
     end
   end
 
+  // The nominated class takes the update of step 8. The other classes keep
+  // the load and drop of step 1, so a dropped output stays dropped.
   always_ff @(posedge clk) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
       if (!rst_n) begin
-        held_residual_q[port] <= '0;
-        loaded_q[port]        <= 1'b0;
-        pointer_q[port]       <= '0;
-      end else if (accept_row[port] && round_valid) begin
-        held_residual_q[port] <= residual_next[port];
-        loaded_q[port]        <= (loaded_q[port] || head_valid[port]) && !head_leaves[port];
-        if (copy_output[port]) begin
-          pointer_q[port] <= winner[port] + 1'b1;
+        held_residual_q[i] <= '0;
+        loaded_q[i]        <= '0;
+        pointer_class_q[i] <= '0;
+      end else if (accept_row[i] && round_valid) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (!input_enable[i]) begin
+            held_residual_q[i][c] <= '0;
+            loaded_q[i][c]        <= 1'b0;
+          end else if (nominee_onehot_q[i][c]) begin
+            held_residual_q[i][c] <= residual_next[i];
+            loaded_q[i][c]        <= !head_leaves[i];
+          end else begin
+            held_residual_q[i][c] <= class_residual[i][c];
+            loaded_q[i][c]        <= loaded_q[i][c] || head_valid[i][c];
+          end
         end
-      end else if (ledger_row[port] && input_inactive[port]) begin
-        // An inactive input's queues are being flushed, so its head is dropped
-        held_residual_q[port] <= '0;
-        loaded_q[port]        <= 1'b0;
+        if (nominated_q[i]) begin
+          pointer_class_q[i] <= nominee_class_q[i] + CLASS_W'(head_leaves[i]);
+        end
+      end else if (ledger_row[i] && input_inactive[i]) begin
+        // An inactive input's queues are being flushed, so its heads are dropped
+        held_residual_q[i] <= '0;
+        loaded_q[i]        <= '0;
       end
     end
   end
 
-  // The age holds at its maximum from the slot that reaches it until the
-  // head leaves, where the 16-bit difference alone would wrap to 0. The flush
-  // of an inactive input ends it too, so the first head after the enable
-  // counts from its own stamp.
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (!rst_n) begin
+        pointer_q[j] <= '0;
+      end else if (accept_row[j] && round_valid && copy_output[j]) begin
+        pointer_q[j] <= winner[j] + 1'b1;
+      end
+    end
+  end
+
+  // Every valid head's age holds at its maximum from the computation that
+  // reaches it until the head leaves, where the 16-bit difference alone would
+  // wrap to 0. The flush of an inactive input ends it too, so the first head
+  // after the enable counts from its own stamp.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (!rst_n) begin
-        saturated_q[i] <= 1'b0;
+        saturated_q[i] <= '0;
       end else if (load_row[i]) begin
-        saturated_q[i] <= head_valid[i] && age_max[i];
+        saturated_q[i] <= input_enable[i] ? (head_valid[i] & age_max[i]) : '0;
       end else if (accept_row[i] && round_valid) begin
-        saturated_q[i] <= saturated_q[i] && !head_leaves[i];
-      end else if (ledger_row[i]) begin
-        saturated_q[i] <= saturated_q[i] && !input_inactive[i];
+        saturated_q[i] <= saturated_q[i] & ~(nominee_onehot_q[i] & {NUM_CLASSES{head_leaves[i]}});
+      end else if (ledger_row[i] && input_inactive[i]) begin
+        saturated_q[i] <= '0;
       end
     end
   end

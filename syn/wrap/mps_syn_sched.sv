@@ -29,14 +29,10 @@ module mps_syn_sched
   output grant_kind_e [           NUM_PORTS-1:0]                              grant_kind,
   output logic        [           NUM_PORTS-1:0][     PORT_W-1:0]             grant_output,
   output logic        [           NUM_PORTS-1:0]                              grant_free,
-  input  logic        [           NUM_PORTS-1:0]                              mchead_cur_valid,
-  input  logic        [           NUM_PORTS-1:0][    CLASS_W-1:0]             mchead_cur_class,
-  input  logic        [           NUM_PORTS-1:0][  NUM_PORTS-1:0]             mchead_cur_fanout,
-  input  logic        [           NUM_PORTS-1:0][       TS_W-1:0]             mchead_cur_ts,
-  input  logic        [           NUM_PORTS-1:0]                              mchead_next_valid,
-  input  logic        [           NUM_PORTS-1:0][    CLASS_W-1:0]             mchead_next_class,
-  input  logic        [           NUM_PORTS-1:0][  NUM_PORTS-1:0]             mchead_next_fanout,
-  input  logic        [           NUM_PORTS-1:0][       TS_W-1:0]             mchead_next_ts,
+  output logic        [           NUM_PORTS-1:0][    CLASS_W-1:0]             grant_class,
+  input  logic        [           NUM_PORTS-1:0][NUM_CLASSES-1:0]             mchead_valid,
+  input  logic        [           NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] mchead_fanout,
+  input  logic        [           NUM_PORTS-1:0][NUM_CLASSES-1:0][     TS_W-1:0] mchead_ts,
   input  logic        [           NUM_PORTS-1:0]                              credit_ret,
   output logic        [           NUM_PORTS-1:0]                              stat_no_credit,
   output logic        [           NUM_PORTS-1:0]                              credit_full,
@@ -87,14 +83,10 @@ module mps_syn_sched
     assign grant_kind[port_index]         = grant[port_index].kind;
     assign grant_output[port_index]       = grant[port_index].output_port;
     assign grant_free[port_index]         = grant[port_index].free;
-    assign mchead[port_index].cur_valid   = mchead_cur_valid[port_index];
-    assign mchead[port_index].cur_class   = mchead_cur_class[port_index];
-    assign mchead[port_index].cur_fanout  = mchead_cur_fanout[port_index];
-    assign mchead[port_index].cur_ts      = mchead_cur_ts[port_index];
-    assign mchead[port_index].next_valid  = mchead_next_valid[port_index];
-    assign mchead[port_index].next_class  = mchead_next_class[port_index];
-    assign mchead[port_index].next_fanout = mchead_next_fanout[port_index];
-    assign mchead[port_index].next_ts     = mchead_next_ts[port_index];
+    assign grant_class[port_index]        = grant[port_index].mc_class;
+    assign mchead[port_index].valid       = mchead_valid[port_index];
+    assign mchead[port_index].fanout      = mchead_fanout[port_index];
+    assign mchead[port_index].ts          = mchead_ts[port_index];
     assign credit[port_index].ret         = credit_ret[port_index];
     assign stat_no_credit[port_index]     = stat[port_index].no_credit;
     assign credit_full[port_index]        = port[port_index].credit_full;
