@@ -8,13 +8,15 @@ module tb_fill;
   parameter int NUM_PORTS = 16;
 
   localparam int PORT_W      = $clog2(NUM_PORTS);
-  localparam int QUEUE_CELLS = 6;
+  localparam int QUEUE_CELLS = 3;
   localparam int CONFIG_SLOTS = 150;
   localparam int WATCHDOG    = 4_000_000;
 
   // Held age after an input disable
   localparam int AGED_INPUT    = 0;
   localparam int AGED_OUTPUT   = 1;
+  localparam int AGED_CLASS    = 2;
+  localparam int AGED_QUEUE    = AGED_INPUT * NUM_CLASSES + AGED_CLASS;
   localparam int RIVAL_INPUT   = 2;
   localparam int AGE_THRESHOLD = 24;
   localparam int DISABLE_SLOTS = 8;
@@ -80,31 +82,24 @@ module tb_fill;
   grant_kind_e                      grant_kind  [NUM_PORTS];
   logic        [PORT_W-1:0]         grant_output[NUM_PORTS];
   logic                             grant_free  [NUM_PORTS];
+  logic        [CLASS_W-1:0]        grant_class [NUM_PORTS];
   logic                             no_credit   [NUM_PORTS];
   port_set_t                        credit_ret;
 
-  logic                             head_valid_d [NUM_PORTS];
-  logic        [CLASS_W-1:0]        head_class_d [NUM_PORTS];
-  port_set_t                        head_fanout_d[NUM_PORTS];
-  logic        [TS_W-1:0]           head_ts_d    [NUM_PORTS];
-  logic                             next_valid_d [NUM_PORTS];
-  port_set_t                        next_fanout_d[NUM_PORTS];
-  logic        [TS_W-1:0]           next_ts_d    [NUM_PORTS];
+  logic        [NUM_CLASSES-1:0]                head_valid_d [NUM_PORTS];
+  logic        [NUM_CLASSES-1:0][NUM_PORTS-1:0] head_fanout_d[NUM_PORTS];
+  logic        [NUM_CLASSES-1:0][     TS_W-1:0] head_ts_d    [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign grant_kind[p]         = grant[p].kind;
     assign grant_output[p]       = grant[p].output_port;
     assign grant_free[p]         = grant[p].free;
+    assign grant_class[p]        = grant[p].mc_class;
     assign no_credit[p]          = stat[p].no_credit;
     assign credit[p].ret         = credit_ret[p];
-    assign mchead[p].cur_valid   = head_valid_d[p];
-    assign mchead[p].cur_class   = head_class_d[p];
-    assign mchead[p].cur_fanout  = head_fanout_d[p];
-    assign mchead[p].cur_ts      = head_ts_d[p];
-    assign mchead[p].next_valid  = next_valid_d[p];
-    assign mchead[p].next_class  = '0;
-    assign mchead[p].next_fanout = next_fanout_d[p];
-    assign mchead[p].next_ts     = next_ts_d[p];
+    assign mchead[p].valid       = head_valid_d[p];
+    assign mchead[p].fanout      = head_fanout_d[p];
+    assign mchead[p].ts          = head_ts_d[p];
   end
 
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] avail_d;
@@ -125,9 +120,11 @@ module tb_fill;
   // --------------------------------------------------------------------------
   // Buffer manager and egress state of the testbench
   // --------------------------------------------------------------------------
-  port_set_t queue_fanout[NUM_PORTS][$];
-  int        queue_class [NUM_PORTS][$];
-  int        queue_ts    [NUM_PORTS][$];
+  // One multicast queue per input and class, at index i * NUM_CLASSES + c
+  localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+
+  port_set_t queue_fanout[NUM_QUEUES][$];
+  int        queue_ts    [NUM_QUEUES][$];
   int        owed        [NUM_PORTS];
   int        return_percent[NUM_PORTS];
   int        returns_seen[NUM_PORTS];
@@ -135,9 +132,10 @@ module tb_fill;
   // --------------------------------------------------------------------------
   // Reference fill state (specification section 8.4)
   // --------------------------------------------------------------------------
-  port_set_t ref_residual[NUM_PORTS];
-  bit        ref_loaded  [NUM_PORTS];
-  bit        ref_held_max[NUM_PORTS];
+  port_set_t ref_residual[NUM_PORTS][NUM_CLASSES];
+  bit        ref_loaded  [NUM_PORTS][NUM_CLASSES];
+  bit        ref_held_max[NUM_PORTS][NUM_CLASSES];
+  int        ref_class_ptr [NUM_PORTS];
   int        ref_grant_ptr [NUM_PORTS];
   int        ref_accept_ptr[NUM_PORTS];
   int        ref_mcast_ptr [NUM_PORTS];
@@ -154,6 +152,7 @@ module tb_fill;
   grant_kind_e expect_kind  [NUM_PORTS];
   int          expect_output[NUM_PORTS];
   bit          expect_free  [NUM_PORTS];
+  int          expect_class [NUM_PORTS];
   int          expect_source[NUM_PORTS];
   int          select_history[2][NUM_PORTS];
 
@@ -173,6 +172,9 @@ module tb_fill;
   int count_disabled_input;
   int count_ineligible_drop, count_ineligible_request, count_blocked_partial, count_blocked_wait;
   int count_blocked_unreserved;
+  int count_passed_over, count_nominate_turn, count_class_release;
+  bit turn_watch_valid[NUM_PORTS];
+  int turn_watch_class[NUM_PORTS];
   int block_percent;
 
   // Held age after an input disable
@@ -194,12 +196,16 @@ module tb_fill;
   endfunction
 
   function automatic void compute_fill(int slot_t);
+    bit        nominated    [NUM_PORTS];
+    int        nominee      [NUM_PORTS];
+    port_set_t residual     [NUM_PORTS];
     bit        release_input[NUM_PORTS];
     bit        aged         [NUM_PORTS];
     bit        reserving    [NUM_PORTS];
     bit        kept         [NUM_PORTS];
     bit        input_free   [NUM_PORTS];
     bit        unicast_input[NUM_PORTS];
+    bit        leaves       [NUM_PORTS];
     port_set_t reserved;
     port_set_t has_credit;
     port_set_t output_free;
@@ -209,56 +215,105 @@ module tb_fill;
     int        output_grant [NUM_PORTS];
     int        accepted     [NUM_PORTS];
     port_set_t eligible     [NUM_PORTS];
+    port_set_t class_blocked[NUM_CLASSES];
     port_set_t head_blocked [NUM_PORTS];
 
     for (int j = 0; j < NUM_PORTS; j++) has_credit[j] = ref_credit[j] > 0;
 
-    // An edge is eligible while e exceeds its grants in flight, and an
-    // output is blocked for a head when B(output, class of the head) is set
+    // An edge is eligible while e exceeds its grants in flight, and output j
+    // is blocked for class c when B(j, c) is set
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        eligible[i][j]     = int'(elig_d[i][j]) > int'(gif_d[i][j]);
-        head_blocked[i][j] = blocked_d[j][head_class_d[i]];
+        eligible[i][j] = int'(elig_d[i][j]) > int'(gif_d[i][j]);
       end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int j = 0; j < NUM_PORTS; j++) class_blocked[c][j] = blocked_d[j][c];
     end
 
     // 1. Residuals
     for (int i = 0; i < NUM_PORTS; i++) begin
-      if (head_valid_d[i] && !ref_loaded[i]) begin
-        ref_residual[i] = head_fanout_d[i];
-        ref_loaded[i]   = 1'b1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (ledger_input_enable[i] && head_valid_d[i][c] && !ref_loaded[i][c]) begin
+          ref_residual[i][c] = head_fanout_d[i][c];
+          ref_loaded[i][c]   = 1'b1;
+        end
+        if ((ref_residual[i][c] & ~ledger_output_enable) != '0) count_dropped++;
+        ref_residual[i][c] &= ledger_output_enable;
       end
-      if ((ref_residual[i] & ~ledger_output_enable) != '0) count_dropped++;
-      ref_residual[i] &= ledger_output_enable;
     end
 
-    // 2. Release
+    // 2. Nomination
     for (int i = 0; i < NUM_PORTS; i++) begin
-      release_input[i] = ledger_input_enable[i] && head_valid_d[i] && ref_residual[i] == '0;
-      if (head_valid_d[i] && !ledger_input_enable[i]) count_disabled_input++;
+      bit ready[NUM_CLASSES];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        ready[c] = ledger_input_enable[i] && head_valid_d[i][c]
+                && (ref_residual[i][c] == '0
+                    || (ref_residual[i][c] & has_credit & ~class_blocked[c]) != '0);
+      end
+      nominated[i] = 1'b0;
+      nominee[i]   = 0;
+      for (int n = 0; n < NUM_CLASSES; n++) begin
+        int c = (ref_class_ptr[i] + n) % NUM_CLASSES;
+        if (ready[c]) begin
+          nominated[i] = 1'b1;
+          nominee[i]   = c;
+          break;
+        end
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (nominated[i] && c != nominee[i] && ledger_input_enable[i] && head_valid_d[i][c]
+            && !ready[c])
+          count_passed_over++;
+      end
+      // A turn: another class nominated while an earlier nominated head waits
+      if (nominated[i]) begin
+        if (turn_watch_valid[i] && turn_watch_class[i] != nominee[i]
+            && head_valid_d[i][turn_watch_class[i]])
+          count_nominate_turn++;
+        turn_watch_valid[i] = 1'b1;
+        turn_watch_class[i] = nominee[i];
+      end
+      residual[i]     = nominated[i] ? ref_residual[i][nominee[i]] : '0;
+      head_blocked[i] = class_blocked[nominee[i]];
+      if (head_valid_d[i] != '0 && !ledger_input_enable[i]) count_disabled_input++;
     end
 
-    // 3. Aged heads
+    // 3. Release
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      release_input[i] = nominated[i] && residual[i] == '0;
+    end
+
+    // 4. Aged heads
     reserved = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      int age;
-      age = (slot_t - int'(head_ts_d[i])) & 16'hFFFF;
-      if (head_valid_d[i] && ref_held_max[i]) begin
-        if (age != 16'hFFFF) count_held_max++;
-        age = 16'hFFFF;
+      int nominee_age;
+      nominee_age = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int age;
+        age = (slot_t - int'(head_ts_d[i][c])) & 16'hFFFF;
+        if (head_valid_d[i][c] && ref_held_max[i][c]) begin
+          if (age != 16'hFFFF) count_held_max++;
+          age = 16'hFFFF;
+        end
+        ref_held_max[i][c] = ledger_input_enable[i] && head_valid_d[i][c] && age == 16'hFFFF;
+        if (c == nominee[i]) nominee_age = age;
       end
-      ref_held_max[i] = head_valid_d[i] && age == 16'hFFFF;
-      aged[i] = ledger_input_enable[i] && head_valid_d[i] && ref_residual[i] != '0
-             && age >= ledger_threshold;
-      reserving[i] = aged[i] && (ref_residual[i] & has_credit & ~head_blocked[i]) != '0;
-      if (reserving[i]) reserved |= ref_residual[i] & has_credit & ~head_blocked[i];
-      if (aged[i] && (ref_residual[i] & has_credit & head_blocked[i]) != '0)
+      aged[i] = nominated[i] && residual[i] != '0 && nominee_age >= ledger_threshold;
+      reserving[i] = aged[i] && (residual[i] & has_credit & ~head_blocked[i]) != '0;
+      if (aged[i] && !reserving[i]) begin
+        $error("slot %0d input %0d: aged nominated head of class %0d reserves nothing", slot_t,
+               i, nominee[i]);
+        errors++;
+      end
+      if (reserving[i]) reserved |= residual[i] & has_credit & ~head_blocked[i];
+      if (aged[i] && (residual[i] & has_credit & head_blocked[i]) != '0)
         count_blocked_unreserved++;
       if (aged[i] && ledger_threshold == 16'hFFFF) count_aged_max++;
     end
     if (reserved != '0) count_reserved++;
 
-    // 4. Edge drop
+    // 5. Edge drop
     kept_output = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       int j = chosen_ref[i];
@@ -270,7 +325,7 @@ module tb_fill;
         count_ineligible_drop++;
     end
 
-    // 5. Round
+    // 6. Round
     for (int i = 0; i < NUM_PORTS; i++) begin
       input_free[i] = ledger_input_enable[i] && !kept[i] && !release_input[i] && !reserving[i];
       accepted[i]   = -1;
@@ -302,16 +357,15 @@ module tb_fill;
       copies[i] = '0;
     end
 
-    // 6. Multicast
+    // 7. Multicast
     for (int j = 0; j < NUM_PORTS; j++) begin
       port_set_t candidates = '0;
       port_set_t aged_candidates = '0;
       int winner;
       if (!ledger_output_enable[j] || !has_credit[j] || unicast_output[j]) continue;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        candidates[i] = ledger_input_enable[i] && head_valid_d[i] && ref_residual[i] != '0
-                     && !release_input[i] && !unicast_input[i] && ref_residual[i][j]
-                     && !head_blocked[i][j];
+        candidates[i] = nominated[i] && residual[i] != '0 && !release_input[i]
+                     && !unicast_input[i] && residual[i][j] && !head_blocked[i][j];
         aged_candidates[i] = candidates[i] && aged[i];
       end
       winner = first_from(aged_candidates, ref_mcast_ptr[j]);
@@ -322,15 +376,19 @@ module tb_fill;
       end
     end
 
-    // 7. Residual update and the expected grants
+    // 8. Residual update, pointer and the expected grants
     for (int j = 0; j < NUM_PORTS; j++) expect_source[j] = -1;
     for (int i = 0; i < NUM_PORTS; i++) begin
       expect_output[i] = -1;
       expect_free[i]   = 1'b0;
+      expect_class[i]  = 0;
+      leaves[i]        = 1'b0;
       if (release_input[i]) begin
-        expect_kind[i] = GRANT_RELEASE;
-        ref_loaded[i]  = 1'b0;
+        expect_kind[i]  = GRANT_RELEASE;
+        expect_class[i] = nominee[i];
+        leaves[i]       = 1'b1;
         count_release++;
+        if (nominee[i] != 0) count_class_release++;
       end else if (kept[i]) begin
         expect_kind[i]   = GRANT_UNICAST;
         expect_output[i] = chosen_ref[i];
@@ -340,25 +398,38 @@ module tb_fill;
         expect_output[i] = accepted[i];
         count_round++;
       end else if (copies[i] != '0) begin
-        expect_kind[i]   = GRANT_MULTICAST;
-        ref_residual[i] &= ~copies[i];
-        expect_free[i]   = ref_residual[i] == '0;
+        expect_kind[i]  = GRANT_MULTICAST;
+        expect_class[i] = nominee[i];
+        ref_residual[i][nominee[i]] &= ~copies[i];
+        expect_free[i]  = ref_residual[i][nominee[i]] == '0;
         if (expect_free[i]) begin
-          ref_loaded[i] = 1'b0;
+          leaves[i] = 1'b1;
           count_free++;
         end else begin
           count_partial++;
-          if ((ref_residual[i] & head_blocked[i]) != '0) count_blocked_partial++;
+          if ((ref_residual[i][nominee[i]] & head_blocked[i]) != '0) count_blocked_partial++;
         end
         count_multicast++;
         count_copies += $countones(copies[i]);
       end else begin
         expect_kind[i] = GRANT_NONE;
-        if (ledger_input_enable[i] && head_valid_d[i] && ref_residual[i] != '0
-            && (ref_residual[i] & ~head_blocked[i]) == '0)
-          count_blocked_wait++;
       end
-      if (expect_kind[i] == GRANT_RELEASE || expect_free[i]) ref_held_max[i] = 1'b0;
+      if (!nominated[i] && ledger_input_enable[i] && head_valid_d[i] != '0)
+        count_blocked_wait++;
+      if (leaves[i]) begin
+        ref_loaded[i][nominee[i]]   = 1'b0;
+        ref_held_max[i][nominee[i]] = 1'b0;
+        turn_watch_valid[i]         = 1'b0;
+      end
+      if (nominated[i]) ref_class_ptr[i] = (nominee[i] + int'(leaves[i])) % NUM_CLASSES;
+      if (!ledger_input_enable[i]) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          ref_residual[i][c] = '0;
+          ref_loaded[i][c]   = 1'b0;
+          ref_held_max[i][c] = 1'b0;
+        end
+        turn_watch_valid[i] = 1'b0;
+      end
       if (expect_output[i] >= 0) expect_source[expect_output[i]] = i;
       for (int j = 0; j < NUM_PORTS; j++) if (copies[i][j]) expect_source[j] = i;
     end
@@ -423,22 +494,26 @@ module tb_fill;
     end
   endfunction
 
-  // Heads after the update: pop on free or release, then one arrival
+  // Heads after the update: pop the class of a free or release grant, then
+  // at most one arrival per input
   function automatic void update_heads(int slot_t);
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (expect_valid && (expect_kind[i] == GRANT_RELEASE || expect_free[i])) begin
-        if (queue_ts[i].size() == 0) begin
-          $error("slot %0d input %0d: head leaves an empty queue", slot_t, i);
+        int q = i * NUM_CLASSES + expect_class[i];
+        if (queue_ts[q].size() == 0) begin
+          $error("slot %0d input %0d: head of class %0d leaves an empty queue", slot_t, i,
+                 expect_class[i]);
           errors++;
         end else begin
-          void'(queue_fanout[i].pop_front());
-          void'(queue_class[i].pop_front());
-          void'(queue_ts[i].pop_front());
+          void'(queue_fanout[q].pop_front());
+          void'(queue_ts[q].pop_front());
         end
       end
-      if (queue_ts[i].size() < QUEUE_CELLS && chance(35) && !age_disable_run) begin
+      if (chance(35) && !age_disable_run) begin
         port_set_t fanout;
         int        stamp;
+        int        q;
+        q = i * NUM_CLASSES + $urandom_range(NUM_CLASSES - 1, 0);
         if (wrap_period && chance(30)) fanout = port_set_t'(1);
         else if (chance(4)) fanout = '0;
         else if (chance(15)) fanout = port_set_t'(1) << $urandom_range(NUM_PORTS - 1, 0);
@@ -450,17 +525,17 @@ module tb_fill;
         end else begin
           stamp = slot_t;
         end
-        queue_fanout[i].push_back(fanout);
-        queue_class[i].push_back($urandom_range(NUM_CLASSES - 1, 0));
-        queue_ts[i].push_back(stamp);
+        if (queue_ts[q].size() < QUEUE_CELLS) begin
+          queue_fanout[q].push_back(fanout);
+          queue_ts[q].push_back(stamp);
+        end
       end
-      head_valid_d[i]  <= queue_ts[i].size() > 0;
-      head_class_d[i]  <= (queue_ts[i].size() > 0) ? CLASS_W'(queue_class[i][0]) : '0;
-      head_fanout_d[i] <= (queue_ts[i].size() > 0) ? queue_fanout[i][0] : '0;
-      head_ts_d[i]     <= (queue_ts[i].size() > 0) ? TS_W'(queue_ts[i][0]) : '0;
-      next_valid_d[i]  <= queue_ts[i].size() > 1;
-      next_fanout_d[i] <= (queue_ts[i].size() > 1) ? queue_fanout[i][1] : '0;
-      next_ts_d[i]     <= (queue_ts[i].size() > 1) ? TS_W'(queue_ts[i][1]) : '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int q = i * NUM_CLASSES + c;
+        head_valid_d[i][c]  <= queue_ts[q].size() > 0;
+        head_fanout_d[i][c] <= (queue_ts[q].size() > 0) ? queue_fanout[q][0] : '0;
+        head_ts_d[i][c]     <= (queue_ts[q].size() > 0) ? TS_W'(queue_ts[q][0]) : '0;
+      end
     end
   endfunction
 
@@ -517,6 +592,11 @@ module tb_fill;
           $error("slot %0d input %0d: free %0d, expected %0d", slot_t, i, grant_free[i],
                  expect_free[i]);
           errors++;
+        end else if (int'(grant_class[i]) != ((want == GRANT_MULTICAST || want == GRANT_RELEASE)
+                                              ? expect_class[i] : 0)) begin
+          $error("slot %0d phase %0d input %0d: %s grant of class %0d, expected %0d", slot_t,
+                 phase, i, grant_kind[i].name(), grant_class[i], expect_class[i]);
+          errors++;
         end
         if (issue.grant_valid[i] != (want == GRANT_UNICAST)
             || (want == GRANT_UNICAST && int'(issue.grant_output[i]) != expect_output[i])) begin
@@ -526,8 +606,8 @@ module tb_fill;
       end
 
       // The fresh head after the enable may take its output only once aged
-      if (age_watch && phase == int'(PHASE_EVENT) && grant_kind[AGED_INPUT] == GRANT_MULTICAST)
-      begin
+      if (age_watch && phase == int'(PHASE_EVENT) && grant_kind[AGED_INPUT] == GRANT_MULTICAST
+          && int'(grant_class[AGED_INPUT]) == AGED_CLASS) begin
         if (slot_t < age_stamp + AGE_THRESHOLD) age_early_grants++;
         if (age_grant_slot < 0) age_grant_slot = slot_t;
       end
@@ -576,10 +656,13 @@ module tb_fill;
         // every update
         for (int i = 0; i < NUM_PORTS; i++) begin
           if (!ledger_input_enable[i]) begin
-            if (ref_loaded[i] || ref_residual[i] != '0) count_inactive_clears++;
-            ref_residual[i] = '0;
-            ref_loaded[i]   = 1'b0;
-            ref_held_max[i] = 1'b0;
+            for (int c = 0; c < NUM_CLASSES; c++) begin
+              if (ref_loaded[i][c] || ref_residual[i][c] != '0) count_inactive_clears++;
+              ref_residual[i][c] = '0;
+              ref_loaded[i][c]   = 1'b0;
+              ref_held_max[i][c] = 1'b0;
+            end
+            turn_watch_valid[i] = 1'b0;
           end
         end
         update_heads(slot_t);
@@ -643,29 +726,31 @@ module tb_fill;
   // Sequence
   // --------------------------------------------------------------------------
   task automatic reset_state();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_fanout[q].delete();
+      queue_ts[q].delete();
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      queue_fanout[p].delete();
-      queue_class[p].delete();
-      queue_ts[p].delete();
       owed[p]              = 0;
       returns_seen[p]      = 0;
       return_percent[p]    = 60;
-      ref_residual[p]      = '0;
-      ref_loaded[p]        = 1'b0;
-      ref_held_max[p]      = 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        ref_residual[p][c] = '0;
+        ref_loaded[p][c]   = 1'b0;
+        ref_held_max[p][c] = 1'b0;
+      end
+      ref_class_ptr[p]     = 0;
+      turn_watch_valid[p]  = 1'b0;
+      turn_watch_class[p]  = 0;
       ref_grant_ptr[p]     = 0;
       ref_accept_ptr[p]    = 0;
       ref_mcast_ptr[p]     = 0;
       ref_credit[p]        = EGR_FIFO_CELLS;
       select_history[0][p] = -1;
       select_history[1][p] = -1;
-      head_valid_d[p]      = 1'b0;
-      head_class_d[p]      = '0;
+      head_valid_d[p]      = '0;
       head_fanout_d[p]     = '0;
       head_ts_d[p]         = '0;
-      next_valid_d[p]      = 1'b0;
-      next_fanout_d[p]     = '0;
-      next_ts_d[p]         = '0;
       ledger_avail[p]      = '0;
     end
     credit_ret           = '0;
@@ -714,11 +799,10 @@ module tb_fill;
 
     // A head stamped two slots ahead is 65,535 slots old at once
     next_slot_phase2();
-    queue_fanout[AGED_INPUT].push_back(port_set_t'(1) << AGED_OUTPUT);
-    queue_class[AGED_INPUT].push_back(0);
-    queue_ts[AGED_INPUT].push_back((int'(slot.slot) + 2) & 16'hFFFF);
+    queue_fanout[AGED_QUEUE].push_back(port_set_t'(1) << AGED_OUTPUT);
+    queue_ts[AGED_QUEUE].push_back((int'(slot.slot) + 2) & 16'hFFFF);
     repeat (6) next_slot_phase2();
-    if (!ref_held_max[AGED_INPUT] || queue_ts[AGED_INPUT].size() != 1) begin
+    if (!ref_held_max[AGED_INPUT][AGED_CLASS] || queue_ts[AGED_QUEUE].size() != 1) begin
       $error("input %0d holds no head at 65,535", AGED_INPUT);
       errors++;
     end
@@ -729,13 +813,11 @@ module tb_fill;
 
     // Flush, enable and a fresh head in one slot
     cfg.input_enable[AGED_INPUT] = 1'b1;
-    queue_fanout[AGED_INPUT].delete();
-    queue_class[AGED_INPUT].delete();
-    queue_ts[AGED_INPUT].delete();
+    queue_fanout[AGED_QUEUE].delete();
+    queue_ts[AGED_QUEUE].delete();
     age_stamp = int'(slot.slot);
-    queue_fanout[AGED_INPUT].push_back(port_set_t'(1) << AGED_OUTPUT);
-    queue_class[AGED_INPUT].push_back(0);
-    queue_ts[AGED_INPUT].push_back(age_stamp);
+    queue_fanout[AGED_QUEUE].push_back(port_set_t'(1) << AGED_OUTPUT);
+    queue_ts[AGED_QUEUE].push_back(age_stamp);
     return_percent[AGED_OUTPUT] = 100;
     age_grant_slot   = -1;
     age_early_grants = 0;
@@ -810,6 +892,8 @@ module tb_fill;
     $display("partial grants with blocked outputs left %0d, heads waiting on blocked outputs %0d",
              count_blocked_partial, count_blocked_wait);
     $display("aged heads with blocked outputs left unreserved %0d", count_blocked_unreserved);
+    $display("heads passed over %0d, nominations in turn %0d, releases of classes 1 to 3 %0d",
+             count_passed_over, count_nominate_turn, count_class_release);
     if (age_disable_run) begin
       if (age_grant_slot < 0) begin
         $error("the fresh head was never granted");
@@ -821,7 +905,8 @@ module tb_fill;
         || count_dropped == 0 || count_no_credit == 0 || count_disabled_input == 0
         || count_inactive_clears == 0 || count_credit_full == 0 || count_ineligible_drop == 0
         || count_ineligible_request == 0 || count_blocked_partial == 0 || count_blocked_wait == 0
-        || count_blocked_unreserved == 0) begin
+        || count_blocked_unreserved == 0 || count_passed_over == 0 || count_nominate_turn == 0
+        || count_class_release == 0) begin
       $error("stimulus missed a case");
       errors++;
     end
