@@ -55,14 +55,9 @@ module tb_quality #(
 
   // No multicast heads in this harness
   for (genvar h = 0; h < NUM_PORTS; h++) begin : g_mchead
-    assign mchead_if[h].cur_valid   = 1'b0;
-    assign mchead_if[h].cur_class   = '0;
-    assign mchead_if[h].cur_fanout  = '0;
-    assign mchead_if[h].cur_ts      = '0;
-    assign mchead_if[h].next_valid  = 1'b0;
-    assign mchead_if[h].next_class  = '0;
-    assign mchead_if[h].next_fanout = '0;
-    assign mchead_if[h].next_ts     = '0;
+    assign mchead_if[h].valid  = '0;
+    assign mchead_if[h].fanout = '0;
+    assign mchead_if[h].ts     = '0;
   end
 
   logic [NUM_PORTS-1:0]             enq_valid;

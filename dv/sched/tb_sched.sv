@@ -69,17 +69,15 @@ module tb_sched #(
   assign block_if.blocked = blocked_now;
 
   // Multicast heads as the model's buffer managers present them
-  logic [255:0] head_word [NUM_PORTS];
+  // One 128-bit field per class: valid in bit 0, ts in 31:16, fanout from 64
+  logic [511:0] head_word [NUM_PORTS];
 
   for (genvar h = 0; h < NUM_PORTS; h++) begin : g_mchead
-    assign mchead_if[h].cur_valid   = head_word[h][0];
-    assign mchead_if[h].cur_class   = head_word[h][2:1];
-    assign mchead_if[h].cur_ts      = head_word[h][31:16];
-    assign mchead_if[h].cur_fanout  = head_word[h][64+:NUM_PORTS];
-    assign mchead_if[h].next_valid  = head_word[h][128];
-    assign mchead_if[h].next_class  = head_word[h][130:129];
-    assign mchead_if[h].next_ts     = head_word[h][159:144];
-    assign mchead_if[h].next_fanout = head_word[h][192+:NUM_PORTS];
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      assign mchead_if[h].valid[c]  = head_word[h][128*c];
+      assign mchead_if[h].ts[c]     = head_word[h][128*c+16+:TS_W];
+      assign mchead_if[h].fanout[c] = head_word[h][128*c+64+:NUM_PORTS];
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -98,6 +96,7 @@ module tb_sched #(
   grant_kind_e                      grant_kind   [NUM_PORTS];
   logic [PORT_W-1:0]                grant_output [NUM_PORTS];
   logic                             grant_free   [NUM_PORTS];
+  logic [CLASS_W-1:0]               grant_class  [NUM_PORTS];
   logic [NUM_PORTS-1:0]             no_credit;
 
   for (genvar g = 0; g < NUM_PORTS; g++) begin : g_port
@@ -115,6 +114,7 @@ module tb_sched #(
     assign grant_kind[g]          = grant_if[g].kind;
     assign grant_output[g]        = grant_if[g].output_port;
     assign grant_free[g]          = grant_if[g].free;
+    assign grant_class[g]         = grant_if[g].mc_class;
     assign no_credit[g]           = stat_if[g].no_credit;
   end
 
@@ -128,7 +128,7 @@ module tb_sched #(
   logic [7:0]       egress_mem      [0:ROWS-1];
   logic [15:0]      grant_mem       [0:ROWS-1];
   logic [15:0]      xsel_mem        [0:ROWS-1];
-  logic [255:0]     mchead_mem      [0:ROWS-1];
+  logic [511:0]     mchead_mem      [0:ROWS-1];
   logic [ROW_W-1:0] snapshot_mem    [0:ROWS-1];
   logic [255:0]     compute_mem     [0:MAX_SLOTS-1];
   logic [127:0]     compute_row_mem [0:ROWS-1];
@@ -575,10 +575,13 @@ module tb_sched #(
         expected_kind = grant_kind_e'(expected[9:8]);
         if (grant_kind[i] != expected_kind
             || (expected_kind == GRANT_UNICAST && grant_output[i] != PORT_W'(expected[7:0]))
-            || (expected_kind == GRANT_MULTICAST && grant_free[i] != expected[12]))
-          fail($sformatf("slot %0d input %0d grant %s to %0d free %0b, expected %s to %0d free %0b",
+            || (expected_kind == GRANT_MULTICAST && grant_free[i] != expected[12])
+            || grant_class[i] != expected[14:13])
+          fail($sformatf({"slot %0d input %0d grant %s to %0d free %0b class %0d, ",
+                          "expected %s to %0d free %0b class %0d"},
                          slot, i, grant_kind[i].name(), grant_output[i], grant_free[i],
-                         expected_kind.name(), expected[7:0], expected[12]));
+                         grant_class[i], expected_kind.name(), expected[7:0], expected[12],
+                         expected[14:13]));
         if (expected_kind == GRANT_MULTICAST) multicast_grants++;
         if (expected_kind == GRANT_RELEASE) release_grants++;
         if (grant_kind[i] == GRANT_UNICAST) begin

@@ -80,14 +80,9 @@ module tb_wgt;
 
   // No multicast heads in this harness
   for (genvar h = 0; h < NUM_PORTS; h++) begin : g_mchead
-    assign mchead[h].cur_valid   = 1'b0;
-    assign mchead[h].cur_class   = '0;
-    assign mchead[h].cur_fanout  = '0;
-    assign mchead[h].cur_ts      = '0;
-    assign mchead[h].next_valid  = 1'b0;
-    assign mchead[h].next_class  = '0;
-    assign mchead[h].next_fanout = '0;
-    assign mchead[h].next_ts     = '0;
+    assign mchead[h].valid  = '0;
+    assign mchead[h].fanout = '0;
+    assign mchead[h].ts     = '0;
   end
 
   // --------------------------------------------------------------------------
