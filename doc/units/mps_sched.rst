@@ -58,8 +58,10 @@ Cycle  Slot and phase           Step
 6      slot k, phase 6          Ledger k: events, eligible counts, grants of computation
                                 k - 1, credits
 7      slot k, phase 7          Weights under ledger k, loaded as snapshot k + 1
-9      slot k + 1, phase 1      Residual load, release and head ages of computation k,
-                                open residual under the blocked copy B_k
+8      slot k + 1, phase 0      Readiness of every multicast head under the blocked copy
+                                B_k, nomination of one head per input
+9      slot k + 1, phase 1      Nominated residual, release and head ages of computation
+                                k, open residual under B_k
 10     slot k + 1, phase 2      Aged reservations
 11     slot k + 1, phase 3      Base requests of ledger k
 12     slot k + 1, phase 4      C_k arrives on ``chosen``, edge drop and grant arbiters
@@ -71,8 +73,7 @@ Cycle  Slot and phase           Step
 
 Ledger k and the multicast heads after update k hold from the end of cycle 6
 to the end of cycle 14, so every fill step reads them without a copy. The
-blocked copy B_k holds from cycle 6 to cycle 13 and is taken once, at the end
-of cycle 9.
+blocked copy B_k holds from cycle 6 to cycle 13 and is read in cycles 8 and 9.
 
 1.3 Slot phase copies
 ---------------------
@@ -162,10 +163,10 @@ and one 8-bit add in series.
 3.1 Cycle plan
 --------------
 
-The fill carries out the seven steps of the Interface Specification (section
+The fill carries out the eight steps of the Interface Specification (section
 8.4) once per computation. Only the edge drop and the later steps depend on the
 chosen matching, so the steps that read ledger k and the heads alone run in
-phases 1 to 3 of slot k + 1, before C_k arrives in phase 4. Each phase ends in
+phases 0 to 3 of slot k + 1, before C_k arrives in phase 4. Each phase ends in
 registers, and every stage loads in its own phase only.
 
 The following table gives the work of each phase of slot k + 1.
@@ -173,8 +174,11 @@ The following table gives the work of each phase of slot k + 1.
 ====== ===================================================================================
 Phase  Work
 ====== ===================================================================================
-1      Residual load for heads with the loaded flag clear, drop of disabled outputs,
-       release, head age and aged flag, open residual (``mps_fill_mcast``)
+0      Residual of every class (load for heads with the loaded flag clear, drop of
+       disabled outputs), readiness of every head, nominated class from p(i)
+       (``mps_fill_mcast``)
+1      Residual of the nominated class, release, held age of every head, age and aged
+       flag of the nominated head, open residual
 2      Reservation of the credited outputs of every aged open residual, ORed per output
 3      Open inputs (enabled, neither released nor reserving), open outputs (enabled,
        credited, not reserved) and the base requests, avail AND e > gif AND open input
@@ -192,27 +196,38 @@ Synthesized alone at N = 64, with registered inputs and outputs, the fill
 meets the 425 MHz clock at the slow corner by the estimate of the layout. Its
 latest paths run through phase 5.
 
+The nomination takes phase 0, which the fill left unused, so that the OR of
+64 credited and unblocked residual bits and the class priority do not lengthen
+phase 1. Phase 0 registers only the nomination (a flag, the class and its
+one-hot copy), and phase 1 forms the class residuals again and takes the
+nominated one through a 4-to-1 AND-OR select ahead of the zero test. The
+state that both phases read (heads, held residuals, enables, credits, B_k and
+p(i)) holds from the end of phase 6 to the end of phase 5.
+
 The multicast candidates are known at the start of phase 5, because an input
 that is offered any round grant always accepts one. An input is a candidate
-when it is enabled, has a valid head and a nonempty residual, keeps no edge and
-was offered no round grant. The multicast arbiters therefore run beside the
+when it has a nominated head, is not released, keeps no edge and was offered no
+round grant. The multicast arbiters therefore run beside the
 accept arbiters, and only the final mask waits for the accepted outputs.
 
 The edge drop and the round use one base request per edge, so an ineligible
 edge is empty to both. The e > gif compare sits in phase 3 beside the zero
 test of avail and adds no logic to phases 4 and 5.
 
-In phase 1 every input also registers its open residual, the residual without
-the outputs whose bit B_k(o, c) is set for the class c of its current head. The
-blocked copy is read once, at the end of phase 1, through a 4-to-1 select per
-edge. Reservations and multicast requests read the open residual, while
-release, the free bit and the residual update read the whole residual. A
-blocked output therefore stays in the residual and is never granted, a head
-whose remaining outputs are all blocked neither gets a grant nor a release and
-waits, and an aged head reserves only the credited outputs of its open
-residual. An aged head with no such output reserves nothing and leaves its
-input to the round, although it keeps its place first in the multicast
-arbiters.
+A head of class c is ready in phase 0 when it is valid at an enabled input and
+its residual R(i, c) is empty or holds an output with credit whose bit
+B_k(o, c) is clear. The ready flags of an input are rotated by p(i), the first
+set one is taken, and p(i) is added back to give the nominated class. A head
+whose remaining outputs are all blocked or without credit is passed over and
+waits, and the next ready class of the input is nominated instead.
+
+In phase 1 every input also registers its open residual, the nominated residual
+without the outputs blocked for the nominated class. Reservations and multicast
+requests read the open residual, while release, the free bit and the residual
+update read the whole residual. A blocked output therefore stays in the
+residual and is never granted. Because a nominated head with a nonempty
+residual holds a credited, unblocked output, an aged nominated head always
+reserves.
 
 3.2 Arbiters
 ------------
@@ -246,29 +261,37 @@ The following table gives the state that lasts from one computation to the
 next. Every field resets to zero, and it changes only at the end of phase 5 of
 a slot that carries a computation.
 
-================ ============= =========================================================
-State            Bits          Update
-================ ============= =========================================================
-g(j)             log2(N) x N   i + 1 when output j's grant to input i is accepted
-a(i)             log2(N) x N   j + 1 when input i accepts output j
-m(j)             log2(N) x N   i + 1 when output j is a copy granted to input i
-R(i)             N x N         Residual after the step 7 update, disabled outputs dropped,
-                               cleared at a ledger update that samples input i inactive
-loaded(i)        N             Set with a valid head, cleared by a free or release grant and
-                               at a ledger update that samples input i inactive
-saturated(i)     N             Head age at 65,535, cleared when the head leaves
-================ ============= =========================================================
+================ ================ ======================================================
+State            Bits             Update
+================ ================ ======================================================
+g(j)             log2(N) x N      i + 1 when output j's grant to input i is accepted
+a(i)             log2(N) x N      j + 1 when input i accepts output j
+m(j)             log2(N) x N      i + 1 when output j is a copy granted to input i
+R(i, c)          N x 4 x N        Nominated class: residual after the step 8 update.
+                                  Other classes: residual after the step 1 load and
+                                  drop. All cleared at a computation or ledger update
+                                  that finds input i inactive
+loaded(i, c)     4 x N            Set with a valid head, cleared by a free or release
+                                  grant of class c and when input i is inactive
+saturated(i, c)  4 x N            Head age at 65,535, cleared when the head leaves and
+                                  when input i is inactive
+p(i)             2 x N            c(i) + 1 when the nominated head leaves, c(i) when it
+                                  stays, unchanged without a nomination
+================ ================ ======================================================
 
 The head age is T - ts in 16 bits, where T is the slot counter in phase 1 of
-slot k + 1. The saturated flag is set in phase 1 when the age is 65,535 or the
-flag was already set, and it forces the age to 65,535 until a free or release
-grant clears it. Without it, the 16-bit difference would wrap to 0 one slot
-later. The aged flag compares the age with MC_AGE_THRESHOLD as sampled at the
+slot k + 1. In phase 1 the saturated flag of every valid head at an enabled
+input is set when its stamp equals T + 1, which is an age of 65,535, or when
+the flag was already set, so the age of a head that is not nominated is taken
+as well. The flag forces the age to 65,535 until a free or release grant of
+its class clears it. Without it, the 16-bit difference would wrap to 0 one slot
+later. The nominated head's stamp is selected before its single subtractor,
+and the aged flag compares that age with MC_AGE_THRESHOLD as sampled at the
 update of ledger k.
 
-Only the current head is read. The next head is not needed, because the fill
-reads the heads after the update, and the buffer manager has already moved
-next into current by then.
+The fill reads the four heads of every input after the update, so a head that
+left in slot k + 1 has already been replaced by the next cell of its class when
+computation k + 1 reads it.
 
 3.4 Grants
 ----------
@@ -276,7 +299,7 @@ next into current by then.
 The grant registers load at the end of phase 5 and clear at the end of
 phase 6, so a grant is seen in phase 6 only. The kind is release for a
 released input, unicast for a kept edge or an accepted round grant, and
-multicast for an input granted one or more outputs in step 6. The following
+multicast for an input granted one or more outputs in step 7. The following
 table gives the grant fields.
 
 ======================== ==================================================================
@@ -285,6 +308,7 @@ Field                    Value
 ``grant[i].kind``        GRANT_NONE, GRANT_UNICAST, GRANT_MULTICAST or GRANT_RELEASE
 ``grant[i].output_port`` Output of a unicast grant, 0 for the other kinds
 ``grant[i].free``        Set on a multicast grant that empties the residual
+``grant[i].mc_class``    Nominated class on a multicast or release grant, 0 for the others
 ``issue.grant_valid``    Unicast grants only, kept edges and round grants
 ``issue.grant_output``   Same register as ``grant[i].output_port``
 ======================== ==================================================================
@@ -332,8 +356,8 @@ Storage                                      N = 16      N = 64
 Ledger (surplus, gif, age, e), 32 bits/edge  8,192       131,072
 Snapshot, 8 bits per edge                    2,048       32,768
 Sampled configuration in mps_wgt             57          153
-Fill (state, stages, grants, credits)        2,385       26,001
-Phase strobe and slot counter copies         162         546
+Fill (state, stages, grants, credits)        3,425       39,377
+Phase strobe and slot counter copies         178         610
 ============================================ =========== ===========
 
 5. Assertions and Proof
@@ -362,11 +386,19 @@ kept_complete              every open chosen edge of ledger k is granted
 unicast_legal              a unicast grant is on an enabled, credited, nonempty edge that
                            is neither released, reserving nor reserved
 unicast_eligible           a unicast grant is on an edge with e > gif
-multicast_unblocked        no multicast copy goes to an output blocked for the head's class
+multicast_unblocked        no multicast copy goes to an output blocked for the class that
+                           the grant names
+grant_class_valid          a multicast or release grant names the nominated class, whose
+                           head is valid
+grant_class_zero           ``mc_class`` is 0 on every other grant and without a grant
+one_grant                  a grant of any kind is followed by seven cycles without one
+nominee_ready              in phase 1 the nominated class is the first ready class from
+                           p(i), and an input nominates nothing only when no head is ready
+nominee_residual           the loaded residual is that of the nominated class
 blocked_stable             the blocked copy changes only at the start of phase 6
 round_between_free         a round grant joins an input and an output whose chosen edges
                            were both dropped
-release_empty,             a release exactly for an enabled input with a valid head and
+release_empty,             a release exactly for an enabled input whose nominated head has
 release_complete           an empty residual
 multicast_legal            a multicast grant copies only outputs of its residual
 free_exact                 free is set exactly when the copies empty the residual
@@ -385,14 +417,14 @@ phase_copies               the phase strobe copies of ``mps_fill`` equal the dec
 stamp_copy                 the slot counter copy of each unit equals ``slot.slot``
 full_no_grant              a full output has no grant and a counter of 64
 full_holds                 a full output stays full while it is inactive
-inactive_cleared           an update that samples an input inactive clears its residual
-                           and loaded flag
+inactive_cleared           an update that samples an input inactive clears the residual
+                           and loaded flag of every class
 ========================== ==========================================================
 
 The proof takes ``mps_fill`` at four ports with a reset that is free after
 the first cycle, free enables and MC_AGE_THRESHOLD, a free availability, free
-eligible counts and grants in flight, and free multicast heads (valid, class,
-fanout and timestamp) that change only at the end of phase 6, a free blocked
+eligible counts and grants in flight, and a free multicast head per input and
+class (valid, fanout and timestamp) that changes only at the end of phase 6, a free blocked
 copy that changes only at the start of phase 6, a chosen matching that is any
 permutation in phase 4, and credit returns only for cells granted earlier. The heads are not tied to a
 buffer manager, so the proof also covers heads that change without a grant.
@@ -400,8 +432,11 @@ It shows that every input makes at most one grant per slot of any kind, that
 every output is taken by at most one input, that every unicast grant and
 every multicast copy takes an enabled output with credit, that unicast grants
 lie on enabled, nonempty edges whose e exceeds their gif, that no multicast
-copy goes to an output outside the residual or blocked for the class of the
-head, that round grants join only ports whose chosen
+copy goes to an output outside the residual or blocked for the class that the
+grant names, that a multicast or release grant names the nominated class and
+its head is valid while every other grant carries class 0, that the nominated
+head is the first ready head from p(i), that round grants join only ports whose
+chosen
 edges were dropped and that are neither released, reserving nor reserved, that
 a release needs an empty residual, and that credit + pending returns + owed
 returns stays at 64, so a counter never leaves 0 to 64, and that a full
@@ -438,7 +473,8 @@ slots per run, and at 64 ports for 3,000 slots. One run resets the fill in
 mid-traffic. It plays the selector with a random permutation every slot,
 the ledger with random availability, enables and MC_AGE_THRESHOLD, the
 egresses with credit returns at varying rates, and the buffer managers with
-multicast queues whose head leaves on a free or release grant. Some cells
+four multicast queues per input, one per class, whose head leaves on a free or
+release grant of its class. Some cells
 carry timestamps just below a wrap of the age. Every fourth period of 150
 slots runs at an MC_AGE_THRESHOLD of 65,535 while output 0 gets no credit
 back, so that heads for output 0 reach an age of 65,535 and hold it. Every grant, issued grant, select, credit flag and no-credit event
@@ -453,5 +489,8 @@ with e at or below gif on about a fifth of the nonempty edges, gives every
 multicast cell a random class and changes the blocked copy at the start of
 every phase 6, with 0, 15 or 60 percent of its bits set in each period. A run
 also fails when it has not reached ineligible chosen edges and round requests,
-partial grants that leave blocked outputs, heads that wait on blocked outputs
-and aged heads that leave blocked outputs unreserved.
+partial grants that leave blocked outputs, heads that wait on blocked outputs,
+aged heads that leave blocked outputs unreserved, heads passed over by the
+nomination, nominations of another class while an earlier nominated head
+waits, and releases of classes 1 to 3. Every grant's class is compared as
+well.
