@@ -14,10 +14,9 @@ module fv_fill (
   input  logic                 chosen_valid,
   input  logic [3:0][1:0]      chosen_perm,
   input  logic [3:0]           credit_return,
-  input  logic [3:0]           head_valid_in,
-  input  logic [3:0][1:0]      head_class_in,
-  input  logic [3:0][3:0]      head_fanout_in,
-  input  logic [3:0][15:0]     head_ts_in,
+  input  logic [3:0][3:0]      head_valid_in,
+  input  logic [3:0][3:0][3:0] head_fanout_in,
+  input  logic [3:0][3:0][15:0] head_ts_in,
   input  logic [15:0]          mc_age_threshold
 );
   import mps_pkg::*;
@@ -142,40 +141,35 @@ module fv_fill (
     .port   (port_state)
   );
 
-  // Multicast heads are free, but change only at the end of phase 6 like the
-  // buffer manager's fields. Their start value is free as well.
-  logic [NUM_PORTS-1:0]                 head_valid_q;
-  logic [NUM_PORTS-1:0][1:0]            head_class_q;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]  head_fanout_q;
-  logic [NUM_PORTS-1:0][15:0]           head_ts_q;
+  // The head of every class is free, but changes only at the end of phase 6
+  // like the buffer manager's fields. Its start value is free as well.
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                head_valid_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_fanout_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][     TS_W-1:0] head_ts_q;
 
   always_ff @(posedge clk) begin
     if (slot.phase == PHASE_EVENT) begin
       head_valid_q  <= head_valid_in;
-      head_class_q  <= head_class_in;
       head_fanout_q <= head_fanout_in;
       head_ts_q     <= head_ts_in;
     end
   end
 
   for (genvar h = 0; h < NUM_PORTS; h++) begin : g_mchead
-    assign mchead[h].cur_valid   = head_valid_q[h];
-    assign mchead[h].cur_class   = head_class_q[h];
-    assign mchead[h].cur_fanout  = head_fanout_q[h];
-    assign mchead[h].cur_ts      = head_ts_q[h];
-    assign mchead[h].next_valid  = 1'b0;
-    assign mchead[h].next_class  = '0;
-    assign mchead[h].next_fanout = '0;
-    assign mchead[h].next_ts     = '0;
+    assign mchead[h].valid  = head_valid_q[h];
+    assign mchead[h].fanout = head_fanout_q[h];
+    assign mchead[h].ts     = head_ts_q[h];
   end
 
-  grant_kind_e [NUM_PORTS-1:0]      grant_kind;
-  logic        [NUM_PORTS-1:0][1:0] grant_output;
+  grant_kind_e [NUM_PORTS-1:0]              grant_kind;
+  logic        [NUM_PORTS-1:0][PORT_W-1:0]  grant_output;
+  logic        [NUM_PORTS-1:0][CLASS_W-1:0] grant_class;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign credit[port].ret   = credit_return[port];
     assign grant_kind[port]   = grant[port].kind;
     assign grant_output[port] = grant[port].output_port;
+    assign grant_class[port]  = grant[port].mc_class;
   end
 
   // --------------------------------------------------------------------------
@@ -262,7 +256,9 @@ module fv_fill (
   logic [NUM_PORTS-1:0][PORT_W-1:0] chosen_source;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] eligible;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_blocked;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] grant_blocked;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] open_residual;
+  logic [NUM_PORTS-1:0]                nominee_valid;
 
   always_comb begin
     reserved      = '0;
@@ -271,10 +267,12 @@ module fv_fill (
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         eligible[i][j]     = elig_q[i][j] > gif_q[i][j];
-        head_blocked[i][j] = blocked_s[j][head_class_q[i]];
+        head_blocked[i][j]  = blocked_s[j][u_fill.nominee_class_q[i]];
+        grant_blocked[i][j] = blocked_s[j][grant_class[i]];
       end
+      nominee_valid[i] = u_fill.nominated_q[i] && head_valid_q[i][u_fill.nominee_class_q[i]];
       open_residual[i] = u_fill.residual_q[i] & ~head_blocked[i];
-      releasing[i] = input_enable_s[i] && head_valid_q[i] && (u_fill.residual_q[i] == '0);
+      releasing[i] = input_enable_s[i] && u_fill.nominated_q[i] && (u_fill.residual_q[i] == '0);
       reserving[i] = u_fill.aged_q[i] && ((open_residual[i] & credited) != '0);
       if (reserving[i]) begin
         reserved = reserved | (open_residual[i] & credited);
@@ -286,6 +284,37 @@ module fv_fill (
                     && !reserved[chosen_s[i]] && avail_q[i][chosen_s[i]]
                     && eligible[i][chosen_s[i]];
       chosen_source[chosen_s[i]] = PORT_W'(i);
+    end
+  end
+
+  // Ready heads of every class from the state held between computations, and
+  // the classes before the nominated one in the order from p(i)
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_ready;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] passed_over;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [NUM_PORTS-1:0] residual;
+        residual = (head_valid_q[i][c] && !u_fill.u_mcast.loaded_q[i][c]) ? head_fanout_q[i][c]
+                 : u_fill.u_mcast.held_residual_q[i][c];
+        residual &= output_enable_s;
+        class_ready[i][c] = 1'b0;
+        if (input_enable_s[i] && head_valid_q[i][c]) begin
+          class_ready[i][c] = (residual == '0);
+          for (int j = 0; j < NUM_PORTS; j++) begin
+            if (residual[j] && credited[j] && !blocked_s[j][c]) class_ready[i][c] = 1'b1;
+          end
+        end
+      end
+      passed_over[i] = '0;
+      for (int n = 1; n < NUM_CLASSES; n++) begin
+        for (int m = 0; m < n; m++) begin
+          if (2'(u_fill.u_mcast.pointer_class_q[i] + 2'(n)) == u_fill.nominee_class_q[i]) begin
+            passed_over[i][2'(u_fill.u_mcast.pointer_class_q[i] + 2'(m))] = 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -325,12 +354,25 @@ module fv_fill (
           assert (!reserved[grant_output[i]]);
         end
 
-        // Multicast and release grants only for a valid head
+        // Multicast and release grants only for a valid head of the class
+        // that they name, and the class is 0 on every other grant
         if ((grant_kind[i] == GRANT_MULTICAST) || (grant_kind[i] == GRANT_RELEASE)) begin
-          assert (head_valid_q[i] && input_enable_s[i]);
+          assert (head_valid_q[i][grant_class[i]] && input_enable_s[i]);
+          assert (nominee_valid[i] && (grant_class[i] == u_fill.nominee_class_q[i]));
+        end else begin
+          assert (grant_class[i] == '0);
         end
         if (grant_kind[i] == GRANT_RELEASE) begin
           assert (u_fill.residual_q[i] == '0);
+        end
+
+        // The nominated head is the first ready head from p(i)
+        if (slot.phase == 3'd1) begin
+          assert (u_fill.nominated_q[i] == (class_ready[i] != '0));
+          if (u_fill.nominated_q[i]) begin
+            assert (class_ready[i][u_fill.nominee_class_q[i]]);
+            assert ((class_ready[i] & passed_over[i]) == '0);
+          end
         end
 
         // No output twice among the unicast grants
@@ -346,10 +388,10 @@ module fv_fill (
           assert ((u_fill.output_source_set[j] & (u_fill.output_source_set[j] - 4'd1)) == '0);
         end
 
-        // No copy to an output that is blocked for the class of the head
+        // No copy to an output that is blocked for the class of the grant
         if (u_fill.output_granted_q[j]
             && (grant_kind[u_fill.output_source_q[j]] == GRANT_MULTICAST)) begin
-          assert (!head_blocked[u_fill.output_source_q[j]][j]);
+          assert (!grant_blocked[u_fill.output_source_q[j]][j]);
           assert (u_fill.residual_q[u_fill.output_source_q[j]][j]);
         end
 
@@ -398,10 +440,11 @@ module fv_fill (
       cover (u_fill.credit_full[1] && (u_fill.residual_q[0] != '0));
       cover ((reserved != '0) && (grant_kind[3] == GRANT_MULTICAST) && !grant[3].free);
       cover ((grant_kind[1] == GRANT_MULTICAST) && !grant[1].free
-             && ((u_fill.residual_q[1] & head_blocked[1]) != '0));
-      cover ((slot.phase == PHASE_EVENT) && input_enable_s[2] && head_valid_q[2]
-             && (u_fill.residual_q[2] != '0) && (open_residual[2] == '0)
-             && (grant_kind[2] == GRANT_UNICAST));
+             && ((u_fill.residual_q[1] & grant_blocked[1]) != '0));
+      cover ((slot.phase == PHASE_EVENT) && input_enable_s[2] && (head_valid_q[2] != '0)
+             && !u_fill.nominated_q[2] && (grant_kind[2] == GRANT_UNICAST));
+      cover ((grant_kind[3] == GRANT_MULTICAST) && (grant_class[3] == 2'd2)
+             && head_valid_q[3][0] && (u_fill.u_mcast.held_residual_q[3][0] != '0));
       cover ((grant_kind[0] == GRANT_UNICAST) && (grant_output[0] != chosen_s[0])
              && avail_q[0][chosen_s[0]] && !eligible[0][chosen_s[0]]);
     end
