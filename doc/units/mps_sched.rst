@@ -421,38 +421,38 @@ inactive_cleared           an update that samples an input inactive clears the r
                            and loaded flag of every class
 ========================== ==========================================================
 
-The proof takes ``mps_fill`` at four ports with a reset that is free after
-the first cycle, free enables and MC_AGE_THRESHOLD, a free availability, free
+The proof takes ``mps_fill`` at four ports with a reset that is free after the
+first cycle, free enables and MC_AGE_THRESHOLD, a free availability, free
 eligible counts and grants in flight, and a free multicast head per input and
-class (valid, fanout and timestamp) that changes only at the end of phase 6, a free blocked
-copy that changes only at the start of phase 6, a chosen matching that is any
-permutation in phase 4, and credit returns only for cells granted earlier. The heads are not tied to a
-buffer manager, so the proof also covers heads that change without a grant.
-It shows that every input makes at most one grant per slot of any kind, that
-every output is taken by at most one input, that every unicast grant and
-every multicast copy takes an enabled output with credit, that unicast grants
-lie on enabled, nonempty edges whose e exceeds their gif, that no multicast
-copy goes to an output outside the residual or blocked for the class that the
-grant names, that a multicast or release grant names the nominated class and
-its head is valid while every other grant carries class 0, that the nominated
-head is the first ready head from p(i), that round grants join only ports whose
-chosen
-edges were dropped and that are neither released, reserving nor reserved, that
-a release needs an empty residual, and that credit + pending returns + owed
-returns stays at 64, so a counter never leaves 0 to 64, and that a full
-inactive output has no grant and no cell owed. The following table lists the
-tasks.
+class (valid, fanout and timestamp) that changes only at the end of phase 6, a
+free blocked copy that changes only at the start of phase 6, a chosen matching
+that is any permutation in phase 4, and credit returns only for cells granted
+earlier. The heads are not tied to a buffer manager, so the proof also covers
+heads that change without a grant. It shows that every input makes at most one
+grant per slot of any kind, that every output is taken by at most one input,
+that every unicast grant and every multicast copy takes an enabled output with
+credit, that unicast grants lie on enabled, nonempty edges whose e exceeds
+their gif, that no multicast copy goes to an output outside the residual or
+blocked for the class that the grant names, that a multicast or release grant
+names the nominated class and its head is valid while every other grant carries
+class 0, that the nominated head is the first ready head from p(i), that round
+grants join only ports whose chosen edges were dropped and that are neither
+released, reserving nor reserved, that a release needs an empty residual, and
+that credit + pending returns + owed returns stays at 64, so a counter never
+leaves 0 to 64, and that a full inactive output has no grant and no cell owed.
+The following table lists the tasks.
 
 =============== ======================= ============================================
 Task            Engine                  Result
 =============== ======================= ============================================
-grants_kind     smtbmc yices, depth 24  Proved by k-induction in 162 s on a loaded
-                                        host
+grants_kind     smtbmc yices, depth 24  Proved by k-induction in 217 s on a loaded
+                                        host (induction step 42 s), with the head
+                                        of every class free
 grants_pdr      abc pdr                 Not finished within the 2,400 s limit on a
                                         loaded host since the eligible counts and
                                         the blocked copy were added (130 to 270 s
-                                        before them)
-reach           smtbmc yices, cover     Every cover reached in 424 s: full matching,
+                                        before them), so it is no longer a task
+reach           smtbmc yices, cover     Every cover reached in 217 s: full matching,
                                         partial grant, grant with a
                                         return in the same update, four selects,
                                         round grant, multicast grant with two
@@ -460,9 +460,12 @@ reach           smtbmc yices, cover     Every cover reached in 424 s: full match
                                         output with a partial multicast grant,
                                         full inactive output beside a residual,
                                         partial grant that leaves a blocked
-                                        output, head waiting on blocked outputs
-                                        beside a unicast grant, round grant
-                                        after an ineligible chosen edge
+                                        output, input whose heads are all passed
+                                        over beside a unicast grant, round grant
+                                        after an ineligible chosen edge,
+                                        multicast grant of class 2 while the
+                                        class 0 head of the input holds a
+                                        residual
 =============== ======================= ============================================
 
 An output out of credit is not covered in the proof, because the counter
