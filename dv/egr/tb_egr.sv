@@ -637,6 +637,7 @@ module tb_egr;
   // --------------------------------------------------------------------------
   // Output disable and source termination
   // --------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0] request_last = '0;
   bit output_on     = 1'b1;
   bit hold_low      = 1'b0;
   int episodes_idle = 0;
@@ -1399,7 +1400,6 @@ module tb_egr;
   // until every beat expected up to its termination has been taken, except
   // for a request to a quiet output, which completes at once.
   logic [NUM_PORTS-1:0] pending_last = '0;
-  logic [NUM_PORTS-1:0] request_last = '0;
   longint               off_since = 0;
 
   function automatic int popped_count(int tid);
