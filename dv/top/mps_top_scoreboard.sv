@@ -51,6 +51,10 @@ module mps_top_scoreboard
   bit          output_closed[NUM_PORTS];
   bit          source_closed[NUM_PORTS];
 
+  // Sources whose copies may not be cut by a lone termination beat of tkeep
+  // zero, which would end a packet that no context holds open
+  bit          empty_cut_refused[NUM_PORTS];
+
   int unsigned errors;
   int unsigned index_offset;
   longint      cycle;
@@ -118,6 +122,7 @@ module mps_top_scoreboard
       stop_beats[o]         = 0;
       output_closed[o]      = 1'b0;
       source_closed[o]      = 1'b0;
+      empty_cut_refused[o]  = 1'b0;
     end
     last_end_cycle          = -1;
     last_end_index          = 0;
@@ -346,6 +351,10 @@ module mps_top_scoreboard
         fail($sformatf("out %0d tid %03h n %0d beat %0d: termination tkeep %h", o, t, item.index,
                        b, keep));
       end
+      if (empty_cut_refused[source] && b == 0 && keep == 0) begin
+        fail($sformatf("out %0d tid %03h n %0d: termination beat with no byte of the packet sent or in the residue",
+                       o, t, item.index));
+      end
       if (32 * b + keep_bytes(keep) >= item.bytes && !item.error) begin
         fail($sformatf("out %0d tid %03h n %0d: cut after all %0d bytes", o, t, item.index,
                        item.bytes));
@@ -510,6 +519,15 @@ module mps_top_scoreboard
     longint count;
     count = port_cut_absent[o];
     for (int t = 0; t < NUM_TIDS; t++) foreach (expected[o][t][k]) count += expected[o][t][k].cut;
+    return count;
+  endfunction
+
+  // Packets of the source open at every output
+  function automatic int unsigned open_packets(input int unsigned source);
+    int unsigned count;
+    count = 0;
+    for (int o = 0; o < NUM_PORTS; o++)
+      for (int t = 0; t < NUM_TIDS; t++) count += (in_packet[o][t] && t % 64 == source);
     return count;
   endfunction
 

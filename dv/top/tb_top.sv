@@ -299,6 +299,9 @@ module tb_top
   bit           expect_null;
   bit           expect_cuts;
   bit           expect_wait;
+  int           discard_output;
+  int unsigned  open_at_disable;
+  longint       cuts_at_disable;
   int           timeout_source;
   int           timeout_dest;
   int unsigned  pack_timeout;
@@ -1218,6 +1221,21 @@ module tb_top
     while (cycle < traffic_start + longint'(at)) @(posedge clk);
     read_null_cells(nulls_before);
 
+    // Cells of the input waiting in a paused class at the discard output.
+    // A write of EGR_FIFO_HWM loads the level, so the read gives the cells
+    // held there now.
+    if (!is_output && discard_output >= 0) begin
+      reg_write(counter_address(discard_output, EGR_FIFO_HWM), 32'd0);
+      reg_read(counter_address(discard_output, EGR_FIFO_HWM), data);
+      $display("disable: %s, %0d cells held at output %0d before the disable", name, data,
+               discard_output);
+      check(data != 0, $sformatf("%s: no cell held at output %0d before the disable", name,
+                                 discard_output));
+      open_at_disable = u_scoreboard.open_packets(port);
+      cuts_at_disable = u_scoreboard.source_cut_packets[port];
+      u_scoreboard.empty_cut_refused[port] = 1'b1;
+    end
+
     // Disable
     write_enable(is_output, port, 1'b0);
     written = cycle;
@@ -1290,6 +1308,7 @@ module tb_top
           u_scoreboard.source_closed[port] = 1'b1;
           reg_read(counter_address(port, BUF_CELLS), data);
           check(data == 0, $sformatf("%s: BUF_CELLS %0d at DONE", name, data));
+          if (discard_output >= 0) check_discarded(port, name);
         end
         reg_read(ADDR_INT_STATUS, data);
         check(data[is_output ? INT_OUTPUT_DONE : INT_INPUT_DONE],
@@ -1320,6 +1339,28 @@ module tb_top
       end
     end
     sequences_done++;
+  endtask
+
+  // Every cell of the input left the discard output, which no other input
+  // reaches, so its level is zero at DONE. Each packet open at the disable
+  // ended with a termination beat, because its class was paused.
+  task automatic check_discarded(input int port, input string name);
+    logic [31:0] data;
+    longint      cuts;
+    reg_write(counter_address(discard_output, EGR_FIFO_HWM), 32'd0);
+    reg_read(counter_address(discard_output, EGR_FIFO_HWM), data);
+    check(data == 0, $sformatf("%s: %0d cells held at output %0d at DONE", name, data,
+                               discard_output));
+
+    // The mark now starts from this write, so the model's lower bound for the
+    // whole run no longer holds
+    counter_low[NUM_COUNTERS * discard_output + EGR_FIFO_HWM] = 0;
+    cuts = u_scoreboard.source_cut_packets[port] - cuts_at_disable;
+    $display("disable: %s, %0d packets open at the disable, %0d cut by a termination beat by DONE",
+             name, open_at_disable, cuts);
+    check(cuts >= open_at_disable,
+          $sformatf("%s: %0d packets open at the disable, %0d ended by a termination beat", name,
+                    open_at_disable, cuts));
   endtask
 
   task automatic run_disables();
@@ -2749,6 +2790,10 @@ module tb_top
     expect_null      = $test$plusargs("expect_null");
     expect_cuts      = $test$plusargs("expect_cuts");
     expect_wait      = $test$plusargs("expect_wait");
+    discard_output   = -1;
+    void'($value$plusargs("discard_output=%d", discard_output));
+    if (discard_output >= NUM_PORTS)
+      $fatal(1, "TEST FAILED +discard_output=%0d is not an output of the build", discard_output);
     timeout_source   = -1;
     timeout_dest     = -1;
     pack_timeout     = 0;
