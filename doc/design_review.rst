@@ -330,8 +330,10 @@ entry in the README's known issues.
        termination waits only for the source's cells in served classes
        (specification 13.8).
      - ``top/pfc_disable_paused``, with other traffic, and
-       ``top/pfc_disable_paused_alone``, without (failing: the run requires
-       a cut packet where the open packet of the input is absent)
+       ``top/pfc_disable_paused_alone``, without: DONE while the pause runs,
+       the held cells of the input gone at DONE, every packet of the input
+       open at the disable ended by a termination beat, and no lone
+       termination beat for a packet that never opened
    * - P5
      - The current multicast head H of input i is of class 3 with fanout
        {o1, o2}, and class 3 is paused at o1. H is sent to o2 and waits for
@@ -339,17 +341,17 @@ entry in the README's known issues.
        the XOFF threshold, and XOFF(i, 0) stops class 0 of the source, unicast
        included.
      - medium
-     - Not built in this step. One current head per class, with a nomination
-       per input, changes the multicast head and grant interfaces and the
-       multicast state of the fill, which this step keeps as they are. This
-       step grants no copy to a blocked output, keeps it in the residual and
-       lets an aged head reserve no blocked output (specification 13.6), so H
-       completes once the pause ends. The other multicast classes of the input
-       still wait behind H, and their XOFF can rise. This remains a known
-       issue.
-     - ``top/pfc_mcast``, for the rule of this step: no copy of H to
-       o1 while it is blocked, H completes after the pause, and the XOFF of
-       the classes behind it may rise
+     - One head per class. The buffer manager presents the oldest cell of
+       each multicast queue, and the fill keeps residual, loaded flag and held
+       age per input and class and nominates one ready head per input and
+       computation: the oldest head past MC_AGE_THRESHOLD, or else the first
+       ready head from a round-robin pointer (specification 8.4, 9.1 and
+       13.6). No copy goes to a blocked output, and an aged head reserves
+       no blocked output.
+     - Model tests of the P5 case (XOFF of class 3 only, the class-0 cells
+       delivered), ``vbm/mc_hold_s29`` (a held class-3 head beside granted
+       heads of the other classes, XOFF of class 3 only), the fill cover
+       point ``cov_nominate_turn`` and ``top/pfc_mcast``
 
 The specification of the feature (section 13) was then worked through with
 concrete cases by a reviewer who had no part in it, with the requirements and
@@ -426,3 +428,84 @@ specification and the runs that cover each fix.
        g only when some B(o, c) is 0 in B_(g-2) and 1 in B_g.
      - ``top/pfc_eligible`` and every run with ``+null_range=pauses``: each
        null cell checked against the rises of the blocked copy
+
+6. Review of the Multicast Heads per Class
+==========================================
+
+The fix of P5 changed sections 8.4, 9.1, 10.2 and 13.6 of the specification.
+A reviewer who had no part in it worked concrete cases through the new text
+with the requirements and the architecture. The following table lists the
+faults found and the runs that cover each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - Input 0 holds a class-2 head for output 7, where class 2 is paused in
+       even slots only, and its class-0 and class-1 queues never empty. The
+       pointer nominates class 0 in even slots and class 1 in odd slots, each
+       head leaves, and the class-2 head is ready only when the pointer has
+       passed it. It is never nominated, however old it gets.
+     - high
+     - An old ready head is nominated first, the oldest among them, and the
+       pointer order applies among equal ages and when no ready head is old
+       (section 8.4, step 2).
+     - Model test ``test_old_head_ready_in_odd_slots_is_not_starved`` (the
+       case above, the head nominated in the first computation after it is
+       old and ready) and ``test_nomination_takes_the_oldest_old_head_first``
+   * - N2
+     - Input 5 keeps its edge to output 2 in every slot. Input 0 has a
+       class-0 head for output 2 and class-1 multicast to an idle output. The
+       class-0 head is ready, is nominated and gets nothing for
+       MC_AGE_THRESHOLD slots, and the class-1 cells pile up behind it until
+       their XOFF rises.
+     - medium
+     - The pointer passes a nominated head that is not aged and gets no
+       grant, and stays only on a head that got a partial grant or is aged
+       (section 8.4, step 8).
+     - Model test ``test_nomination_pointer_stays_on_a_partly_served_head``
+   * - N3
+     - Every pause is off and output 1 has no credit. Input 0 holds a class-0
+       head for output 1 and a class-1 head for output 2. The single current
+       head of the block without flow control sends nothing, the per-class
+       heads send the class-1 cell, and section 13.12 said that the class
+       limit was the only change.
+     - medium
+     - Section 13.12 lists the multicast heads per class among the changes of
+       behaviour with every pause off.
+     - The scheduler runs against the model, whose vectors differ from those
+       of the block without flow control in ``sched/mcast16_s21`` and the
+       other runs listed in the verification plan
+   * - N4
+     - An input is disabled. A grant with free set for its class-2 head is
+       presented in slot s, and the rest of queue 2 is spliced in slot s + 1.
+       Section 10.2 said that a multicast grant whose queue was flushed drives
+       a null cell, so the head would be neither sent nor freed. A release
+       presented after a splice that held the head would free it twice.
+     - high
+     - A multicast or release grant finds its queue as left by the splices of
+       its slot. A spliced queue gives a null cell or nothing and frees
+       nothing. Otherwise a grant with free set or a release takes the head
+       out of its queue at that update, so no later splice holds it (section
+       10.2). The buffer manager already behaved so. The text was fixed.
+     - ``vbm/pfc_disable_s26``, ``vbm/pfc_disable_s28`` and the other
+       buffer manager runs with input disables and multicast grants, with the
+       checker's count of held and free cells
+   * - N5
+     - Steps 1, 8 and section 10.2 spoke of one residual per input, of a
+       release that an emptied residual causes at once, and of a head that
+       waits until an output is unblocked or disabled; the pause state that a
+       termination request sees was left open by section 13.8.
+     - low
+     - Wording of sections 8.4, 10.2, 13.6 and 13.8: every class of an
+       inactive input is cleared and the pointer kept, a release waits for
+       the nomination, a head waits until every output left in it is
+       disabled, and the termination sees the pause of its first pending
+       cycle.
+     - ``fill/age_disable16_s7``, ``egr/pause_walk_s63``
