@@ -479,9 +479,11 @@ faults found and the runs that cover each fix.
      - medium
      - Section 13.12 lists the multicast heads per class among the changes of
        behaviour with every pause off.
-     - The scheduler runs against the model, whose vectors differ from those
-       of the block without flow control in ``sched/mcast16_s21`` and the
-       other runs listed in the verification plan
+     - The scheduler runs against the model, whose grants differ from those
+       of the single current head in ``sched/mcast16_s21``,
+       ``sched/agedmc16_s22``, ``sched/outdis16_s31`` and
+       ``sched/mcdis16_s33``, where heads without a credited output are passed
+       over
    * - N4
      - An input is disabled. A grant with free set for its class-2 head is
        presented in slot s, and the rest of queue 2 is spliced in slot s + 1.
