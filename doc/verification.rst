@@ -999,6 +999,14 @@ Point                                      Condition
 ``mps_ing_chk.cov_dest_disabled``          A unicast packet to a disabled output
 ``mps_ing_chk.cov_group_empty``            A multicast packet to a group without outputs
 ``mps_egr_chk.cov_fifo_full``              An egress FIFO holding 64 cells
+``mps_egr_chk.cov_discard``                A held cell of a terminated source discarded in a paused class
+``mps_egr_chk.cov_returns_meet``           Two or more credit returns due in one cycle
+``mps_fill_chk.cov_blocked_partial``       A multicast grant without free set that leaves a blocked
+                                           output in the residual
+``mps_fill_chk.cov_blocked_waiting``       A valid head of an enabled input passed over at nomination
+``mps_fill_chk.cov_ineligible_chosen``     A chosen edge with cells that is not eligible
+``mps_fill_chk.cov_nominate_turn``         An input nominates another class while its head of the
+                                           class nominated before is still valid
 ========================================== ==============================================================
 
 Every point marked with a dash was hit in a run of the unit and scheduler
