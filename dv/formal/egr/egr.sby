@@ -1,11 +1,17 @@
 [tasks]
-credit_kind kind credit
-slots_kind  kind slots
-pairs_kind  kind pairs
-ends_kind   kind ends
-lane_kind   kind lane
-seq_kind    kind seq
-reach       cover
+credit       kind
+pick         kind
+seq          kind
+lane         kind
+pairs        kind
+slots_listed kind
+slots_held   kind
+slots_free   kind
+ends_heads   kind
+ends_tails   kind
+ends_free    kind
+ends_rest    kind
+reach        cover
 
 [options]
 kind: mode prove
@@ -14,16 +20,22 @@ cover: mode cover
 cover: depth 28
 
 [engines]
-kind: smtbmc yices
-cover: smtbmc yices
+kind: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 credit: read_slang --top fv_egr mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
-slots: read_slang --top fv_egr -D PROVE_SLOTS mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
-pairs: read_slang --top fv_egr -D PROVE_PAIRS mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
-ends: read_slang --top fv_egr -D PROVE_ENDS mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
-lane: read_slang --top fv_egr -D PROVE_LANE mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+pick: read_slang --top fv_egr -D PROVE_PICK mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
 seq: read_slang --top fv_egr -D PROVE_SEQ mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+lane: read_slang --top fv_egr -D PROVE_LANE mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+pairs: read_slang --top fv_egr -D PROVE_PAIRS mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+slots_listed: read_slang --top fv_egr -D PROVE_SLOTS -D PART=0 mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+slots_held: read_slang --top fv_egr -D PROVE_SLOTS -D PART=1 mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+slots_free: read_slang --top fv_egr -D PROVE_SLOTS -D PART=2 mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+ends_heads: read_slang --top fv_egr -D PROVE_ENDS -D PART=0 mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+ends_tails: read_slang --top fv_egr -D PROVE_ENDS -D PART=1 mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+ends_free: read_slang --top fv_egr -D PROVE_ENDS -D PART=2 mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+ends_rest: read_slang --top fv_egr -D PROVE_ENDS -D PART=3 mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
 cover: read_slang --top fv_egr mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
 prep -flatten -top fv_egr
 setundef -undriven -anyseq

@@ -16,7 +16,9 @@ module fv_egr
   input logic [              CLASS_LIMIT_W-1:0] class_limit,
   input logic [                 WATCHDOG_W-1:0] watchdog_slots,
   input logic [                NUM_CLASSES-1:0] pause,
-  input logic [                            3:0] term_request
+  input logic [                            3:0] term_request,
+  input logic [     $clog2(EGR_FIFO_CELLS)-1:0] probe_slot,
+  input logic [     $clog2(EGR_FIFO_CELLS)-1:0] probe_other
 );
 
   localparam int NUM_PORTS = 4;
@@ -299,15 +301,6 @@ module fv_egr
     end
   end
 
-  // The slot that took each arrival number last
-  logic [(1 << SEQ_W)-1:0][SLOT_W-1:0] owner_q;
-
-  always_ff @(posedge clk) begin
-    if (alloc) begin
-      owner_q[seq] <= free_head;
-    end
-  end
-
   // --------------------------------------------------------------------------
   // Credit invariant
   // --------------------------------------------------------------------------
@@ -357,152 +350,257 @@ module fv_egr
 
   // Slots: listed slots form the class lists, unused ones the free list, and
   // the only other used slots are the one being written and the one loaded
+  function automatic logic slot_check(input logic [SLOT_W-1:0] s);
+    logic [CLASS_W-1:0] c;
+    logic [ SLOT_W-1:0] next;
+    c          = slot_class[s];
+    next       = link[s];
+    slot_check = !drop[s] || listed[s];
+    if (listed[s]) begin
+      slot_check &= used[s] && (position_q[s] < length[c]);
+      if (position_q[s] == '0) begin
+        slot_check &= head[c] == s;
+      end
+      if (position_q[s] == length[c] - COUNT_W'(1)) begin
+        slot_check &= tail[c] == s;
+      end else begin
+        slot_check &= listed[next] && (slot_class[next] == c)
+                   && (position_q[next] == position_q[s] + COUNT_W'(1));
+      end
+    end else if (used[s]) begin
+      slot_check &= (writing && (wr_cell == s)) || (load_busy && (rd_cell == s));
+    end else begin
+      slot_check &= free_position_q[s] < free_count;
+      if (free_position_q[s] == '0) begin
+        slot_check &= free_head == s;
+      end
+      if (free_position_q[s] == free_count - COUNT_W'(1)) begin
+        slot_check &= free_tail == s;
+      end else begin
+        slot_check &= !used[next] && (free_position_q[next] == free_position_q[s] + COUNT_W'(1));
+      end
+    end
+  endfunction
+
+  // Two slots never share a list position
+  function automatic logic pair_check(input logic [SLOT_W-1:0] s, input logic [SLOT_W-1:0] t);
+    pair_check = 1'b1;
+    if (s != t) begin
+      if (listed[s] && listed[t] && (slot_class[s] == slot_class[t])) begin
+        pair_check &= position_q[s] != position_q[t];
+      end
+      if (!used[s] && !used[t]) begin
+        pair_check &= free_position_q[s] != free_position_q[t];
+      end
+    end
+  endfunction
+
+  // Live arrival numbers lie within 128 and are distinct, because each names
+  // its own slot in a table of the slot that took every number last. The
+  // table is a memory, so the solver reads it as an array.
+  logic [SLOT_W-1:0] owner_q[1 << SEQ_W];
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      owner_q[seq] <= free_head;
+    end
+  end
+
+  function automatic logic seq_check(input logic [SLOT_W-1:0] s);
+    logic [SEQ_W-1:0] age;
+    age       = seq - slot_seq[s];
+    seq_check = !used[s] || stale[s]
+             || ((age != '0) && (age <= SEQ_W'(128)) && (owner_q[slot_seq[s]] == s));
+  endfunction
+
   logic [SLOTS-1:0] slot_ok;
+  logic [SLOTS-1:0] pair_ok;
   logic [SLOTS-1:0] seq_ok;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic [CLASS_W-1:0] c;
-      logic [SLOT_W-1:0]  next;
-      logic [SEQ_W-1:0]   age;
-      c    = slot_class[s];
-      next = link[s];
-      age  = seq - slot_seq[s];
-      slot_ok[s] = !drop[s] || listed[s];
-      if (listed[s]) begin
-        slot_ok[s] &= used[s] && (position_q[s] < length[c]);
-        if (position_q[s] == '0) begin
-          slot_ok[s] &= head[c] == SLOT_W'(s);
-        end
-        if (position_q[s] == length[c] - COUNT_W'(1)) begin
-          slot_ok[s] &= tail[c] == SLOT_W'(s);
-        end else begin
-          slot_ok[s] &= listed[next] && (slot_class[next] == c)
-                     && (position_q[next] == position_q[s] + COUNT_W'(1));
-        end
-      end else if (used[s]) begin
-        slot_ok[s] &= (writing && (wr_cell == SLOT_W'(s)))
-                   || (load_busy && (rd_cell == SLOT_W'(s)));
-      end else begin
-        slot_ok[s] &= free_position_q[s] < free_count;
-        if (free_position_q[s] == '0) begin
-          slot_ok[s] &= free_head == SLOT_W'(s);
-        end
-        if (free_position_q[s] == free_count - COUNT_W'(1)) begin
-          slot_ok[s] &= free_tail == SLOT_W'(s);
-        end else begin
-          slot_ok[s] &= !used[next]
-                     && (free_position_q[next] == free_position_q[s] + COUNT_W'(1));
-        end
-      end
-
-      // Arrival numbers of held cells that are not stale lie within 128, and
-      // each names its own slot, so no two of them are equal
-      seq_ok[s] = !used[s] || stale[s]
-               || ((age != '0) && (age <= SEQ_W'(128)) && (owner_q[slot_seq[s]] == SLOT_W'(s)));
-    end
-  end
-
-  // Pairs of slots: no two share a list position or a live arrival number
-  logic [SLOTS-1:0] pair_ok;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
+      slot_ok[s] = slot_check(SLOT_W'(s));
+      seq_ok[s]  = seq_check(SLOT_W'(s));
       pair_ok[s] = 1'b1;
       for (int t = s + 1; t < SLOTS; t++) begin
-        if (listed[s] && listed[t] && (slot_class[s] == slot_class[t])) begin
-          pair_ok[s] &= position_q[s] != position_q[t];
-        end
-        if (!used[s] && !used[t]) begin
-          pair_ok[s] &= free_position_q[s] != free_position_q[t];
-        end
+        pair_ok[s] &= pair_check(SLOT_W'(s), SLOT_W'(t));
       end
     end
   end
 
   // Heads, tails, the free list ends, the cells written and loaded, the walk
-  logic ends_ok;
+  logic [3:0] ends_part;
+  logic       ends_ok;
 
   always_comb begin
-    ends_ok = 1'b1;
+    ends_part = '1;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (length[c] != '0) begin
-        ends_ok &= listed[head[c]] && (slot_class[head[c]] == CLASS_W'(c))
-                && (position_q[head[c]] == '0) && (head_seq[c] == slot_seq[head[c]]);
-        ends_ok &= listed[tail[c]] && (slot_class[tail[c]] == CLASS_W'(c))
-                && (position_q[tail[c]] == length[c] - COUNT_W'(1));
+        ends_part[0] &= listed[head[c]] && (slot_class[head[c]] == CLASS_W'(c))
+                     && (position_q[head[c]] == '0) && (head_seq[c] == slot_seq[head[c]]);
+        ends_part[1] &= listed[tail[c]] && (slot_class[tail[c]] == CLASS_W'(c))
+                     && (position_q[tail[c]] == length[c] - COUNT_W'(1));
       end
     end
     if (free_count != '0) begin
-      ends_ok &= !used[free_head] && (free_position_q[free_head] == '0);
-      ends_ok &= !used[free_tail] && (free_position_q[free_tail] == free_count - COUNT_W'(1));
+      ends_part[2] &= !used[free_head] && (free_position_q[free_head] == '0);
+      ends_part[2] &= !used[free_tail] && (free_position_q[free_tail] == free_count - COUNT_W'(1));
     end
     if (writing) begin
-      ends_ok &= used[wr_cell] && !listed[wr_cell];
+      ends_part[3] &= used[wr_cell] && !listed[wr_cell];
     end
     if (load_busy) begin
-      ends_ok &= used[rd_cell] && !listed[rd_cell];
+      ends_part[3] &= used[rd_cell] && !listed[rd_cell];
     end
     if (writing && load_busy) begin
-      ends_ok &= wr_cell != rd_cell;
+      ends_part[3] &= wr_cell != rd_cell;
     end
     if (walk_busy && !walk_at_head) begin
-      ends_ok &= listed[walk_prev] && (slot_class[walk_prev] == walk_class)
-              && (position_q[walk_prev] < length[walk_class] - COUNT_W'(1));
+      ends_part[3] &= listed[walk_prev] && (slot_class[walk_prev] == walk_class)
+                   && (position_q[walk_prev] < length[walk_class] - COUNT_W'(1));
     end
   end
+
+  assign ends_ok = ends_part == '1;
+
+  // The loader pops only a class that is eligible
+  logic pick_ok;
+
+  assign pick_ok = !u_egr.u_list.pick_valid || u_egr.u_list.eligible[pick_class];
+
+  // --------------------------------------------------------------------------
+  // Instances at the slots of this cycle's operations
+  // --------------------------------------------------------------------------
+  // The slot and pair groups hold for every slot, so they hold in particular
+  // at the slots that the list operations of a cycle touch and at the probes
+  // checked in the next cycle. These instances are handed to the solver,
+  // which would otherwise have to find them by trying every slot.
+  localparam int TERMS  = 20;
+  localparam int ACTORS = 6;
+
+  logic [ TERMS-1:0][SLOT_W-1:0] term;
+  logic [ TERMS-1:0]             term_ok;
+  logic [ACTORS-1:0][TERMS-1:0]  term_pair_ok;
+  logic [NUM_CLASSES-1:0]        head_seq_ok;
+  logic                          instance_ok;
+
+  assign term = {probe_slot, link[probe_slot], probe_other, link[probe_other], walk_prev,
+                 walk_cur, link[walk_cur], head, tail, free_head, free_tail, wr_cell, rd_cell,
+                 free_slot};
+
+  always_comb begin
+    for (int i = 0; i < TERMS; i++) begin
+      term_ok[i] = slot_check(term[i]);
+    end
+    for (int a = 0; a < ACTORS; a++) begin
+      for (int i = 0; i < TERMS; i++) begin
+        term_pair_ok[a][i] = pair_check(term[TERMS-1-a], term[i]);
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      head_seq_ok[c] = seq_check(head[c]);
+    end
+  end
+
+  assign instance_ok = (term_ok == '1) && (term_pair_ok == '1);
 
   // --------------------------------------------------------------------------
   // Proof tasks
   // --------------------------------------------------------------------------
-  // The input register and the arrival numbers hold on their own and are
-  // proved first. The other four groups are proved in tasks of their own,
-  // each assuming that the other groups held one cycle earlier, which together
-  // make one induction over all of them.
-  logic       credit_ok;
-  logic [3:0] group_ok;
-  logic [3:0] group_past_q;
-  logic       checked;
-  logic       checked_past_q;
+  // The input register holds on its own. The pick follows from the lists and
+  // the arrival numbers of the same cycle. Every other group is proved in a
+  // task of its own, assuming that every group and the pick held one cycle
+  // earlier, which together make one induction over all of them. A group of
+  // slots is asserted for one slot or pair of slots that the solver chose
+  // freely one cycle earlier, which covers them all.
+  logic              credit_ok;
+  logic [5:0]        group_ok;
+  logic [5:0]        group_past_q;
+  logic              instance_past_q;
+  logic              checked;
+  logic              checked_past_q;
+  logic [SLOT_W-1:0] probe_q;
+  logic [SLOT_W-1:0] other_q;
+  logic              probe_ok;
 
-  assign credit_ok = (int'(credit_q) + int'(in_flight_q) + held == EGR_FIFO_CELLS) && count_ok;
-  assign group_ok  = {ends_ok, pair_ok == '1, slot_ok == '1, credit_ok};
+  assign credit_ok = (int'(credit_q) + int'(in_flight_q) + held == EGR_FIFO_CELLS) && count_ok
+                  && (!alloc || (free_count != '0));
+  assign group_ok  = {seq_ok == '1, pick_ok, ends_ok, pair_ok == '1, slot_ok == '1, credit_ok};
   assign checked   = rst_n && !initial_cycle;
 
   always_ff @(posedge clk) begin
-    group_past_q   <= group_ok;
-    checked_past_q <= checked;
+    group_past_q    <= group_ok;
+    instance_past_q <= instance_ok;
+    checked_past_q  <= checked;
+    probe_q         <= probe_slot;
+    other_q         <= probe_other;
   end
 
 `ifdef PROVE_LANE
   localparam int GOAL = -1;
-`elsif PROVE_SEQ
-  localparam int GOAL = -2;
 `elsif PROVE_SLOTS
   localparam int GOAL = 1;
 `elsif PROVE_PAIRS
   localparam int GOAL = 2;
 `elsif PROVE_ENDS
   localparam int GOAL = 3;
+`elsif PROVE_PICK
+  localparam int GOAL = 4;
+`elsif PROVE_SEQ
+  localparam int GOAL = 5;
 `else
   localparam int GOAL = 0;
 `endif
+
+  // The slot and end groups may be split further by the kind of slot and by
+  // the end checked
+`ifdef PART
+  localparam int PART = `PART;
+`else
+  localparam int PART = -1;
+`endif
+
+  logic probe_listed;
+  logic probe_used;
+
+  assign probe_listed = listed[probe_q];
+  assign probe_used   = used[probe_q];
+
+  always_comb begin
+    case (GOAL)
+      1: begin
+        case (PART)
+          0:       probe_ok = !probe_listed || slot_check(probe_q);
+          1:       probe_ok = probe_listed || !probe_used || slot_check(probe_q);
+          2:       probe_ok = probe_listed || probe_used || slot_check(probe_q);
+          default: probe_ok = slot_check(probe_q);
+        endcase
+      end
+      2:       probe_ok = pair_check(probe_q, other_q);
+      3:       probe_ok = (PART < 0) ? ends_ok : ends_part[(PART < 0) ? 0 : PART];
+      5:       probe_ok = seq_check(probe_slot);
+      default: probe_ok = group_ok[(GOAL < 0) ? 0 : GOAL];
+    endcase
+  end
 
   always_comb begin
     if (checked) begin
       if (GOAL == -1) begin
         assert (lane_ok);
-      end else if (GOAL == -2) begin
-        assert (seq_ok == '1);
+      end else if (GOAL == 4) begin
+        assume (lane_ok);
+        assume (group_ok[3:0] == '1);
+        assume (group_ok[5]);
+        assume (head_seq_ok == '1);
+        assert (pick_ok);
       end else begin
         assume (lane_ok);
-        assume (seq_ok == '1);
-        for (int g = 0; g < 4; g++) begin
-          if (g == GOAL) begin
-            assert (group_ok[g]);
-          end else if (checked_past_q) begin
-            assume (group_past_q[g]);
-          end
+        assert (probe_ok);
+        if (checked_past_q && (GOAL == 5)) begin
+          assume (group_past_q[5]);
+        end else if (checked_past_q) begin
+          assume (group_past_q[4:0] == '1);
+          assume (instance_past_q);
         end
       end
     end
