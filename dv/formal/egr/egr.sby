@@ -1,7 +1,7 @@
 [tasks]
 credit       kind
 pick         kind
-seq          kind
+seq          seqkind
 lane         kind
 pairs        kind
 slots_listed kind
@@ -16,11 +16,14 @@ reach        cover
 [options]
 kind: mode prove
 kind: depth 1
+seqkind: mode prove
+seqkind: depth 1
 cover: mode cover
 cover: depth 28
 
 [engines]
 kind: smtbmc bitwuzla
+seqkind: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

@@ -473,9 +473,10 @@ module fv_egr
   // --------------------------------------------------------------------------
   // The slot and pair groups hold for every slot, so they hold in particular
   // at the slots that the list operations of a cycle touch and at the probes
-  // checked in the next cycle. These instances are handed to the solver,
-  // which would otherwise have to find them by trying every slot.
-  localparam int TERMS  = 20;
+  // checked in the next cycle. The induction assumes only these instances of
+  // the two groups, which is weaker than assuming them at every slot and far
+  // easier to solve.
+  localparam int TERMS  = 25;
   localparam int ACTORS = 6;
 
   logic [ TERMS-1:0][SLOT_W-1:0] term;
@@ -486,7 +487,8 @@ module fv_egr
 
   assign term = {probe_slot, link[probe_slot], probe_other, link[probe_other], walk_prev,
                  walk_cur, link[walk_cur], head, tail, free_head, free_tail, wr_cell, rd_cell,
-                 free_slot};
+                 free_slot, link[free_head], link[head[0]], link[head[1]], link[head[2]],
+                 link[head[3]]};
 
   always_comb begin
     for (int i = 0; i < TERMS; i++) begin
@@ -507,12 +509,13 @@ module fv_egr
   // --------------------------------------------------------------------------
   // Proof tasks
   // --------------------------------------------------------------------------
-  // The input register holds on its own. The pick follows from the lists and
-  // the arrival numbers of the same cycle. Every other group is proved in a
-  // task of its own, assuming that every group and the pick held one cycle
-  // earlier, which together make one induction over all of them. A group of
-  // slots is asserted for one slot or pair of slots that the solver chose
-  // freely one cycle earlier, which covers them all.
+  // The input register and the arrival numbers hold on their own. The pick
+  // follows from the lists and the arrival numbers of the same cycle. Every
+  // other group is proved in tasks of its own, assuming that the credit
+  // count, the ends and the pick held one cycle earlier and the slot and pair
+  // groups at the instances above, which together make one induction over
+  // all of them. A group of slots is asserted for one slot or pair of slots
+  // that the solver chose freely one cycle earlier, which covers them all.
   logic              credit_ok;
   logic [5:0]        group_ok;
   logic [5:0]        group_past_q;
@@ -599,7 +602,7 @@ module fv_egr
         if (checked_past_q && (GOAL == 5)) begin
           assume (group_past_q[5]);
         end else if (checked_past_q) begin
-          assume (group_past_q[4:0] == '1);
+          assume (group_past_q[0] && group_past_q[3] && group_past_q[4]);
           assume (instance_past_q);
         end
       end
