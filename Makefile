@@ -149,6 +149,11 @@ quality-study: | build
 # The proofs share the cores with the simulation stages in CI, so each task is
 # given twice the wall-clock time it had when they ran alone
 FORMAL_TIMEOUT ?= 2400
+FORMAL_JOBS    ?= dv/formal/fill/fill.sby \
+                  dv/formal/ing/mps_ing.sby \
+                  dv/formal/sel/sel.sby \
+                  dv/formal/vbm/vbm_list.sby \
+                  dv/formal/egr/egr.sby
 
 define formal_task
 job=$$1; task=$$2; name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
@@ -163,12 +168,12 @@ endef
 
 formal:
 	@rm -f build/formal_*.result
-	@for job in dv/formal/*/*.sby; do \
+	@for job in $(FORMAL_JOBS); do \
 	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
 	  for task in $${tasks:-single}; do echo "$$job $$task"; done; \
 	done | xargs -P $(JOBS) -L 1 sh -c '$(formal_task)' formal
 	@pass=0; fail=0; \
-	for job in dv/formal/*/*.sby; do \
+	for job in $(FORMAL_JOBS); do \
 	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
 	  for task in $${tasks:-single}; do \
 	    name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \

@@ -852,10 +852,12 @@ plan, the bins of searchers 4 to 7 included, and every run left its data.
 6. Proofs and Assertions
 ========================
 
-``make formal`` proves four harnesses at four ports: the fill with its
+``make formal`` proves five harnesses at four ports: the fill with its
 request-grant-accept round and multicast heads (``dv/formal/fill``), the
-selector (``dv/formal/sel``), the ingress timeout bounds (``dv/formal/ing``)
-and the linked lists of the buffer manager with flushes (``dv/formal/vbm``).
+selector (``dv/formal/sel``), the ingress timeout bounds (``dv/formal/ing``),
+the linked lists of the buffer manager with flushes (``dv/formal/vbm``) and
+the credit invariant of one egress (``dv/formal/egr``). ``make formal
+FORMAL_JOBS=dv/formal/egr/egr.sby`` runs one harness alone.
 The proof tools take only immediate assertions, so every proved property is
 written again as a concurrent assertion in the bound checker of its unit
 (``rtl/mps_sva.f``). The checkers run in every simulation of ``make test`` and
@@ -870,6 +872,24 @@ the buffer manager follows the first cell enqueued while no cell is followed,
 where the proof lets the solver pick any cell. The ingress bounds hold while
 the buffer manager has been ready in every phase 0 since reset, which the
 proof assumes throughout.
+
+The egress proof keeps the full 64-cell buffer, the class lists and the
+credit return of the RTL. The cell RAM, the sequencer and the realigner are
+replaced by modules whose outputs the solver chooses freely in every cycle,
+so the proof holds for any cell bytes and any order and timing of the byte
+stream. The rest of the switch is a credit counter that takes one credit per
+grant and gets one back per ``credit.ret`` pulse, and a lane that delivers
+each granted cell as eight consecutive beats at any time after its grant.
+The invariant of section 13.7 of the interface specification is proved by
+induction of depth 1 together with helper invariants on the list position of
+every slot, the free list, the arrival numbers, the pick of the loader and
+the input register. Each group, or part of a group, is a task of its own,
+twelve in all, and a group over the slots is asserted for one slot or pair
+of slots that the solver chooses freely. A cover task reaches a discarded
+cell, a null cell removed in the cycle in which a read cell leaves, and a
+load that takes class 2 ahead of a nonempty class 0, each within 20 cycles.
+With one return dropped where a null cell and a read cell meet, the credit
+task fails, and a bounded run of 16 cycles finds the lost credit.
 
 ================= ================================================= ======================================
 Proof             Property                                          Checker assertions
@@ -931,6 +951,12 @@ vbm               One access per head, tail and link RAM port and   ``mps_vbm_ch
                   cycle                                             ``a_tail_port``, ``a_link_port``
 vbm               The link word ahead of a followed cell names it   ``mps_vbm_chk.a_link_word``
                   with its group and cont bits
+egr               Credit counter, cells in flight and cells held    ``mps_egr_chk.a_credit_account``,
+                  at the egress add up to 64, the held cells are    ``a_held_bound``, ``a_list_total``,
+                  the class lists, the cell being written and the   ``a_slot_free``
+                  cell being loaded, and a cell arrives only with
+                  a free slot (64-cell buffer, cell bytes and byte
+                  stream free)
 ================= ================================================= ======================================
 
 The assertions ``credit_conserved``, ``full_nothing_owed``,
