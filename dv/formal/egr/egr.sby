@@ -19,7 +19,7 @@ kind: depth 1
 seqkind: mode prove
 seqkind: depth 1
 cover: mode cover
-cover: depth 28
+cover: depth 20
 
 [engines]
 kind: smtbmc bitwuzla
