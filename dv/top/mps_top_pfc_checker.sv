@@ -49,6 +49,8 @@ module mps_top_pfc_checker #(
   logic [NUM_PORTS-1:0] xoff_any_inputs;
   bit          xoff_congestion;
   logic [NUM_PORTS-1:0] ready_inputs;
+  logic [NUM_PORTS-1:0] beside_inputs;
+  int unsigned beside_class;
   longint      ready_from;
   longint      window_start;
   longint      window_end;
@@ -86,6 +88,9 @@ module mps_top_pfc_checker #(
   longint      flow_bytes[NUM_PORTS][NUM_PORTS];
   longint      in_class_bytes[NUM_PORTS][NUM_PORTS][4];
   longint      in_flow_bytes[NUM_PORTS][NUM_PORTS];
+  longint      in_mcast_bytes[NUM_PORTS][64][4];
+  longint      beside_copies[NUM_PORTS];
+  longint      beside_held_copies[NUM_PORTS];
   logic [8:0]  in_user[NUM_PORTS];
   bit          in_open[NUM_PORTS];
   logic [3:0]  xoff_was[NUM_PORTS];
@@ -125,6 +130,8 @@ module mps_top_pfc_checker #(
     pack_timeout = 16'(PACK_TIMEOUT_RESET);
     clear_pending();
     ready_inputs = '0;
+    beside_inputs = '0;
+    beside_class  = 3;
     ready_from   = 64'h7FFF_FFFF_FFFF_FFFF;
     window_start = 64'h7FFF_FFFF_FFFF_FFFF;
     window_end   = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -145,6 +152,8 @@ module mps_top_pfc_checker #(
       ready_low[p] = 0;
       ready_low_run[p]     = 0;
       ready_low_longest[p] = 0;
+      beside_copies[p]      = 0;
+      beside_held_copies[p] = 0;
       any_paused_cycles[p] = 0;
       any_paused_rises[p]  = 0;
       any_xoff_cycles[p]   = 0;
@@ -178,6 +187,9 @@ module mps_top_pfc_checker #(
         for (int c = 0; c < 4; c++) in_class_bytes[i][o][c] = 0;
       end
     end
+    for (int i = 0; i < NUM_PORTS; i++)
+      for (int g = 0; g < 64; g++)
+        for (int c = 0; c < 4; c++) in_mcast_bytes[i][g][c] = 0;
   endtask
 
   task automatic clear_pending();
@@ -478,6 +490,7 @@ module mps_top_pfc_checker #(
             in_class_bytes[i][user[5:0]][user[7:6]] += bytes;
             in_flow_bytes[i][user[5:0]] += bytes;
           end
+          if (in_window() && user[8]) in_mcast_bytes[i][user[5:0]][user[7:6]] += bytes;
         end
       end
       for (int o = 0; o < NUM_PORTS; o++) begin
@@ -495,6 +508,16 @@ module mps_top_pfc_checker #(
               void'(pending_timeouts[source][o][cls].pop_front());
               pending_popped[source][o][cls]++;
             end
+          end
+        end
+        // Multicast copies of the other classes of an input that leave
+        // while XOFF of the watched class of that input is high
+        if (m_axis_tvalid[o] && m_axis_tready[o] && m_axis_tlast[o] && !m_axis_tuser[o][0] &&
+            m_axis_tid[o][8] && m_axis_tid[o][5:0] < NUM_PORTS) begin
+          source = m_axis_tid[o][5:0];
+          if (beside_inputs[source] && m_axis_tid[o][7:6] != beside_class[1:0]) begin
+            beside_copies[source]++;
+            if (pfc_xoff[source][beside_class] === 1'b1) beside_held_copies[source]++;
           end
         end
         if (m_axis_tvalid[o] && m_axis_tready[o] && in_window()) begin

@@ -245,6 +245,7 @@ module tb_top
   bit          done_in_pause;
   longint      class_warmup;
   longint      class_window;
+  longint      beside_copies_min;
   longint      null_read[NUM_PORTS];
   longint      buffer_peak[NUM_PORTS];
   int unsigned status_polls;
@@ -2476,6 +2477,32 @@ module tb_top
     end
   endtask
 
+  // Multicast bytes of the planned input schedule per output and class in
+  // [from, stop), each packet counted at every output of its group
+  task automatic planned_mcast_bytes(input longint start, input longint from, input longint stop,
+                                     output longint planned[NUM_PORTS][4]);
+    longint      when[NUM_PORTS];
+    longint      beat_bytes;
+    logic [63:0] fanout;
+    axis_packet_t packet;
+    for (int i = 0; i < NUM_PORTS; i++) when[i] = start;
+    for (int o = 0; o < NUM_PORTS; o++) for (int c = 0; c < 4; c++) planned[o][c] = 0;
+    foreach (stim[k]) begin
+      packet = stim[k];
+      fanout = group_before[packet.user[5:0]] & build_mask();
+      when[stim_port[k]] += packet.idle;
+      for (int b = 0; b < int'(beat_count(packet.length)); b++) begin
+        beat_bytes = (32 * (b + 1) <= int'(packet.length)) ? 32 : packet.length - 32 * b;
+        if (when[stim_port[k]] >= from && when[stim_port[k]] < stop && packet.user[8] &&
+            packet.error_beat == NO_ERROR) begin
+          for (int o = 0; o < NUM_PORTS; o++)
+            if (fanout[o]) planned[o][packet.user[7:6]] += beat_bytes;
+        end
+        when[stim_port[k]]++;
+      end
+    end
+  endtask
+
   // Delivered against offered per output and class, per flow, and per class
   // over every output. Offered is the planned schedule, which a source that
   // honours XOFF keeps for the classes that run, and the bytes taken at the
@@ -2485,6 +2512,9 @@ module tb_top
     int     first[$];
     int     second[$];
     longint planned[NUM_PORTS][NUM_PORTS][4];
+    longint planned_mcast[NUM_PORTS][4];
+    logic [63:0] fanout;
+    logic [3:0] classes;
     longint offered_plan;
     longint offered_taken;
     longint delivered;
@@ -2538,6 +2568,31 @@ module tb_top
                   cycles);
       end
     end
+    // Multicast copies per output over a set of classes, OUT:CLASSES with
+    // CLASSES a mask, against every packet of those classes whose group
+    // holds the output
+    if ($value$plusargs("rate_mcast=%s", text)) begin
+      planned_mcast_bytes(traffic_start, u_pfc.window_start, u_pfc.window_end, planned_mcast);
+      parse_pairs(text, first, second);
+      foreach (first[k]) begin
+        classes       = 4'(second[k]);
+        offered_plan  = 0;
+        offered_taken = 0;
+        delivered     = 0;
+        for (int c = 0; c < 4; c++) begin
+          if (!classes[c]) continue;
+          offered_plan += planned_mcast[first[k]][c];
+          delivered    += u_pfc.out_mcast_class_bytes[first[k]][c];
+          for (int g = 0; g < NUM_GROUPS; g++) begin
+            fanout = group_before[g] & build_mask();
+            if (!fanout[first[k]]) continue;
+            for (int i = 0; i < NUM_PORTS; i++) offered_taken += u_pfc.in_mcast_bytes[i][g][c];
+          end
+        end
+        rate_line($sformatf("out %0d multicast %b", first[k], classes), delivered, offered_plan,
+                  offered_taken, cycles);
+      end
+    end
   endtask
 
   task automatic rate_line(input string name, input longint delivered, input longint offered,
@@ -2574,6 +2629,23 @@ module tb_top
     if ($value$plusargs("xoff_require=%h", required))
       check((seen & required) == required,
             $sformatf("pfc: XOFF rose for classes %b, the run requires %b", seen, required));
+    // A head of the watched class waits at each named input: its XOFF must
+    // rise, and multicast copies of the other classes of the input must
+    // leave while it is high
+    if (u_pfc.beside_inputs != 0) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (!u_pfc.beside_inputs[i]) continue;
+        $display("pfc: input %2d: %0d multicast copies of classes other than %0d, %0d of them while XOFF of class %0d was high (%0d cycles)",
+                 i, u_pfc.beside_copies[i], u_pfc.beside_class, u_pfc.beside_held_copies[i],
+                 u_pfc.beside_class, u_pfc.xoff_cycles[i][u_pfc.beside_class]);
+        check(u_pfc.xoff_rises[i][u_pfc.beside_class] != 0,
+              $sformatf("pfc: input %0d: XOFF of class %0d never rose, so no head of the class was seen waiting",
+                        i, u_pfc.beside_class));
+        check(u_pfc.beside_held_copies[i] >= beside_copies_min,
+              $sformatf("pfc: input %0d: %0d multicast copies of other classes left while XOFF of class %0d was high, the run requires %0d",
+                        i, u_pfc.beside_held_copies[i], u_pfc.beside_class, beside_copies_min));
+      end
+    end
     // Sources that honour XOFF never fill the buffer of their input, so
     // tready never stops them for it (interface specification, section 13.9)
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -2672,6 +2744,8 @@ module tb_top
   task automatic pfc_checker_setup();
     logic [3:0]  allow;
     logic [63:0] inputs;
+    string       text;
+    int          cls;
     u_pfc.pause_bound = PAUSE_BOUND_CYCLES;
     u_pfc.beats_limit = PAUSED_BEATS_MAX;
     if ($value$plusargs("xoff_allow=%h", allow)) begin
@@ -2681,6 +2755,13 @@ module tb_top
     if ($value$plusargs("xoff_allow_inputs=%h", inputs)) u_pfc.xoff_any_inputs = NUM_PORTS'(inputs);
     u_pfc.xoff_congestion = $test$plusargs("xoff_congestion");
     if ($value$plusargs("tready_high=%h", inputs)) u_pfc.ready_inputs = NUM_PORTS'(inputs);
+    if ($value$plusargs("mcast_beside=%s", text)) begin
+      if ($sscanf(text, "%h:%d:%d", inputs, cls, beside_copies_min) != 3 || cls < 0 || cls > 3 ||
+          beside_copies_min < 1)
+        $fatal(1, "TEST FAILED cannot read +mcast_beside=%s", text);
+      u_pfc.beside_inputs = NUM_PORTS'(inputs);
+      u_pfc.beside_class  = cls;
+    end
   endtask
 
   // Vector sets without a pause schedule bound TX_NULL_CELLS as if no class
