@@ -351,7 +351,10 @@ entry in the README's known issues.
      - Model tests of the P5 case (XOFF of class 3 only, the class-0 cells
        delivered), ``vbm/mc_hold_s29`` (a held class-3 head beside granted
        heads of the other classes, XOFF of class 3 only), the fill cover
-       point ``cov_nominate_turn`` and ``top/pfc_mcast``
+       point ``cov_nominate_turn``, ``top/pfc_mcast_classes`` (a class-3 head
+       held by a pause at inputs 0 to 3: XOFF of class 3 only, the copies of
+       the other classes of those inputs delivered at their offered rate
+       while it waits) and ``top/pfc_mcast``
 
 The specification of the feature (section 13) was then worked through with
 concrete cases by a reviewer who had no part in it, with the requirements and
