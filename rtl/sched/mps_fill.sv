@@ -29,6 +29,7 @@ module mps_fill
   localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int RETURN_W = 3;
 
+  localparam logic [PHASE_W-1:0] PHASE_AGE = PHASE_SNAPSHOT;
   localparam logic [PHASE_W-1:0] PHASE_NOMINATE = 3'd0;
   localparam logic [PHASE_W-1:0] PHASE_LOAD = 3'd1;
   localparam logic [PHASE_W-1:0] PHASE_RESERVE = 3'd2;
@@ -56,12 +57,16 @@ module mps_fill
   // --------------------------------------------------------------------------
   // Every phase strobe is decoded from the next phase into one flop per port,
   // which enables that input's row or that output's column, and the slot
-  // count is copied for the multicast ages. Each copy equals its decode of
-  // slot.phase, or slot.slot, in every cycle once both have restarted with
-  // the shared reset. The copies are kept, or synthesis would join them.
+  // count is copied for the multicast ages. The count copy runs one phase
+  // ahead, so it holds the slot counter of the next computation from phase 7
+  // on. Each copy equals its decode of slot.phase, or slot.slot (plus 1 in
+  // phase 7), in every cycle once both have restarted with the shared reset.
+  // The copies are kept, or synthesis would join them.
   logic [  PHASE_W-1:0] phase_next;
   (* keep *)
   logic                 ledger_update;
+  (* keep *)
+  logic [NUM_PORTS-1:0] age_row_q;
   (* keep *)
   logic [NUM_PORTS-1:0] nominate_row_q;
   (* keep *)
@@ -84,6 +89,7 @@ module mps_fill
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ledger_update <= (PHASE_RESET == PHASE_EVENT);
+      age_row_q     <= {NUM_PORTS{PHASE_RESET == PHASE_AGE}};
       nominate_row_q <= {NUM_PORTS{PHASE_RESET == PHASE_NOMINATE}};
       load_row_q    <= {NUM_PORTS{PHASE_RESET == PHASE_LOAD}};
       reserve_row_q <= {NUM_PORTS{PHASE_RESET == PHASE_RESERVE}};
@@ -94,6 +100,7 @@ module mps_fill
       stamp         <= '0;
     end else begin
       ledger_update <= (phase_next == PHASE_EVENT);
+      age_row_q     <= {NUM_PORTS{phase_next == PHASE_AGE}};
       nominate_row_q <= {NUM_PORTS{phase_next == PHASE_NOMINATE}};
       load_row_q    <= {NUM_PORTS{phase_next == PHASE_LOAD}};
       reserve_row_q <= {NUM_PORTS{phase_next == PHASE_RESERVE}};
@@ -101,7 +108,7 @@ module mps_fill
       round_row_q   <= {NUM_PORTS{phase_next == PHASE_ROUND}};
       accept_row_q  <= {NUM_PORTS{phase_next == PHASE_ACCEPT}};
       ledger_row_q  <= {NUM_PORTS{phase_next == PHASE_EVENT}};
-      stamp         <= slot.slot + TS_W'(slot.phase == PHASE_W'(SLOT_CYCLES - 1));
+      stamp         <= slot.slot + TS_W'(slot.phase >= PHASE_EVENT);
     end
   end
 
@@ -187,6 +194,7 @@ module mps_fill
   ) u_mcast (
     .clk            (clk),
     .rst_n          (rst_n),
+    .age_row        (age_row_q),
     .nominate_row   (nominate_row_q),
     .load_row       (load_row_q),
     .reserve_row    (reserve_row_q),

@@ -15,6 +15,7 @@ module mps_fill_chk
   input logic        [  PHASE_W-1:0]                              phase,
   input logic        [     TS_W-1:0]                              slot_count,
   input logic                                                     ledger_update,
+  input logic        [NUM_PORTS-1:0]                              age_row,
   input logic        [NUM_PORTS-1:0]                              nominate_row,
   input logic        [NUM_PORTS-1:0]                              load_row,
   input logic        [NUM_PORTS-1:0]                              reserve_row,
@@ -25,6 +26,7 @@ module mps_fill_chk
   input logic        [     TS_W-1:0]                              stamp,
   input logic        [NUM_PORTS-1:0]                              input_enable,
   input logic        [NUM_PORTS-1:0]                              output_enable,
+  input logic        [     TS_W-1:0]                              mc_age_threshold,
   input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0]             avail_nonzero,
   input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0][ELIG_W-1:0] elig,
   input logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0][ GIF_W-1:0] gif,
@@ -33,6 +35,7 @@ module mps_fill_chk
   input logic        [NUM_PORTS-1:0][     PORT_W-1:0]             chosen_perm,
   input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]             head_valid,
   input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] head_fanout,
+  input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0][     TS_W-1:0] head_ts,
   input logic        [NUM_PORTS-1:0]                              nominated,
   input logic        [NUM_PORTS-1:0][    CLASS_W-1:0]             nominee_class,
   input logic        [NUM_PORTS-1:0][    CLASS_W-1:0]             pointer_class,
@@ -78,6 +81,7 @@ module mps_fill_chk
   assert property (
     @(posedge clk) disable iff (!rst_n)
     (ledger_update == event_phase)
+    && (age_row == {NUM_PORTS{phase == PHASE_SNAPSHOT}})
     && (nominate_row == {NUM_PORTS{phase == PHASE_NOMINATE}})
     && (load_row == {NUM_PORTS{phase == PHASE_LOAD}})
     && (reserve_row == {NUM_PORTS{phase == PHASE_RESERVE}})
@@ -89,7 +93,8 @@ module mps_fill_chk
   else $error("phase strobe copy differs from slot phase %0d", phase);
 
   stamp_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) stamp == slot_count)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stamp == slot_count + TS_W'(phase == PHASE_SNAPSHOT))
   else $error("slot count copy %0d differs from the slot timer's %0d", stamp, slot_count);
 
   // --------------------------------------------------------------------------
@@ -97,6 +102,7 @@ module mps_fill_chk
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0]                  input_enable_s;
   logic [NUM_PORTS-1:0]                  output_enable_s;
+  logic [     TS_W-1:0]                  mc_age_threshold_s;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_s;
   logic [NUM_PORTS-1:0][     PORT_W-1:0] chosen_s;
   logic [NUM_PORTS-1:0]                  select_valid_s  [2];
@@ -107,6 +113,7 @@ module mps_fill_chk
     if (!rst_n) begin
       input_enable_s     <= '0;
       output_enable_s    <= '0;
+      mc_age_threshold_s <= '0;
       blocked_s          <= '0;
       select_valid_s[0]  <= '0;
       select_valid_s[1]  <= '0;
@@ -115,6 +122,7 @@ module mps_fill_chk
     end else if (event_phase) begin
       input_enable_s     <= input_enable;
       output_enable_s    <= output_enable;
+      mc_age_threshold_s <= mc_age_threshold;
       blocked_s          <= blocked;
       select_valid_s[0]  <= output_granted;
       select_valid_s[1]  <= select_valid_s[0];
@@ -207,6 +215,49 @@ module mps_fill_chk
   end
 
   // --------------------------------------------------------------------------
+  // Head ages of the computation, phases 1 and 2
+  // --------------------------------------------------------------------------
+  // The checker keeps its own held age flags. A flag is set when phase 1
+  // finds the age at 65,535 and cleared by a free or release grant of its
+  // class.
+  localparam logic [TS_W-1:0] AGE_MAX = '1;
+
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]           held_age_s;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]           age_held;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TS_W-1:0] head_age;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]           head_old;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]           old_ready;
+  logic [NUM_PORTS-1:0]                            nominee_old;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic [TS_W-1:0] elapsed;
+        elapsed        = slot_count - head_ts[i][c];
+        age_held[i][c] = input_enable_s[i] && head_valid[i][c]
+                      && (held_age_s[i][c] || (elapsed == AGE_MAX));
+        head_age[i][c] = age_held[i][c] ? AGE_MAX : elapsed;
+        head_old[i][c] = head_valid[i][c] && (head_age[i][c] >= mc_age_threshold_s);
+      end
+      old_ready[i]   = class_ready[i] & head_old[i];
+      nominee_old[i] = head_old[i][nominee_class[i]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!rst_n) begin
+        held_age_s[i] <= '0;
+      end else if (phase == PHASE_LOAD) begin
+        held_age_s[i] <= age_held[i];
+      end else if (event_phase && ((grant_kind[i] == GRANT_RELEASE)
+                                   || ((grant_kind[i] == GRANT_MULTICAST) && grant_free[i]))) begin
+        held_age_s[i][grant_class[i]] <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Grants
   // --------------------------------------------------------------------------
   chosen_phase :
@@ -294,10 +345,53 @@ module mps_fill_chk
       (phase == PHASE_LOAD) |->
         (nominated[i] == (class_ready[i] != '0))
         && (!nominated[i] || class_ready[i][nominee_class[i]])
-        && ((class_ready[i] & passed_over[i]) == '0)
+        && ((old_ready[i] != '0) || ((class_ready[i] & passed_over[i]) == '0))
     )
     else $error("input %0d nominated class %0d of ready set %b from pointer %0d", i,
                 nominee_class[i], class_ready[i], pointer_class[i]);
+
+    // An old ready head is never passed over for a younger one, and equal
+    // ages go by the order from p(i)
+    nominee_oldest :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ((phase == PHASE_LOAD) && (old_ready[i] != '0)) |->
+        old_ready[i][nominee_class[i]]
+        && (old_ready[i][0] -> (head_age[i][0] < head_age[i][nominee_class[i]])
+            || ((head_age[i][0] == head_age[i][nominee_class[i]]) && !passed_over[i][0]))
+        && (old_ready[i][1] -> (head_age[i][1] < head_age[i][nominee_class[i]])
+            || ((head_age[i][1] == head_age[i][nominee_class[i]]) && !passed_over[i][1]))
+        && (old_ready[i][2] -> (head_age[i][2] < head_age[i][nominee_class[i]])
+            || ((head_age[i][2] == head_age[i][nominee_class[i]]) && !passed_over[i][2]))
+        && (old_ready[i][3] -> (head_age[i][3] < head_age[i][nominee_class[i]])
+            || ((head_age[i][3] == head_age[i][nominee_class[i]]) && !passed_over[i][3]))
+    )
+    else $error("input %0d nominated class %0d, age %0d, over an older ready head (ages %h)", i,
+                nominee_class[i], head_age[i][nominee_class[i]], head_age[i]);
+
+    aged_exact :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      (phase == PHASE_RESERVE) |->
+        (aged[i] == (nominated[i] && (residual[i] != '0) && nominee_old[i]))
+    )
+    else $error("aged flag of input %0d differs from the age of its nominated head", i);
+
+    // The pointer passes a head that leaves, or that is not aged and got no
+    // grant, stays on a partly served or aged head, and holds without a
+    // nomination
+    pointer_update :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      ((phase == PHASE_EVENT) && $past(chosen_valid, 2)) |->
+        pointer_class[i] == (!nominated[i] ? $past(pointer_class[i])
+                             : ((grant_kind[i] == GRANT_RELEASE)
+                                || ((grant_kind[i] == GRANT_MULTICAST) && grant_free[i])
+                                || (!aged[i] && (grant_kind[i] != GRANT_MULTICAST)))
+                               ? CLASS_W'(nominee_class[i] + 1'b1) : nominee_class[i])
+    )
+    else $error("nomination pointer of input %0d is %0d after class %0d", i, pointer_class[i],
+                nominee_class[i]);
 
     nominee_residual :
     assert property (
@@ -595,6 +689,7 @@ bind mps_fill mps_fill_chk #(
   .phase         (slot.phase),
   .slot_count    (slot.slot),
   .ledger_update (ledger_update),
+  .age_row       (age_row_q),
   .nominate_row  (nominate_row_q),
   .load_row      (load_row_q),
   .reserve_row   (reserve_row_q),
@@ -605,6 +700,7 @@ bind mps_fill mps_fill_chk #(
   .stamp         (stamp),
   .input_enable  (cfg.input_enable),
   .output_enable (cfg.output_enable),
+  .mc_age_threshold(cfg.mc_age_threshold),
   .avail_nonzero (snap.avail_nonzero),
   .elig          (ledger_elig),
   .gif           (ledger_gif),
@@ -613,6 +709,7 @@ bind mps_fill mps_fill_chk #(
   .chosen_perm   (chosen.perm),
   .head_valid    (head_valid),
   .head_fanout   (head_fanout),
+  .head_ts       (head_ts),
   .nominated     (nominated_q),
   .nominee_class (nominee_class_q),
   .pointer_class (u_mcast.pointer_class_q),

@@ -10,6 +10,7 @@ module mps_fill_mcast
 ) (
   input  logic                                                 clk,
   input  logic                                                 rst_n,
+  input  logic [  NUM_PORTS-1:0]                               age_row,
   input  logic [  NUM_PORTS-1:0]                               nominate_row,
   input  logic [  NUM_PORTS-1:0]                               load_row,
   input  logic [  NUM_PORTS-1:0]                               reserve_row,
@@ -54,6 +55,8 @@ module mps_fill_mcast
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                loaded_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                saturated_q;
   logic [NUM_PORTS-1:0][    CLASS_W-1:0]                pointer_class_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                old_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] older_q;
 
   // --------------------------------------------------------------------------
   // Residual of every class after load and drop
@@ -79,13 +82,56 @@ module mps_fill_mcast
   end
 
   // --------------------------------------------------------------------------
+  // Head ages, phase 7
+  // --------------------------------------------------------------------------
+  // The heads, the slot count and the threshold are stable from the ledger
+  // update, so every head's age is taken one phase before the nomination.
+  // Only the old flags and the pairwise order of the four ages are kept.
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TS_W-1:0] age_raw;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TS_W-1:0] age;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]           saturated;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        age_raw[i][c]   = slot_count - head_ts[i][c];
+        saturated[i][c] = input_enable[i] && head_valid[i][c]
+                       && (saturated_q[i][c] || (age_raw[i][c] == AGE_MAX));
+        age[i][c]       = saturated[i][c] ? AGE_MAX : age_raw[i][c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (age_row[i]) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          old_q[i][c] <= head_valid[i][c] && (age[i][c] >= age_threshold);
+          for (int d = 0; d < NUM_CLASSES; d++) begin
+            older_q[i][c][d] <= (age[i][c] > age[i][d]);
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Nomination, phase 0
   // --------------------------------------------------------------------------
   class_set_t [NUM_PORTS-1:0]              ready;
+  class_set_t [NUM_PORTS-1:0]              old_ready;
   class_set_t [NUM_PORTS-1:0]              ready_rotated;
   logic       [NUM_PORTS-1:0][CLASS_W-1:0] ready_offset;
+  logic       [NUM_PORTS-1:0][CLASS_W-1:0] first_class;
+  class_set_t [NUM_PORTS-1:0]              oldest;
+  class_set_t [NUM_PORTS-1:0]              nominee_onehot;
   logic       [NUM_PORTS-1:0][CLASS_W-1:0] nominee_class;
   class_set_t [NUM_PORTS-1:0]              nominee_onehot_q;
+
+  // Class d comes before class c in the order from p(i)
+  function automatic logic ahead(input logic [CLASS_W-1:0] pointer, input int d, input int c);
+    return CLASS_W'(CLASS_W'(d) - pointer) < CLASS_W'(CLASS_W'(c) - pointer);
+  endfunction
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -94,6 +140,9 @@ module mps_fill_mcast
                    && ((class_residual[i][c] == '0)
                        || ((class_residual[i][c] & credit_nonzero & ~class_blocked[i][c]) != '0));
       end
+      old_ready[i] = ready[i] & old_q[i];
+
+      // First ready head from p(i)
       for (int n = 0; n < NUM_CLASSES; n++) begin
         ready_rotated[i][n] = ready[i][CLASS_W'(pointer_class_q[i] + CLASS_W'(n))];
       end
@@ -103,7 +152,31 @@ module mps_fill_mcast
           ready_offset[i] = CLASS_W'(n);
         end
       end
-      nominee_class[i] = pointer_class_q[i] + ready_offset[i];
+      first_class[i] = pointer_class_q[i] + ready_offset[i];
+
+      // Oldest old ready head, equal ages in the order from p(i)
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        oldest[i][c] = old_ready[i][c];
+        for (int d = 0; d < NUM_CLASSES; d++) begin
+          if (d != c) begin
+            oldest[i][c] &= !(old_ready[i][d]
+                              && (older_q[i][d][c]
+                                  || (!older_q[i][c][d] && ahead(pointer_class_q[i], d, c))));
+          end
+        end
+      end
+
+      if (old_ready[i] != '0) begin
+        nominee_onehot[i] = oldest[i];
+      end else begin
+        nominee_onehot[i] = (ready[i] != '0) ? class_set_t'(1) << first_class[i] : '0;
+      end
+      nominee_class[i] = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (nominee_onehot[i][c]) begin
+          nominee_class[i] |= CLASS_W'(c);
+        end
+      end
     end
   end
 
@@ -116,45 +189,30 @@ module mps_fill_mcast
       end else if (nominate_row[i]) begin
         nominated_q[i]      <= (ready[i] != '0);
         nominee_class_q[i]  <= nominee_class[i];
-        nominee_onehot_q[i] <= (ready[i] != '0) ? class_set_t'(1) << nominee_class[i] : '0;
+        nominee_onehot_q[i] <= nominee_onehot[i];
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Nominated residual, release and age, phase 1
+  // Nominated residual and release, phase 1
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] residual;
-  logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] head_blocked;
-  logic [NUM_PORTS-1:0][  NUM_PORTS-1:0] open_residual_q;
-  logic [NUM_PORTS-1:0][       TS_W-1:0] nominee_ts;
-  logic [NUM_PORTS-1:0]                  nominee_saturated;
-  logic [NUM_PORTS-1:0][       TS_W-1:0] age_raw;
-  logic [NUM_PORTS-1:0]                  age_reached;
-  logic [       TS_W-1:0]                stamp_next;
-  class_set_t [NUM_PORTS-1:0]            age_max;
-
-  // A head is 65,535 slots old when its stamp is one ahead of the count
-  assign stamp_next = slot_count + 1'b1;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] residual;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] head_blocked;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] open_residual_q;
+  logic [NUM_PORTS-1:0]                nominee_old;
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      residual[i]          = '0;
-      head_blocked[i]      = '0;
-      nominee_ts[i]        = '0;
-      nominee_saturated[i] = 1'b0;
+      residual[i]     = '0;
+      head_blocked[i] = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        age_max[i][c] = saturated_q[i][c] || (head_ts[i][c] == stamp_next);
         if (nominee_onehot_q[i][c]) begin
-          residual[i]          |= class_residual[i][c];
-          head_blocked[i]      |= class_blocked[i][c];
-          nominee_ts[i]        |= head_ts[i][c];
-          nominee_saturated[i] |= saturated_q[i][c];
+          residual[i]     |= class_residual[i][c];
+          head_blocked[i] |= class_blocked[i][c];
         end
       end
-      age_raw[i]     = slot_count - nominee_ts[i];
-      age_reached[i] = nominee_saturated[i] || (age_raw[i] == AGE_MAX)
-                    || (age_raw[i] >= age_threshold);
+      nominee_old[i] = ((nominee_onehot_q[i] & old_q[i]) != '0);
     end
   end
 
@@ -167,7 +225,7 @@ module mps_fill_mcast
         residual_q[i]      <= residual[i];
         open_residual_q[i] <= residual[i] & ~head_blocked[i];
         release_q[i]       <= nominated_q[i] && (residual[i] == '0);
-        aged_q[i]          <= nominated_q[i] && (residual[i] != '0) && age_reached[i];
+        aged_q[i]          <= nominated_q[i] && (residual[i] != '0) && nominee_old[i];
       end
     end
   end
@@ -251,6 +309,7 @@ module mps_fill_mcast
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] residual_next;
   logic [NUM_PORTS-1:0]                head_leaves;
+  logic [NUM_PORTS-1:0]                pointer_passes;
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -258,6 +317,7 @@ module mps_fill_mcast
       multicast[i]     = (copy_grant[i] != '0);
       free[i]          = multicast[i] && (residual_next[i] == '0);
       head_leaves[i]   = free[i] || release_q[i];
+      pointer_passes[i] = head_leaves[i] || (!aged_q[i] && !multicast[i]);
     end
   end
 
@@ -283,7 +343,7 @@ module mps_fill_mcast
           end
         end
         if (nominated_q[i]) begin
-          pointer_class_q[i] <= nominee_class_q[i] + CLASS_W'(head_leaves[i]);
+          pointer_class_q[i] <= nominee_class_q[i] + CLASS_W'(pointer_passes[i]);
         end
       end else if (ledger_row[i] && input_inactive[i]) begin
         // An inactive input's queues are being flushed, so its heads are dropped
@@ -303,20 +363,17 @@ module mps_fill_mcast
     end
   end
 
-  // Every valid head's age holds at its maximum from the computation that
-  // reaches it until the head leaves, where the 16-bit difference alone would
-  // wrap to 0. The flush of an inactive input ends it too, so the first head
-  // after the enable counts from its own stamp.
+  // The flag holds the age at its maximum until the head leaves, where the
+  // 16-bit difference alone would wrap to 0. An inactive input loses it, so
+  // the first head after the enable counts from its own stamp.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (!rst_n) begin
         saturated_q[i] <= '0;
-      end else if (load_row[i]) begin
-        saturated_q[i] <= input_enable[i] ? (head_valid[i] & age_max[i]) : '0;
+      end else if (age_row[i]) begin
+        saturated_q[i] <= saturated[i];
       end else if (accept_row[i] && round_valid) begin
         saturated_q[i] <= saturated_q[i] & ~(nominee_onehot_q[i] & {NUM_CLASSES{head_leaves[i]}});
-      end else if (ledger_row[i] && input_inactive[i]) begin
-        saturated_q[i] <= '0;
       end
     end
   end
