@@ -173,6 +173,7 @@ module tb_fill;
   int count_ineligible_drop, count_ineligible_request, count_blocked_partial, count_blocked_wait;
   int count_blocked_unreserved;
   int count_passed_over, count_nominate_turn, count_class_release;
+  int count_oldest_first, count_equal_ages, count_aged_stay;
   bit turn_watch_valid[NUM_PORTS];
   int turn_watch_class[NUM_PORTS];
   int block_percent;
@@ -217,6 +218,7 @@ module tb_fill;
     port_set_t eligible     [NUM_PORTS];
     port_set_t class_blocked[NUM_CLASSES];
     port_set_t head_blocked [NUM_PORTS];
+    int        age          [NUM_PORTS][NUM_CLASSES];
 
     for (int j = 0; j < NUM_PORTS; j++) has_credit[j] = ref_credit[j] > 0;
 
@@ -231,8 +233,17 @@ module tb_fill;
       for (int j = 0; j < NUM_PORTS; j++) class_blocked[c][j] = blocked_d[j][c];
     end
 
-    // 1. Residuals
+    // 1. Residuals and ages
     for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        age[i][c] = (slot_t - int'(head_ts_d[i][c])) & 16'hFFFF;
+        if (head_valid_d[i][c] && ref_held_max[i][c]) begin
+          if (age[i][c] != 16'hFFFF) count_held_max++;
+          age[i][c] = 16'hFFFF;
+        end
+        ref_held_max[i][c] = ledger_input_enable[i] && head_valid_d[i][c]
+                          && age[i][c] == 16'hFFFF;
+      end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (ledger_input_enable[i] && head_valid_d[i][c] && !ref_loaded[i][c]) begin
           ref_residual[i][c] = head_fanout_d[i][c];
@@ -246,6 +257,8 @@ module tb_fill;
     // 2. Nomination
     for (int i = 0; i < NUM_PORTS; i++) begin
       bit ready[NUM_CLASSES];
+      int first_ready;
+      int oldest_age;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         ready[c] = ledger_input_enable[i] && head_valid_d[i][c]
                 && (ref_residual[i][c] == '0
@@ -253,13 +266,23 @@ module tb_fill;
       end
       nominated[i] = 1'b0;
       nominee[i]   = 0;
+      first_ready  = -1;
+      oldest_age   = -1;
       for (int n = 0; n < NUM_CLASSES; n++) begin
         int c = (ref_class_ptr[i] + n) % NUM_CLASSES;
-        if (ready[c]) begin
-          nominated[i] = 1'b1;
-          nominee[i]   = c;
-          break;
+        if (ready[c] && first_ready < 0) first_ready = c;
+        if (ready[c] && age[i][c] >= ledger_threshold) begin
+          if (age[i][c] == oldest_age) count_equal_ages++;
+          if (age[i][c] > oldest_age) begin
+            oldest_age = age[i][c];
+            nominee[i] = c;
+          end
         end
+      end
+      if (first_ready >= 0) begin
+        nominated[i] = 1'b1;
+        if (oldest_age < 0) nominee[i] = first_ready;
+        else if (nominee[i] != first_ready) count_oldest_first++;
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (nominated[i] && c != nominee[i] && ledger_input_enable[i] && head_valid_d[i][c]
@@ -287,19 +310,7 @@ module tb_fill;
     // 4. Aged heads
     reserved = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      int nominee_age;
-      nominee_age = 0;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        int age;
-        age = (slot_t - int'(head_ts_d[i][c])) & 16'hFFFF;
-        if (head_valid_d[i][c] && ref_held_max[i][c]) begin
-          if (age != 16'hFFFF) count_held_max++;
-          age = 16'hFFFF;
-        end
-        ref_held_max[i][c] = ledger_input_enable[i] && head_valid_d[i][c] && age == 16'hFFFF;
-        if (c == nominee[i]) nominee_age = age;
-      end
-      aged[i] = nominated[i] && residual[i] != '0 && nominee_age >= ledger_threshold;
+      aged[i] = nominated[i] && residual[i] != '0 && age[i][nominee[i]] >= ledger_threshold;
       reserving[i] = aged[i] && (residual[i] & has_credit & ~head_blocked[i]) != '0;
       if (aged[i] && !reserving[i]) begin
         $error("slot %0d input %0d: aged nominated head of class %0d reserves nothing", slot_t,
@@ -421,7 +432,14 @@ module tb_fill;
         ref_held_max[i][nominee[i]] = 1'b0;
         turn_watch_valid[i]         = 1'b0;
       end
-      if (nominated[i]) ref_class_ptr[i] = (nominee[i] + int'(leaves[i])) % NUM_CLASSES;
+      // The pointer passes a head that leaves or that is not aged and got no
+      // grant, and stays on a partly served or aged one
+      if (nominated[i]) begin
+        bit passes;
+        passes = leaves[i] || (!aged[i] && copies[i] == '0);
+        if (aged[i] && !passes && copies[i] == '0) count_aged_stay++;
+        ref_class_ptr[i] = (nominee[i] + int'(passes)) % NUM_CLASSES;
+      end
       if (!ledger_input_enable[i]) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           ref_residual[i][c] = '0;
@@ -894,6 +912,8 @@ module tb_fill;
     $display("aged heads with blocked outputs left unreserved %0d", count_blocked_unreserved);
     $display("heads passed over %0d, nominations in turn %0d, releases of classes 1 to 3 %0d",
              count_passed_over, count_nominate_turn, count_class_release);
+    $display("old heads nominated ahead of the pointer %0d, equal old ages %0d, aged heads kept %0d",
+             count_oldest_first, count_equal_ages, count_aged_stay);
     if (age_disable_run) begin
       if (age_grant_slot < 0) begin
         $error("the fresh head was never granted");
@@ -906,7 +926,8 @@ module tb_fill;
         || count_inactive_clears == 0 || count_credit_full == 0 || count_ineligible_drop == 0
         || count_ineligible_request == 0 || count_blocked_partial == 0 || count_blocked_wait == 0
         || count_blocked_unreserved == 0 || count_passed_over == 0 || count_nominate_turn == 0
-        || count_class_release == 0) begin
+        || count_class_release == 0 || count_oldest_first == 0 || count_equal_ages == 0
+        || count_aged_stay == 0) begin
       $error("stimulus missed a case");
       errors++;
     end
