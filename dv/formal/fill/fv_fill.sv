@@ -216,16 +216,19 @@ module fv_fill (
   // --------------------------------------------------------------------------
   logic [NUM_PORTS-1:0]             input_enable_s;
   logic [NUM_PORTS-1:0]             output_enable_s;
+  logic [TS_W-1:0]                  mc_age_threshold_s;
   logic [NUM_PORTS-1:0][PORT_W-1:0] chosen_s;
   logic [NUM_PORTS-1:0][1:0]        grants_in_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      input_enable_s  <= '0;
-      output_enable_s <= '0;
+      input_enable_s     <= '0;
+      output_enable_s    <= '0;
+      mc_age_threshold_s <= '0;
     end else if (slot.phase == PHASE_EVENT) begin
-      input_enable_s  <= input_enable;
-      output_enable_s <= output_enable;
+      input_enable_s     <= input_enable;
+      output_enable_s    <= output_enable;
+      mc_age_threshold_s <= mc_age_threshold;
     end
   end
 
@@ -318,6 +321,33 @@ module fv_fill (
     end
   end
 
+  // Age of every head in the computation, T - ts or 65,535 while the held
+  // age flag is set, and the pointer before the update of phase 5
+  localparam logic [TS_W-1:0] AGE_MAX = '1;
+
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TS_W-1:0] elapsed;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TS_W-1:0] head_age;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]           old_ready;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0]               pointer_before;
+  logic [NUM_PORTS-1:0]                            pointer_passes;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        elapsed[i][c]   = slot.slot - head_ts_q[i][c];
+        head_age[i][c]  = u_fill.u_mcast.saturated_q[i][c] ? AGE_MAX : elapsed[i][c];
+        old_ready[i][c] = class_ready[i][c] && (head_age[i][c] >= mc_age_threshold_s);
+      end
+      pointer_passes[i] = (grant_kind[i] == GRANT_RELEASE)
+                       || ((grant_kind[i] == GRANT_MULTICAST) && u_fill.grant_free_q[i])
+                       || (!u_fill.aged_q[i] && (grant_kind[i] != GRANT_MULTICAST));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pointer_before <= u_fill.u_mcast.pointer_class_q;
+  end
+
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
@@ -366,12 +396,48 @@ module fv_fill (
           assert (u_fill.residual_q[i] == '0);
         end
 
-        // The nominated head is the first ready head from p(i)
+        // The nominated head is the oldest old ready head, equal ages taken
+        // in the order from p(i), or without an old ready head the first
+        // ready head from p(i)
         if (slot.phase == 3'd1) begin
           assert (u_fill.nominated_q[i] == (class_ready[i] != '0));
           if (u_fill.nominated_q[i]) begin
             assert (class_ready[i][u_fill.nominee_class_q[i]]);
-            assert ((class_ready[i] & passed_over[i]) == '0);
+            if (old_ready[i] != '0) begin
+              assert (old_ready[i][u_fill.nominee_class_q[i]]);
+              for (int c = 0; c < NUM_CLASSES; c++) begin
+                if (old_ready[i][c]) begin
+                  assert ((head_age[i][c] < head_age[i][u_fill.nominee_class_q[i]])
+                          || ((head_age[i][c] == head_age[i][u_fill.nominee_class_q[i]])
+                              && !passed_over[i][c]));
+                end
+              end
+            end else begin
+              assert ((class_ready[i] & passed_over[i]) == '0);
+            end
+          end
+          // A valid head at an enabled input holds its age once it reaches 65,535
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (input_enable_s[i] && head_valid_q[i][c] && (elapsed[i][c] == AGE_MAX)) begin
+              assert (u_fill.u_mcast.saturated_q[i][c]);
+            end
+          end
+        end
+
+        // The nominated head is aged when it is old and holds outputs
+        if (slot.phase == 3'd2) begin
+          assert (u_fill.aged_q[i] == (u_fill.nominated_q[i] && (u_fill.residual_q[i] != '0)
+                  && (head_age[i][u_fill.nominee_class_q[i]] >= mc_age_threshold_s)));
+        end
+
+        // The pointer passes a head that leaves, or that is not aged and got
+        // no grant, and stays on a partly served or aged head
+        if ((slot.phase == PHASE_EVENT) && u_fill.round_valid_q) begin
+          if (!u_fill.nominated_q[i]) begin
+            assert (u_fill.u_mcast.pointer_class_q[i] == pointer_before[i]);
+          end else begin
+            assert (u_fill.u_mcast.pointer_class_q[i]
+                    == CLASS_W'(u_fill.nominee_class_q[i] + CLASS_W'(pointer_passes[i])));
           end
         end
 
@@ -447,6 +513,9 @@ module fv_fill (
              && head_valid_q[3][0] && (u_fill.u_mcast.held_residual_q[3][0] != '0));
       cover ((grant_kind[0] == GRANT_UNICAST) && (grant_output[0] != chosen_s[0])
              && avail_q[0][chosen_s[0]] && !eligible[0][chosen_s[0]]);
+      cover ((slot.phase == 3'd1) && u_fill.nominated_q[1]
+             && ((old_ready[1] & passed_over[1]) == '0) && ((class_ready[1] & passed_over[1]) != '0));
+      cover ((slot.phase == PHASE_EVENT) && u_fill.aged_q[2] && (grant_kind[2] == GRANT_NONE));
     end
   end
 
