@@ -57,10 +57,11 @@ Cycle  Slot and phase           Step
 ====== ======================== =========================================================
 6      slot k, phase 6          Ledger k: events, eligible counts, grants of computation
                                 k - 1, credits
-7      slot k, phase 7          Weights under ledger k, loaded as snapshot k + 1
+7      slot k, phase 7          Weights under ledger k, loaded as snapshot k + 1. Age,
+                                old flag and held age of every multicast head
 8      slot k + 1, phase 0      Readiness of every multicast head under the blocked copy
                                 B_k, nomination of one head per input
-9      slot k + 1, phase 1      Nominated residual, release and head ages of computation
+9      slot k + 1, phase 1      Nominated residual, release and aged flag of computation
                                 k, open residual under B_k
 10     slot k + 1, phase 2      Aged reservations
 11     slot k + 1, phase 3      Base requests of ledger k
@@ -84,8 +85,10 @@ the unit that uses it, which reset to the decode of phase 0. Where a strobe
 enables a whole row of edges or a column of outputs, the flop is replicated
 once per input or output, and the searchers' flags once per searcher.
 ``mps_wgt`` and ``mps_fill`` also keep their own copy of the slot counter for
-the head ages, as the buffer manager keeps its stamp. Each copy equals its
-decode of the broadcast in every cycle after the shared reset, so the cycle
+the head ages, as the buffer manager keeps its stamp. The copy of
+``mps_fill`` counts the next slot from phase 7 on, one phase early, so that the
+ages are ready before the nomination. Each copy equals its decode of the
+broadcast in every cycle after the shared reset, so the cycle
 plan above holds unchanged, and the checkers assert this equality. The copies
 carry the keep attribute, because synthesis would otherwise merge them.
 
@@ -174,11 +177,13 @@ The following table gives the work of each phase of slot k + 1.
 ====== ===================================================================================
 Phase  Work
 ====== ===================================================================================
+7      Age of every head of every input (slot k), held age flag, old flag and the
+       pairwise order of the four ages of each input
 0      Residual of every class (load for heads with the loaded flag clear, drop of
-       disabled outputs), readiness of every head, nominated class from p(i)
-       (``mps_fill_mcast``)
-1      Residual of the nominated class, release, held age of every head, age and aged
-       flag of the nominated head, open residual
+       disabled outputs), readiness of every head, nominated class from the old flags,
+       the age order and p(i) (``mps_fill_mcast``)
+1      Residual of the nominated class, release, aged flag of the nominated head, open
+       residual
 2      Reservation of the credited outputs of every aged open residual, ORed per output
 3      Open inputs (enabled, neither released nor reserving), open outputs (enabled,
        credited, not reserved) and the base requests, avail AND e > gif AND open input
@@ -216,10 +221,22 @@ test of avail and adds no logic to phases 4 and 5.
 
 A head of class c is ready in phase 0 when it is valid at an enabled input and
 its residual R(i, c) is empty or holds an output with credit whose bit
-B_k(o, c) is clear. The ready flags of an input are rotated by p(i), the first
-set one is taken, and p(i) is added back to give the nominated class. A head
-whose remaining outputs are all blocked or without credit is passed over and
-waits, and the next ready class of the input is nominated instead.
+B_k(o, c) is clear. When an old head is ready, the input nominates the ready
+old head with the largest age. Class c wins when no other ready old head d is
+older, or of equal age and ahead of c in the order from p(i). Otherwise the
+ready flags are rotated by p(i), the first set one is taken, and p(i) is added
+back to give the nominated class. A head whose remaining outputs are all
+blocked or without credit is passed over and waits, and the next ready class
+of the input is nominated instead.
+
+The ages are taken in phase 7 of slot k, from the heads after update k, the
+slot count of slot k + 1 and MC_AGE_THRESHOLD of ledger k, which all hold from
+the end of phase 6. Each input registers four old flags and twelve
+greater-than flags, one for each ordered pair of classes, so phase 0 adds only
+a few gates of 4-bit logic behind the ready flags, and no 16-bit compare.
+Without the age order, a head that is ready only in some slots could be passed
+over for ever, because the pointer could stand on another ready class in each
+slot where it is ready.
 
 In phase 1 every input also registers its open residual, the nominated residual
 without the outputs blocked for the nominated class. Reservations and multicast
@@ -275,19 +292,22 @@ loaded(i, c)     4 x N            Set with a valid head, cleared by a free or re
                                   grant of class c and when input i is inactive
 saturated(i, c)  4 x N            Head age at 65,535, cleared when the head leaves and
                                   when input i is inactive
-p(i)             2 x N            c(i) + 1 when the nominated head leaves, c(i) when it
-                                  stays, unchanged without a nomination
+p(i)             2 x N            c(i) + 1 when the nominated head leaves, or is not
+                                  aged and gets no grant. c(i) after a multicast grant
+                                  without free and when an aged head gets no grant.
+                                  Unchanged without a nomination
 ================ ================ ======================================================
 
-The head age is T - ts in 16 bits, where T is the slot counter in phase 1 of
-slot k + 1. In phase 1 the saturated flag of every valid head at an enabled
-input is set when its stamp equals T + 1, which is an age of 65,535, or when
-the flag was already set, so the age of a head that is not nominated is taken
-as well. The flag forces the age to 65,535 until a free or release grant of
-its class clears it. Without it, the 16-bit difference would wrap to 0 one slot
-later. The nominated head's stamp is selected before its single subtractor,
-and the aged flag compares that age with MC_AGE_THRESHOLD as sampled at the
-update of ledger k.
+The head age is T - ts in 16 bits, where T is the slot counter of slot k + 1.
+The fill's copy of the slot counter runs one phase ahead, so it holds T from
+phase 7 of slot k. In phase 7 the saturated flag of every valid head at an
+enabled input is set when T - ts is 65,535, or when the flag was already set,
+and it is cleared at an inactive input. The flag forces the age to 65,535 until
+a free or release grant of its class clears it. Without it, the 16-bit
+difference would wrap to 0 one slot later. Every input has four subtractors,
+and a head is old when its age is at least MC_AGE_THRESHOLD as sampled at the
+update of ledger k. The aged flag of phase 1 is the old flag of the nominated
+class.
 
 The fill reads the four heads of every input after the update, so a head that
 left in slot k + 1 has already been replaced by the next cell of its class when
@@ -356,8 +376,8 @@ Storage                                      N = 16      N = 64
 Ledger (surplus, gif, age, e), 32 bits/edge  8,192       131,072
 Snapshot, 8 bits per edge                    2,048       32,768
 Sampled configuration in mps_wgt             57          153
-Fill (state, stages, grants, credits)        3,425       39,377
-Phase strobe and slot counter copies         178         610
+Fill (state, stages, grants, credits)        3,681       40,401
+Phase strobe and slot counter copies         194         674
 ============================================ =========== ===========
 
 5. Assertions and Proof
@@ -392,8 +412,18 @@ grant_class_valid          a multicast or release grant names the nominated clas
                            head is valid
 grant_class_zero           ``mc_class`` is 0 on every other grant and without a grant
 one_grant                  a grant of any kind is followed by seven cycles without one
-nominee_ready              in phase 1 the nominated class is the first ready class from
-                           p(i), and an input nominates nothing only when no head is ready
+nominee_ready              in phase 1 the nominated class is ready, is the first ready
+                           class from p(i) when no ready head is old, and an input
+                           nominates nothing only when no head is ready
+nominee_oldest             when a ready head is old, the nominated head is old, no ready
+                           old head is older, and none of equal age comes before it from
+                           p(i), so an old ready head is never passed over for a younger
+                           one
+aged_exact                 the aged flag is set exactly for a nominated head that is old
+                           and holds outputs
+pointer_update             p(i) takes c(i) + 1 after a free or release grant and when a
+                           head that is not aged gets no multicast grant, c(i) otherwise,
+                           and holds without a nomination
 nominee_residual           the loaded residual is that of the nominated class
 blocked_stable             the blocked copy changes only at the start of phase 6
 round_between_free         a round grant joins an input and an output whose chosen edges
@@ -414,7 +444,8 @@ ledger_copy, snapshot_copy the phase strobe copies of ``mps_wgt`` equal the deco
                            ``slot.phase``
 phase_copies               the phase strobe copies of ``mps_fill`` equal the decode of
                            ``slot.phase``
-stamp_copy                 the slot counter copy of each unit equals ``slot.slot``
+stamp_copy                 the slot counter copy of each unit equals ``slot.slot``, in
+                           ``mps_fill`` plus 1 in phase 7
 full_no_grant              a full output has no grant and a counter of 64
 full_holds                 a full output stays full while it is inactive
 inactive_cleared           an update that samples an input inactive clears the residual
@@ -435,7 +466,11 @@ credit, that unicast grants lie on enabled, nonempty edges whose e exceeds
 their gif, that no multicast copy goes to an output outside the residual or
 blocked for the class that the grant names, that a multicast or release grant
 names the nominated class and its head is valid while every other grant carries
-class 0, that the nominated head is the first ready head from p(i), that round
+class 0, that the nominated head is the oldest ready old head (equal ages in
+the order from p(i)) or, without a ready old head, the first ready head from
+p(i), that the aged flag is the old flag of the nominated head with a nonempty
+residual, that a valid head at an enabled input holds its age once it reaches
+65,535, that p(i) moves as step 8 of the fill states, that round
 grants join only ports whose chosen edges were dropped and that are neither
 released, reserving nor reserved, that a release needs an empty residual, and
 that credit + pending returns + owed returns stays at 64, so a counter never
