@@ -129,8 +129,9 @@ module mps_fill_mcast
   class_set_t [NUM_PORTS-1:0]              nominee_onehot_q;
 
   // Class d comes before class c in the order from p(i)
-  function automatic logic ahead(input logic [CLASS_W-1:0] pointer, input int d, input int c);
-    return CLASS_W'(CLASS_W'(d) - pointer) < CLASS_W'(CLASS_W'(c) - pointer);
+  function automatic logic ahead(input logic [CLASS_W-1:0] pointer, input logic [CLASS_W-1:0] d,
+                                 input logic [CLASS_W-1:0] c);
+    return CLASS_W'(d - pointer) < CLASS_W'(c - pointer);
   endfunction
 
   always_comb begin
@@ -161,7 +162,7 @@ module mps_fill_mcast
           if (d != c) begin
             oldest[i][c] &= !(old_ready[i][d]
                               && (older_q[i][d][c]
-                                  || (!older_q[i][c][d] && ahead(pointer_class_q[i], d, c))));
+                                  || (!older_q[i][c][d] && ahead(pointer_class_q[i], CLASS_W'(d), CLASS_W'(c)))));
           end
         end
       end
