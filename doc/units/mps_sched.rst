@@ -480,14 +480,19 @@ The following table lists the tasks.
 =============== ======================= ============================================
 Task            Engine                  Result
 =============== ======================= ============================================
-grants_kind     smtbmc yices, depth 24  Proved by k-induction in 217 s on a loaded
-                                        host (induction step 42 s), with the head
-                                        of every class free
+grants_kind     smtbmc yices, depth 24  Not decided. With the age properties added,
+                                        a run on a loaded host was stopped after
+                                        544 s with the base case at step 12 and
+                                        the induction at step 14. Before them it
+                                        was proved in 217 s
 grants_pdr      abc pdr                 Not finished within the 2,400 s limit on a
                                         loaded host since the eligible counts and
                                         the blocked copy were added (130 to 270 s
                                         before them), so it is no longer a task
-reach           smtbmc yices, cover     Every cover reached in 217 s: full matching,
+reach           smtbmc yices, cover     Not run with the age covers (an old head
+                                        nominated ahead of the pointer, an aged
+                                        head without a grant). Before them every
+                                        cover was reached in 217 s: full matching,
                                         partial grant, grant with a
                                         return in the same update, four selects,
                                         round grant, multicast grant with two
