@@ -349,8 +349,55 @@ module fv_fill (
   end
 
   // --------------------------------------------------------------------------
+  // Order of the head ages at the nomination
+  // --------------------------------------------------------------------------
+  // older_q of an enabled input is a strict weak order when the nomination
+  // reads it, so the oldest old ready head is unique after the tie-break.
+  // The order task proves this, and the grant task, where the age registers
+  // are cut points, assumes it.
+  logic [NUM_PORTS-1:0] age_order;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      age_order[i] = 1'b1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int d = 0; d < NUM_CLASSES; d++) begin
+          if (u_fill.u_mcast.older_q[i][c][d] && u_fill.u_mcast.older_q[i][d][c]) begin
+            age_order[i] = 1'b0;
+          end
+          for (int e = 0; e < NUM_CLASSES; e++) begin
+            if (u_fill.u_mcast.older_q[i][c][d] && u_fill.u_mcast.older_q[i][d][e]
+                && !u_fill.u_mcast.older_q[i][c][e]) begin
+              age_order[i] = 1'b0;
+            end
+            if (!u_fill.u_mcast.older_q[i][c][d] && !u_fill.u_mcast.older_q[i][d][e]
+                && u_fill.u_mcast.older_q[i][c][e]) begin
+              age_order[i] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !initial_cycle) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (u_fill.nominate_row_q[i] && u_fill.input_enable_q[i]) begin
+`ifdef AGE_CUT
+          assume (age_order[i]);
+`elsif PROVE_ORDER
+          assert (age_order[i]);
+`endif
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
+`ifdef PROVE_GRANTS
   always_comb begin
     if (rst_n && !initial_cycle) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
@@ -394,51 +441,6 @@ module fv_fill (
         end
         if (grant_kind[i] == GRANT_RELEASE) begin
           assert (u_fill.residual_q[i] == '0);
-        end
-
-        // The nominated head is the oldest old ready head, equal ages taken
-        // in the order from p(i), or without an old ready head the first
-        // ready head from p(i)
-        if (slot.phase == 3'd1) begin
-          assert (u_fill.nominated_q[i] == (class_ready[i] != '0));
-          if (u_fill.nominated_q[i]) begin
-            assert (class_ready[i][u_fill.nominee_class_q[i]]);
-            if (old_ready[i] != '0) begin
-              assert (old_ready[i][u_fill.nominee_class_q[i]]);
-              for (int c = 0; c < NUM_CLASSES; c++) begin
-                if (old_ready[i][c]) begin
-                  assert ((head_age[i][c] < head_age[i][u_fill.nominee_class_q[i]])
-                          || ((head_age[i][c] == head_age[i][u_fill.nominee_class_q[i]])
-                              && !passed_over[i][c]));
-                end
-              end
-            end else begin
-              assert ((class_ready[i] & passed_over[i]) == '0);
-            end
-          end
-          // A valid head at an enabled input holds its age once it reaches 65,535
-          for (int c = 0; c < NUM_CLASSES; c++) begin
-            if (input_enable_s[i] && head_valid_q[i][c] && (elapsed[i][c] == AGE_MAX)) begin
-              assert (u_fill.u_mcast.saturated_q[i][c]);
-            end
-          end
-        end
-
-        // The nominated head is aged when it is old and holds outputs
-        if (slot.phase == 3'd2) begin
-          assert (u_fill.aged_q[i] == (u_fill.nominated_q[i] && (u_fill.residual_q[i] != '0)
-                  && (head_age[i][u_fill.nominee_class_q[i]] >= mc_age_threshold_s)));
-        end
-
-        // The pointer passes a head that leaves, or that is not aged and got
-        // no grant, and stays on a partly served or aged head
-        if ((slot.phase == PHASE_EVENT) && u_fill.round_valid_q) begin
-          if (!u_fill.nominated_q[i]) begin
-            assert (u_fill.u_mcast.pointer_class_q[i] == pointer_before[i]);
-          end else begin
-            assert (u_fill.u_mcast.pointer_class_q[i]
-                    == CLASS_W'(u_fill.nominee_class_q[i] + CLASS_W'(pointer_passes[i])));
-          end
         end
 
         // No output twice among the unicast grants
@@ -488,6 +490,76 @@ module fv_fill (
       end
     end
   end
+`endif
+
+`ifdef PROVE_AGE
+  always_comb begin
+    if (rst_n && !initial_cycle) begin
+      // Copies of the slot count and the configuration
+      assert (u_fill.stamp == slot.slot + TS_W'(slot.phase == 3'd7));
+      assert (u_fill.mc_age_threshold_q == mc_age_threshold_s);
+      assert (u_fill.input_enable_q == input_enable_s);
+
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        // Old flags and age order read by the nomination
+        if (u_fill.nominate_row_q[i] && u_fill.input_enable_q[i]) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            assert (u_fill.u_mcast.old_q[i][c]
+                    == (head_valid_q[i][c] && (head_age[i][c] >= mc_age_threshold_s)));
+            for (int d = 0; d < NUM_CLASSES; d++) begin
+              assert (u_fill.u_mcast.older_q[i][c][d] == (head_age[i][c] > head_age[i][d]));
+            end
+          end
+        end
+
+        // The nominated head is the oldest old ready head, equal ages taken
+        // in the order from p(i), or without an old ready head the first
+        // ready head from p(i)
+        if (slot.phase == 3'd1) begin
+          assert (u_fill.nominated_q[i] == (class_ready[i] != '0));
+          if (u_fill.nominated_q[i]) begin
+            assert (class_ready[i][u_fill.nominee_class_q[i]]);
+            if (old_ready[i] != '0) begin
+              assert (old_ready[i][u_fill.nominee_class_q[i]]);
+              for (int c = 0; c < NUM_CLASSES; c++) begin
+                if (old_ready[i][c]) begin
+                  assert ((head_age[i][c] < head_age[i][u_fill.nominee_class_q[i]])
+                          || ((head_age[i][c] == head_age[i][u_fill.nominee_class_q[i]])
+                              && !passed_over[i][c]));
+                end
+              end
+            end else begin
+              assert ((class_ready[i] & passed_over[i]) == '0);
+            end
+          end
+          // A valid head at an enabled input holds its age once it reaches 65,535
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (input_enable_s[i] && head_valid_q[i][c] && (elapsed[i][c] == AGE_MAX)) begin
+              assert (u_fill.u_mcast.saturated_q[i][c]);
+            end
+          end
+        end
+
+        // The nominated head is aged when it is old and holds outputs
+        if (slot.phase == 3'd2) begin
+          assert (u_fill.aged_q[i] == (u_fill.nominated_q[i] && (u_fill.residual_q[i] != '0)
+                  && (head_age[i][u_fill.nominee_class_q[i]] >= mc_age_threshold_s)));
+        end
+
+        // The pointer passes a head that leaves, or that is not aged and got
+        // no grant, and stays on a partly served or aged head
+        if ((slot.phase == PHASE_EVENT) && u_fill.round_valid_q) begin
+          if (!u_fill.nominated_q[i]) begin
+            assert (u_fill.u_mcast.pointer_class_q[i] == pointer_before[i]);
+          end else begin
+            assert (u_fill.u_mcast.pointer_class_q[i]
+                    == CLASS_W'(u_fill.nominee_class_q[i] + CLASS_W'(pointer_passes[i])));
+          end
+        end
+      end
+    end
+  end
+`endif
 
   // --------------------------------------------------------------------------
   // Reachability
