@@ -443,6 +443,25 @@ module fv_fill (
           assert (u_fill.residual_q[i] == '0);
         end
 
+        // Nomination of a ready head whatever the ages
+        if (slot.phase == 3'd1) begin
+          assert (u_fill.nominated_q[i] == (class_ready[i] != '0));
+          if (u_fill.nominated_q[i]) begin
+            assert (class_ready[i][u_fill.nominee_class_q[i]]);
+          end
+        end
+
+        // The pointer passes a head that leaves, or that is not aged and got
+        // no grant, and stays on a partly served or aged head
+        if ((slot.phase == PHASE_EVENT) && u_fill.round_valid_q) begin
+          if (!u_fill.nominated_q[i]) begin
+            assert (u_fill.u_mcast.pointer_class_q[i] == pointer_before[i]);
+          end else begin
+            assert (u_fill.u_mcast.pointer_class_q[i]
+                    == CLASS_W'(u_fill.nominee_class_q[i] + CLASS_W'(pointer_passes[i])));
+          end
+        end
+
         // No output twice among the unicast grants
         for (int k = i + 1; k < NUM_PORTS; k++) begin
           assert (!((grant_kind[i] == GRANT_UNICAST) && (grant_kind[k] == GRANT_UNICAST)
@@ -516,9 +535,7 @@ module fv_fill (
         // in the order from p(i), or without an old ready head the first
         // ready head from p(i)
         if (slot.phase == 3'd1) begin
-          assert (u_fill.nominated_q[i] == (class_ready[i] != '0));
           if (u_fill.nominated_q[i]) begin
-            assert (class_ready[i][u_fill.nominee_class_q[i]]);
             if (old_ready[i] != '0) begin
               assert (old_ready[i][u_fill.nominee_class_q[i]]);
               for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -544,17 +561,6 @@ module fv_fill (
         if (slot.phase == 3'd2) begin
           assert (u_fill.aged_q[i] == (u_fill.nominated_q[i] && (u_fill.residual_q[i] != '0)
                   && (head_age[i][u_fill.nominee_class_q[i]] >= mc_age_threshold_s)));
-        end
-
-        // The pointer passes a head that leaves, or that is not aged and got
-        // no grant, and stays on a partly served or aged head
-        if ((slot.phase == PHASE_EVENT) && u_fill.round_valid_q) begin
-          if (!u_fill.nominated_q[i]) begin
-            assert (u_fill.u_mcast.pointer_class_q[i] == pointer_before[i]);
-          end else begin
-            assert (u_fill.u_mcast.pointer_class_q[i]
-                    == CLASS_W'(u_fill.nominee_class_q[i] + CLASS_W'(pointer_passes[i])));
-          end
         end
       end
     end
