@@ -884,6 +884,16 @@ written again as a concurrent assertion in the bound checker of its unit
 ``make test-alt``, at the sizes of the builds and under the traffic of the
 testbenches.
 
+The fill proof is split by the 16-bit head ages that pick the multicast
+nominee. The grant task (``grants_kind``) proves every grant property by
+k-induction with the registered age results of the nomination as cut points,
+so it holds for any ages, and assumes only that the age order is a strict weak
+order, which a task of its own (``age_order``) proves by k-induction. The age
+properties (``age_bmc16``) are a bounded proof of 16 cycles from reset,
+because their k-induction at depths 10 and 16 had not closed after several
+minutes. The reach task holds the cover statements only. The unit document of
+the scheduler gives the run times.
+
 The following table gives every proved property with the checker assertions
 that state it in simulation. The checker of the fill counts the cells owed to
 every output itself, where the proof assumes that an egress returns only owed
@@ -914,26 +924,40 @@ task fails, and a bounded run of 16 cycles finds the lost credit.
 ================= ================================================= ======================================
 Proof             Property                                          Checker assertions
 ================= ================================================= ======================================
-fill              One grant per input and slot, in phase 6 only,    ``mps_fill_chk.grant_phase``,
+fill grants       One grant per input and slot, in phase 6 only,    ``mps_fill_chk.grant_phase``,
                   and the issued grant equals the grant port        ``issue_match``
-fill              A unicast grant takes an enabled, unmasked,       ``mps_fill_chk.unicast_legal``
+fill grants       A unicast grant takes an enabled, unmasked,       ``mps_fill_chk.unicast_legal``
                   nonempty and credited edge, and the output
                   names the input as its source
-fill              Round grants only between ports that the          ``mps_fill_chk.round_between_free``,
+fill grants       Round grants only between ports that the          ``mps_fill_chk.round_between_free``,
                   matching, releases and reservations left free     ``unicast_legal``
-fill              Multicast and release grants only for a valid     ``mps_fill_chk.multicast_legal``,
+fill grants       Multicast and release grants only for a valid     ``mps_fill_chk.multicast_legal``,
                   head of an active input, a release only with an   ``release_empty``
                   empty residual
-fill              No output in two unicast grants                   ``mps_fill_chk.unicast_legal``
+fill grants       No multicast copy to an output outside the        ``mps_fill_chk.multicast_unblocked``
+                  residual or blocked for the class of the grant
+fill grants       No output in two unicast grants                   ``mps_fill_chk.unicast_legal``
                                                                     (one source per output)
-fill              At most one source per output after the accept    ``mps_fill_chk.one_source``
-fill              Every granted output is enabled, has credit and   ``mps_fill_chk.output_legal``
+fill grants       At most one source per output after the accept    ``mps_fill_chk.one_source``
+fill grants       Every granted output is enabled, has credit and   ``mps_fill_chk.output_legal``
                   belongs to a unicast or multicast grant
-fill              Counter, pending returns and owed cells of every  ``mps_fill_chk.credit_conserved``,
+fill grants       Counter, pending returns and owed cells of every  ``mps_fill_chk.credit_conserved``,
                   output add up to 64, the counter within 0 to 64   ``credit_range``
-fill              A full inactive output has no grant and no cell   ``mps_fill_chk.full_no_grant``,
+fill grants       A full inactive output has no grant and no cell   ``mps_fill_chk.full_no_grant``,
                   owed                                              ``full_nothing_owed``
-fill              Crossbar selects in phase 0 only                  ``mps_fill_chk.select_phase``
+fill grants       Crossbar selects in phase 0 only                  ``mps_fill_chk.select_phase``
+fill grants       An input nominates exactly when it has a ready    ``mps_fill_chk.nominee_ready``
+                  head, and then a ready head
+fill grants       p(i) moves as step 8 of the fill states           ``mps_fill_chk.pointer_update``
+fill order        The age order read by the nomination is a strict  (proof only, assumed by fill grants)
+                  weak order
+fill age          The nominee is the oldest ready old head, equal   ``mps_fill_chk.nominee_oldest``,
+                  ages in the order from p(i), or without one the   ``nominee_ready``
+                  first ready head from p(i) (bounded, 16 cycles)
+fill age          The aged flag is the old flag of the nominee      ``mps_fill_chk.aged_exact``
+                  with a nonempty residual (bounded, 16 cycles)
+fill age          A valid head at an enabled input holds its age    ``mps_fill_chk.nominee_oldest``
+                  at 65,535 (bounded, 16 cycles)                    (checker's own held flags)
 sel argmax        The chosen sum is never below the held            ``mps_sel_chk.a_not_below_held``,
                   matching's, the choice is the argmax with the     ``a_argmax``,
                   lowest index among equal sums, and the chosen     ``a_chosen_is_candidate``

@@ -459,54 +459,77 @@ class (valid, fanout and timestamp) that changes only at the end of phase 6, a
 free blocked copy that changes only at the start of phase 6, a chosen matching
 that is any permutation in phase 4, and credit returns only for cells granted
 earlier. The heads are not tied to a buffer manager, so the proof also covers
-heads that change without a grant. It shows that every input makes at most one
-grant per slot of any kind, that every output is taken by at most one input,
-that every unicast grant and every multicast copy takes an enabled output with
-credit, that unicast grants lie on enabled, nonempty edges whose e exceeds
-their gif, that no multicast copy goes to an output outside the residual or
-blocked for the class that the grant names, that a multicast or release grant
-names the nominated class and its head is valid while every other grant carries
-class 0, that the nominated head is the oldest ready old head (equal ages in
-the order from p(i)) or, without a ready old head, the first ready head from
-p(i), that the aged flag is the old flag of the nominated head with a nonempty
-residual, that a valid head at an enabled input holds its age once it reaches
-65,535, that p(i) moves as step 8 of the fill states, that round
-grants join only ports whose chosen edges were dropped and that are neither
-released, reserving nor reserved, that a release needs an empty residual, and
-that credit + pending returns + owed returns stays at 64, so a counter never
-leaves 0 to 64, and that a full inactive output has no grant and no cell owed.
-The following table lists the tasks.
+heads that change without a grant.
 
-=============== ======================= ============================================
-Task            Engine                  Result
-=============== ======================= ============================================
-grants_kind     smtbmc yices, depth 24  Not decided. With the age properties added,
-                                        a run on a loaded host was stopped after
-                                        544 s with the base case at step 12 and
-                                        the induction at step 14. Before them it
-                                        was proved in 217 s
-grants_pdr      abc pdr                 Not finished within the 2,400 s limit on a
-                                        loaded host since the eligible counts and
-                                        the blocked copy were added (130 to 270 s
-                                        before them), so it is no longer a task
-reach           smtbmc yices, cover     Not run with the age covers (an old head
-                                        nominated ahead of the pointer, an aged
-                                        head without a grant). Before them every
-                                        cover was reached in 217 s: full matching,
-                                        partial grant, grant with a
-                                        return in the same update, four selects,
-                                        round grant, multicast grant with two
-                                        copies and free set, release, reserved
-                                        output with a partial multicast grant,
-                                        full inactive output beside a residual,
-                                        partial grant that leaves a blocked
-                                        output, input whose heads are all passed
-                                        over beside a unicast grant, round grant
-                                        after an ineligible chosen edge,
-                                        multicast grant of class 2 while the
-                                        class 0 head of the input holds a
-                                        residual
-=============== ======================= ============================================
+The grant task shows that every input makes at most one grant per slot of any
+kind, that every output is taken by at most one input, that every unicast
+grant and every multicast copy takes an enabled output with credit, that
+unicast grants lie on enabled, nonempty edges whose e exceeds their gif, that
+no multicast copy goes to an output outside the residual or blocked for the
+class that the grant names, that a multicast or release grant names the
+nominated class and its head is valid while every other grant carries class 0,
+that round grants join only ports whose chosen edges were dropped and that are
+neither released, reserving nor reserved, that a release needs an empty
+residual, that an input nominates exactly when it has a ready head and then
+nominates a ready head, that p(i) moves as step 8 of the fill states, that
+credit + pending returns + owed returns stays at 64, so a counter never leaves
+0 to 64, and that a full inactive output has no grant and no cell owed. In
+this task the old flags, the pairwise age order (older_q) and the held age
+flags of ``mps_fill_mcast`` are cut points, which the solver sets freely in
+every cycle. The 16-bit age datapath is then unused, and the grant properties
+hold for any ages. A cut point only adds behaviour, so the proof holds for the
+design. The task assumes one fact about the cut, which the order task proves
+by induction for the design: when the nomination reads older_q of an enabled
+input, it is a strict weak order, as a comparison of four ages is. Without it
+the cut lets the nomination name no class while it flags a nominee.
+
+The age task checks that the nominated head is the oldest ready old head (equal
+ages in the order from p(i)) or, without a ready old head, the first ready
+head from p(i), that the aged flag is the old flag of the nominated head with
+a nonempty residual, and that a valid head at an enabled input holds its age
+once it reaches 65,535. It also checks that the old flags and older_q read by
+the nomination match the ages of the heads, and that the slot count copy and
+the sampled configuration match the slot timer and the ledger. With the age
+datapath in place, k-induction at depths 10 and 16 had not closed after
+several minutes, so this task is a bounded proof of 16 cycles from reset (two
+slots). It runs without cut points.
+
+The following table lists the tasks and their run times with two tasks at a
+time on a shared, loaded host.
+
+=============== ========================== =========================================
+Task            Engine                     Result
+=============== ========================== =========================================
+grants_kind     smtbmc yices,              Proved in 206 s (with the age properties
+                k-induction of depth 24    in the same task it had not finished
+                                           after 544 s)
+age_order       smtbmc bitwuzla,           Proved in 17 s
+                k-induction of depth 8
+age_bmc16       smtbmc bitwuzla,           No failure within 16 cycles, in 537 s
+                bounded, depth 16
+reach           smtbmc yices, cover,       Every cover reached within 25 cycles, in
+                depth 40                   337 s: full matching, partial grant,
+                                           grant with a return in the same update,
+                                           four selects, round grant, multicast
+                                           grant with two copies and free set,
+                                           release, reserved output with a partial
+                                           multicast grant, full inactive output
+                                           beside a residual, partial grant that
+                                           leaves a blocked output, input whose
+                                           heads are all passed over beside a
+                                           unicast grant, round grant after an
+                                           ineligible chosen edge, multicast grant
+                                           of class 2 while the class 0 head of the
+                                           input holds a residual, ready head passed
+                                           over for an old head, aged head without a
+                                           grant
+=============== ========================== =========================================
+
+The reach task holds no assertions, because the other three tasks prove them.
+
+A copy of the RTL whose nominated residual lets a multicast copy reach an
+output blocked for the class of the grant fails the grant task in the base
+case at cycle 15, on the assertion that no copy goes to a blocked output.
 
 An output out of credit is not covered in the proof, because the counter
 needs at least 64 slots to drain. The unit test reaches it.
