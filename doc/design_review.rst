@@ -461,7 +461,11 @@ faults found and the runs that cover each fix.
        (section 8.4, step 2).
      - Model test ``test_old_head_ready_in_odd_slots_is_not_starved`` (the
        case above, the head nominated in the first computation after it is
-       old and ready) and ``test_nomination_takes_the_oldest_old_head_first``
+       old and ready) and ``test_nomination_takes_the_oldest_old_head_first``;
+       the fill runs (``fill/ports4_s1`` to ``fill/ports64_s6``), which
+       require old heads nominated ahead of the pointer and equal old ages,
+       with the checker's ``nominee_oldest``; the bounded fill proof
+       ``age_bmc16``
    * - N2
      - Input 5 keeps its edge to output 2 in every slot. Input 0 has a
        class-0 head for output 2 and class-1 multicast to an idle output. The
@@ -472,7 +476,9 @@ faults found and the runs that cover each fix.
      - The pointer passes a nominated head that is not aged and gets no
        grant, and stays only on a head that got a partial grant or is aged
        (section 8.4, step 8).
-     - Model test ``test_nomination_pointer_stays_on_a_partly_served_head``
+     - Model test ``test_nomination_pointer_stays_on_a_partly_served_head``,
+       the checker's ``pointer_update`` in every fill and scheduler run, and
+       the fill proof ``grants_kind``
    * - N3
      - Every pause is off and output 1 has no credit. Input 0 holds a class-0
        head for output 1 and a class-1 head for output 2. The single current
