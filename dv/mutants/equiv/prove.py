@@ -76,7 +76,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ident")
     parser.add_argument("--out", default="build/equiv")
-    parser.add_argument("--timeout", type=int, default=1800)
+    # The proofs share the cores with the simulations of CI, so each gets about
+    # five times its time on an idle machine (the M23 induction takes 11 minutes)
+    parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
 
     row = table_row(args.ident)
