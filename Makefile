@@ -146,9 +146,9 @@ quality-study: | build
 # Proofs, each task of each .sby in its own folder under build/formal, up to
 # JOBS at once
 # ----------------------------------------------------------------------------
-# The proofs share the cores with the simulation stages in CI, so each task is
-# given twice the wall-clock time it had when they ran alone
-FORMAL_TIMEOUT ?= 2400
+# The proofs share the cores with the simulation stages in CI, where a task
+# takes up to four times its time on an idle machine, so each gets an hour
+FORMAL_TIMEOUT ?= 3600
 FORMAL_JOBS    ?= dv/formal/fill/fill.sby \
                   dv/formal/ing/mps_ing.sby \
                   dv/formal/sel/sel.sby \
