@@ -821,6 +821,18 @@ module tb_egr;
     send_cell(h, payload, modelled);
   endtask
 
+  // Cells of a paused class that the termination discards, so the reference
+  // never sees them
+  task automatic send_discarded(ctx_t c, int count);
+    cell_header_t h;
+    byte          payload[];
+    for (int k = 0; k < count; k++) begin
+      make_plain(c, pct(50), 1 + int'(draw() % PAYLOAD_BYTES), h, payload);
+      send_cell(h, payload, 1'b0);
+      discarded++;
+    end
+  endtask
+
   // Termination of a source with cells held in a paused class c. Without a
   // wait the pause comes first, and the termination must complete while c
   // stays paused, with other traffic of class c or without. With a wait the
@@ -868,11 +880,7 @@ module tb_egr;
         @(negedge clk);
         idle_lane();
       end
-      for (int k = 0; k < count; k++) begin
-        make_plain(held, pct(50), 1 + int'(draw() % PAYLOAD_BYTES), h, payload);
-        send_cell(h, payload, 1'b0);
-        discarded++;
-      end
+      send_discarded(held, count);
       if (pct(50)) begin
         pterm_traffic++;
         for (int k = 0; k < 1 + int'(draw() % 3); k++) begin
@@ -904,11 +912,7 @@ module tb_egr;
       for (int k = 0; k < 3; k++) begin
         send_plain(served, PAYLOAD_BYTES, 1'b1);
       end
-      for (int k = 0; k < count; k++) begin
-        make_plain(held, pct(50), 1 + int'(draw() % PAYLOAD_BYTES), h, payload);
-        send_cell(h, payload, 1'b0);
-        discarded++;
-      end
+      send_discarded(held, count);
       repeat (16) begin
         @(negedge clk);
         idle_lane();
@@ -1199,11 +1203,7 @@ module tb_egr;
       @(negedge clk);
       idle_lane();
     end
-    for (int k = 0; k < count; k++) begin
-      make_plain(held, pct(50), 1 + int'(draw() % PAYLOAD_BYTES), h, payload);
-      send_cell(h, payload, 1'b0);
-      discarded++;
-    end
+    send_discarded(held, count);
     for (int k = 0; k < tail; k++) begin
       send_plain(other, 1 + int'(draw() % PAYLOAD_BYTES), 1'b1);
     end
