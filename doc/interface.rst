@@ -60,7 +60,7 @@ Signal                   Dir   Width                        Description
 ``m_axis_tkeep``         out   [N-1:0][31:0]                Output byte qualifiers
 ``m_axis_tlast``         out   [N-1:0]                      Last beat of a packet
 ``m_axis_tid``           out   [N-1:0][8:0]                 Stream identifier of the packet
-``m_axis_tuser``         out   [N-1:0][0:0]                 Error flag, meaningful with tlast
+``m_axis_tuser``         out   [N-1:0][1:0]                 [0] error flag with tlast, [1] mark of the packet
 ``pfc_pause``            in    [N-1:0][3:0]                 Class c of output o paused by the link partner, level
 ``pfc_xoff``             out   [N-1:0][3:0]                 Request to pause class c of input i upstream, level
 ``psel``                 in    1                            APB select
@@ -107,8 +107,9 @@ An output sends packets one beat at a time. Every beat of a packet carries the
 same tid, and every beat other than the last has tkeep all ones. The last beat
 has tkeep of the form 2^m - 1 with m from 1 to 32, except for a termination
 beat (section 10.3), which may have tkeep all zero. tuser[0] is 1 on the last
-beat of a packet that ends in error and 0 on every other beat. Data bytes whose
-tkeep bit is 0 are undefined.
+beat of a packet that ends in error and 0 on every other beat. tuser[1] is the
+congestion mark of the packet, equal on every beat of it (section 14.5). Data
+bytes whose tkeep bit is 0 are undefined.
 
 ================ ============== =============================================
 tid bits         Name           Meaning
@@ -182,6 +183,12 @@ Offset     Name                 Access Reset        Fields
 0x007C     WATCHDOG_SLOTS       RW     0            [15:0] pause watchdog time in slots, 0 off
 0x0080+8c  XOFF_THRESHOLD[c]    RW     0x0040       [10:0] cells of class c at an input that raise XOFF
 0x0084+8c  XON_THRESHOLD[c]     RW     0x0020       [10:0] cells of class c at an input that drop XOFF
+0x00A0     MARK_ENABLE          RW     0            [3:0] marking enable of class c (section 14)
+0x00A4     MARK_SEED            RW     0xACE1       [15:0] seed of the marking LFSRs
+0x00C0+16c MARK_QUEUE_LIMITS[c] RW     0x00400010   [10:0] MIN, [26:16] MAX of the queue depth q of class c
+0x00C4+16c MARK_QUEUE_SLOPE[c]  RW     0x0555       [15:0] slope S of the queue depth q of class c
+0x00C8+16c MARK_CLASS_LIMITS[c] RW     0x01000040   [10:0] MIN, [26:16] MAX of the class depth n of class c
+0x00CC+16c MARK_CLASS_SLOPE[c]  RW     0x0155       [15:0] slope S of the class depth n of class c
 0x0100+16p RX_PACKETS[p]        RC     0            Packets accepted whole at input p
 0x0104+16p RX_DROPS[p]          RC     0            Packets dropped or truncated at input p
 0x0108+16p TX_PACKETS[p]        RC     0            Packets sent without error at output p
@@ -193,6 +200,8 @@ Offset     Name                 Access Reset        Fields
 0x0804+8g  GROUP_HI[g]          RW     0            [31:0] outputs 32 to 63 of multicast group g
 0x2000+8p  TX_PAUSED_SLOTS[p]   RC     0            Slots in which a class of output p was paused
 0x2004+8p  RX_XOFF_SLOTS[p]     RC     0            Slots in which an XOFF of input p was high
+0x2400+8p  RX_MARKED_CELLS[p]   RC     0            Cells marked at input p (section 14.6)
+0x2404+8p  TX_MARKED_PACKETS[p] RC     0            Marked packets sent at output p (section 14.6)
 ========== ==================== ====== ============ ===================================================
 
 Enable, ACTIVE, DONE, pause enable and group bits of ports that the build does
@@ -206,7 +215,8 @@ XOFF_THRESHOLD resets to 0x0080 and XON_THRESHOLD to 0x0040 (section 13.9).
 
 The extended statistics of port p lie at 0x1000 + 64p, with the offsets within
 the block given below. Offsets from 0x1000 + 64N to 0x1FFC are unmapped, and so
-are offsets at and above 0x2000 + 8N, past the pause statistics. Input
+are offsets from 0x2000 + 8N to 0x23FC, past the pause statistics, and offsets
+at and above 0x2400 + 8N, past the marking statistics. Input
 counters count at input p and output counters at output p.
 
 ====== ==================== ====== =====================================================================
@@ -239,9 +249,9 @@ checked.
 3.2 Field behavior
 ------------------
 
-**CONTROL.SEED_LOAD.** Writing 1 requests that every random-candidate and
-searcher LFSR reloads from its seed register at the end of the current slot
-(section 7.4).
+**CONTROL.SEED_LOAD.** Writing 1 requests that every random-candidate,
+searcher and marking LFSR reloads from its seed register at the end of the
+current slot (sections 7.4 and 14.3).
 
 **CLASS_WEIGHT.** A weight of 0 acts as 1.
 
@@ -318,6 +328,15 @@ XON_THRESHOLD at or above XOFF_THRESHOLD is accepted, and XOFF then falls as
 soon as the count drops below XOFF_THRESHOLD, so the level never toggles while
 the count stays put.
 
+**MARK_ENABLE, MARK_SEED, MARK_QUEUE_LIMITS, MARK_QUEUE_SLOPE,
+MARK_CLASS_LIMITS, MARK_CLASS_SLOPE.** The marking registers of section 14.
+Each reads back what was written in its listed fields, with no clamp between
+MIN and MAX. They are taken by the decisions in phase 7 of every slot
+(section 14.4).
+
+**RX_MARKED_CELLS, TX_MARKED_PACKETS.** Statistics counters with the rules
+above (section 14.6).
+
 **PAUSE_STATUS, XOFF_STATUS.** Bit 4q + c of word w shows the paused bit
 P(o, c) of output o = 8w + q and the level XOFF(i, c) of input i = 8w + q in the
 cycle of the read.
@@ -348,7 +367,8 @@ Bits        Field           Meaning
 [1:0]       cell_type       0 null, 1 unicast, 2 multicast, 3 reserved
 [3:2]       cls             Traffic class
 [4]         cont            Payload byte 0 continues a packet begun in an earlier cell
-[7:5]       reserved        Zero
+[5]         ce              Congestion experienced, set as the cell leaves its buffer (section 14.4)
+[7:6]       reserved        Zero
 [15:8]      source          Input port
 [23:16]     dest            Output port (unicast) or group (multicast)
 [31:24]     byte_count      Payload bytes, 1 to 240 (0 in an error end cell, section 10.1)
@@ -1530,3 +1550,171 @@ input queues. XOFF is still formed and shown on ``pfc_xoff``, and a source
 that ignores it is stopped by ``s_axis_tready`` as before. The order between
 tids that changes is that of termination beats, which no longer wait for cells
 of other sources that arrived before the termination request.
+
+14. Congestion Marking
+======================
+
+14.1 Operation
+--------------
+
+The block marks cells that leave a deep queue so that the senders can slow
+down before the buffers fill, in the manner of ECN marking for DCTCP. Each
+buffer manager decides once per cell whether the cell is marked and sets the
+header bit ce of beat 0 as the cell leaves on its lane. The egress marks every
+packet whose first byte lies in a marked cell and shows the mark on
+``m_axis_tuser[1]`` (section 14.5). The MAC or packet editor after the output
+rewrites the ECN field of a marked packet. Marking changes no scheduling,
+credit, flow control or statistics rule of the other sections, and with every
+bit of MARK_ENABLE at 0, its reset value, no cell and no packet is marked.
+
+14.2 Decision rule
+------------------
+
+A decision for a cell of class c at input i takes two depths:
+
+- q, the length of the queue that the cell leaves, counted with the cell. For
+  a unicast cell this is the queue (i, o, c), and for a multicast cell the
+  multicast queue of class c of input i.
+- n, the class count N(i, c) of section 13.9, which counts the cell itself.
+
+Each depth d has a minimum MIN, a maximum MAX and a slope S per class,
+taken from MARK_QUEUE_LIMITS[c] and MARK_QUEUE_SLOPE[c] for q and from
+MARK_CLASS_LIMITS[c] and MARK_CLASS_SLOPE[c] for n. With the random value r of
+section 14.3, the depth triggers when
+
+    d >= MAX  OR  (d >= MIN AND r < (d - MIN) x S),
+
+and the cell is marked when
+
+    MARK_ENABLE[c] AND (trigger of q OR trigger of n).
+
+The following table gives the widths. Every quantity is unsigned, and the
+product is formed to its full width of 27 bits, so it never wraps or
+saturates. A product of 65,536 or more therefore marks at any r.
+
+============= ====== ================================================
+Quantity      Bits   Range
+============= ====== ================================================
+q, n          11     0 to NUM_CELLS
+MIN, MAX      11     0 to 2,047
+S             16     0 to 65,535, marking probability S / 65,536 per cell of depth
+r             16     0 to 65,535
+d - MIN       11     formed only when d >= MIN
+(d - MIN) x S 27     compared with r extended to 27 bits
+============= ====== ================================================
+
+The registers are not clamped against each other. MIN = MAX gives a step at
+that depth. With MAX below MIN the ramp never decides, because every depth at
+or above MIN is also at or above MAX. No cell is marked while both depths are
+below the smaller of MIN and MAX of their own trigger, and every cell of an
+enabled class is marked while either depth is at or above its MAX. S = 0 turns
+the ramp off, and a MAX above NUM_CELLS turns the step off.
+
+14.3 Random value
+-----------------
+
+Each input keeps a 16-bit LFSR with the polynomial
+x^16 + x^15 + x^13 + x^4 + 1, stepped as in section 7.4 with taps 16, 15, 13
+and 4: f = s[15] XOR s[14] XOR s[12] XOR s[3], and the new state is
+{s[14:0], f}. At the end of phase 7 of every slot the LFSR advances 16 steps,
+so all 16 bits are new in every slot whatever the traffic. The value r(i, T)
+used by every decision of input i in slot T is the state held during slot T.
+Two or three decisions of one input in one slot (a unicast cell and the heads
+of two multicast classes, section 14.4) share r(i, T).
+
+The seed state of input i is u = MARK_SEED[15:0] XOR (0x9E37 (i + 1) mod
+2^16), with bit 0 set if u is zero. Reset loads the seed state of the reset
+value of MARK_SEED, so r(i, 0) is that state. When CONTROL.SEED_LOAD was
+written in any cycle of a slot, every marking LFSR loads its seed state from
+MARK_SEED, as held in phase 7, at the end of that slot instead of stepping, in
+the same slot as the LFSRs of section 7.4.
+
+14.4 Time of the decision
+-------------------------
+
+Every decision of slot s takes q, n, the marking registers and r(i, s) as they
+are in phase 7 of slot s. A register write that completes at the rising edge
+that ends phase 6 is seen by the decisions of that slot, and one that completes
+at the rising edge that ends phase 7 is not. Software that changes MIN, MAX
+and S of one class in several writes should clear the class enable first.
+
+A unicast cell is decided in the slot g of its grant, when its class is
+picked (section 9.1). q and n are then the values after every enqueue,
+dequeue and splice of slot g, so they count a cell enqueued in slot g and
+still count the granted cell, which leaves its queue in slot g + 1. The cell
+enqueued in the slot of its own grant is therefore counted in q. A grant that
+finds no open class drives a null cell and makes no decision.
+
+A multicast cell is decided once, in the slot s at whose update it becomes
+the head of its class (section 9.1). q and n are then the values after the
+update of slot s, which no longer count a head that left at that update and
+count the new head. The mark is kept with the head until the head leaves, so
+every copy of the cell carries the same mark in whatever slot it is sent. A
+multicast grant that finds its queue spliced drives a null cell, and a
+release grant drives nothing.
+
+The buffer manager sets ce in beat 0 of a marked cell as the cell is driven on
+its lane. The cell RAM holds ce = 0 and is never rewritten. A null cell has
+ce = 0.
+
+14.5 Packets and the output
+---------------------------
+
+Header bit 5 (ce) is 1 in a marked cell (section 4.1). The ingress writes it
+as 0. Each egress context keeps a mark beside its in-packet flag. When a
+packet starts in a cell, at payload byte 0 of a cell with cont clear or after
+an earlier packet end in the cell, the context's mark is set to the ce bit of
+that cell. A packet that continues from an earlier cell keeps the mark that
+its first cell gave it, whatever the ce bit of the later cells. The bytes of
+an orphan cell that are discarded (section 9.3) change no mark, and a packet
+that starts after them in the same cell takes the cell's ce bit.
+
+``m_axis_tuser[1]`` is the mark of the packet on every beat of it, so it is
+constant over a packet and can be used from the first beat. A termination
+beat (section 10.3) carries the mark of the packet that it ends, including
+the terminations of a port disable and of a reset of the source
+(sections 10.2 and 13.8). ``m_axis_tuser[1]`` is 0 while ``m_axis_tvalid`` is
+0. ``m_axis_tuser[0]`` keeps its meaning.
+
+14.6 Statistics
+---------------
+
+RX_MARKED_CELLS[p] counts the decisions at input p that mark a cell, one per
+marked unicast cell and one per marked multicast cell whatever its number of
+copies. A marked multicast head that is flushed before it leaves is still
+counted. The count is made by the end of slot s + 1 for a decision of slot s.
+
+TX_MARKED_PACKETS[p] counts the marked packets at output p, at the accepted
+first beat of each, whether the packet ends normally, in error or by
+termination.
+
+Both follow the rules of the statistics counters in section 3.2.
+
+14.7 Port disable and reset
+---------------------------
+
+A port disable and a flush change no marking state. A marked packet cut by
+an output or input disable ends with a termination beat that carries its
+mark. A reset clears every head mark, every context mark and the pipeline of
+the decisions, loads every marking LFSR from the reset value of MARK_SEED and
+resets the registers to the values of section 3.1. The first access after
+reset to a register of this section completes as section 10.4 states and a
+read returns the reset value.
+
+14.8 Conflicts
+--------------
+
+The following table gives the outcome where marking meets another request in
+one slot or cycle.
+
+========================================================== ===============================================================
+Meeting                                                    Outcome
+========================================================== ===============================================================
+Enqueue and unicast grant of one queue in one slot          q and n count the enqueued cell.
+Unicast grant and a new multicast head at one input         Both decisions use r(i, s) of the slot.
+Heads of two classes new at one update                     Both decisions use r(i, s), each with its own q and n.
+Marking register write and a decision in one cycle         The decision of phase 7 uses the old value.
+SEED_LOAD in the same slot as the marking LFSR step        Load wins.
+Counter write and a marked cell or packet in one cycle     Counter is cleared, then incremented (reads 1).
+Head leaving by grant and its mark                         Every copy of the head carries the mark of its decision.
+========================================================== ===============================================================

@@ -42,6 +42,14 @@ package mps_pkg;
   localparam int THRESHOLD_W = 11;  // buffer cells of one class, 0 to 1,024
   localparam int WATCHDOG_W = 16;
 
+  // Congestion marking
+  localparam int MARK_DEPTH_W = 11;  // queue or class depth, 0 to 1,024
+  localparam int MARK_SLOPE_W = 16;
+  localparam int MARK_LFSR_W = 16;
+  localparam int MARK_PRODUCT_W = MARK_DEPTH_W + MARK_SLOPE_W;
+  localparam logic [MARK_LFSR_W-1:0] MARK_SEED_STRIDE = 16'h9E37;  // seed offset per input
+  localparam logic [MARK_LFSR_W-1:0] MARK_SEED_RESET = 16'hACE1;
+
   // Statistics event widths
   localparam int STAT_BYTES_W = 6;  // bytes of one beat, 0 to 32
   localparam int BUF_COUNT_W = 11;  // cells held by one buffer manager, 0 to 1,024
@@ -55,7 +63,9 @@ package mps_pkg;
 
   // m_axis_tid = {cell type is multicast, class, source port}
   localparam int TID_W = 9;
-  localparam int TUSER_OUT_W = 1;
+  localparam int TUSER_OUT_W = 2;
+  localparam int TUSER_ERROR_BIT = 0;  // with tlast, packet ends in error
+  localparam int TUSER_MARK_BIT = 1;  // every beat of a marked packet
 
   // Slot phases of the per-slot transfers
   localparam logic [PHASE_W-1:0] PHASE_CELL_START = 3'd0;  // ingress to buffer manager handshake
@@ -86,7 +96,8 @@ package mps_pkg;
     logic [BYTE_COUNT_W-1:0]  byte_count;     // [31:24]
     logic [PORT_FIELD_W-1:0]  dest;           // [23:16] output port or group
     logic [PORT_FIELD_W-1:0]  source;         // [15:8]
-    logic [2:0]               reserved_low;   // [7:5]
+    logic [1:0]               reserved_low;   // [7:6]
+    logic                     ce;             // [5] congestion experienced
     logic                     cont;           // [4]
     logic [CLASS_W-1:0]       cls;            // [3:2]
     cell_type_e               cell_type;      // [1:0]

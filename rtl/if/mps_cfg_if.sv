@@ -27,6 +27,16 @@ interface mps_cfg_if #(
   logic         [NUM_CLASSES-1:0][   THRESHOLD_W-1:0] xon_threshold;
   logic         [ WATCHDOG_W-1:0]                     watchdog_slots;
 
+  // Congestion marking, per class c
+  logic         [NUM_CLASSES-1:0]                     mark_enable;
+  logic         [MARK_LFSR_W-1:0]                     mark_seed;
+  logic         [NUM_CLASSES-1:0][  MARK_DEPTH_W-1:0] mark_queue_min;
+  logic         [NUM_CLASSES-1:0][  MARK_DEPTH_W-1:0] mark_queue_max;
+  logic         [NUM_CLASSES-1:0][  MARK_SLOPE_W-1:0] mark_queue_slope;
+  logic         [NUM_CLASSES-1:0][  MARK_DEPTH_W-1:0] mark_class_min;
+  logic         [NUM_CLASSES-1:0][  MARK_DEPTH_W-1:0] mark_class_max;
+  logic         [NUM_CLASSES-1:0][  MARK_SLOPE_W-1:0] mark_class_slope;
+
   modport csr(
     output input_enable,
     output output_enable,
@@ -44,7 +54,15 @@ interface mps_cfg_if #(
     output class_limit,
     output xoff_threshold,
     output xon_threshold,
-    output watchdog_slots
+    output watchdog_slots,
+    output mark_enable,
+    output mark_seed,
+    output mark_queue_min,
+    output mark_queue_max,
+    output mark_queue_slope,
+    output mark_class_min,
+    output mark_class_max,
+    output mark_class_slope
   );
   modport unit(
     input input_enable,
@@ -63,6 +81,14 @@ interface mps_cfg_if #(
     input class_limit,
     input xoff_threshold,
     input xon_threshold,
-    input watchdog_slots
+    input watchdog_slots,
+    input mark_enable,
+    input mark_seed,
+    input mark_queue_min,
+    input mark_queue_max,
+    input mark_queue_slope,
+    input mark_class_min,
+    input mark_class_max,
+    input mark_class_slope
   );
 endinterface

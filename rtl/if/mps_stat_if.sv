@@ -5,7 +5,9 @@
 // Single-bit signals are one-cycle pulses that count one event. The byte
 // fields add their value in every cycle. cells_held and fifo_level are levels
 // that the registers sample every cycle for the high-water marks. paused_slot
-// and xoff_slot pulse in the phase-0 cycle of a slot that counts.
+// and xoff_slot pulse in the phase-0 cycle of a slot that counts. cell_marked
+// pulses once per marking decision and tx_marked at the first beat of a
+// marked packet.
 interface mps_stat_if;
   import mps_pkg::*;
 
@@ -22,6 +24,7 @@ interface mps_stat_if;
   logic                    cell_enqueued;
   logic [ BUF_COUNT_W-1:0] cells_held;
   logic                    xoff_slot;
+  logic                    cell_marked;
 
   // Fill
   logic                    no_credit;
@@ -34,6 +37,7 @@ interface mps_stat_if;
   logic                    null_cell;
   logic [FIFO_COUNT_W-1:0] fifo_level;
   logic                    paused_slot;
+  logic                    tx_marked;
 
   modport ing(
     output rx_packet,
@@ -44,7 +48,12 @@ interface mps_stat_if;
     output drop_disabled,
     output drop_group
   );
-  modport vbm(output cell_enqueued, output cells_held, output xoff_slot);
+  modport vbm(
+    output cell_enqueued,
+    output cells_held,
+    output xoff_slot,
+    output cell_marked
+  );
   modport fill(output no_credit);
   modport egr(
     output tx_packet,
@@ -53,7 +62,8 @@ interface mps_stat_if;
     output tx_bytes,
     output null_cell,
     output fifo_level,
-    output paused_slot
+    output paused_slot,
+    output tx_marked
   );
   modport csr(
     input rx_packet,
@@ -73,6 +83,8 @@ interface mps_stat_if;
     input null_cell,
     input fifo_level,
     input xoff_slot,
-    input paused_slot
+    input paused_slot,
+    input cell_marked,
+    input tx_marked
   );
 endinterface
