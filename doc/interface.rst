@@ -1564,8 +1564,11 @@ header bit ce of beat 0 as the cell leaves on its lane. The egress marks every
 packet whose first byte lies in a marked cell and shows the mark on
 ``m_axis_tuser[1]`` (section 14.5). The MAC or packet editor after the output
 rewrites the ECN field of a marked packet. Marking changes no scheduling,
-credit, flow control or statistics rule of the other sections, and with every
-bit of MARK_ENABLE at 0, its reset value, no cell and no packet is marked.
+credit, flow control or statistics rule of the other sections. While every
+bit of MARK_ENABLE has been 0 since reset, no cell and no packet is marked.
+Clearing an enable stops new decisions of its class from marking, but a
+multicast head decided marked before keeps its mark, and so does an open
+packet whose first cell was marked.
 
 14.2 Decision rule
 ------------------
@@ -1590,15 +1593,18 @@ and the cell is marked when
 
 The following table gives the widths. Every quantity is unsigned, and the
 product is formed to its full width of 27 bits, so it never wraps or
-saturates. A product of 65,536 or more therefore marks at any r.
+saturates. A product of 65,536 or more therefore marks at any r. Because r
+takes each value from 1 to 65,535 once per period, a product x from 1 to
+65,535 marks with probability (x - 1) / 65,535, so a depth d on the ramp marks
+with probability close to (d - MIN) x S / 65,536.
 
 ============= ====== ================================================
 Quantity      Bits   Range
 ============= ====== ================================================
 q, n          11     0 to NUM_CELLS
 MIN, MAX      11     0 to 2,047
-S             16     0 to 65,535, marking probability S / 65,536 per cell of depth
-r             16     0 to 65,535
+S             16     0 to 65,535
+r             16     1 to 65,535, never 0
 d - MIN       11     formed only when d >= MIN
 (d - MIN) x S 27     compared with r extended to 27 bits
 ============= ====== ================================================
@@ -1620,7 +1626,9 @@ and 4: f = s[15] XOR s[14] XOR s[12] XOR s[3], and the new state is
 so all 16 bits are new in every slot whatever the traffic. The value r(i, T)
 used by every decision of input i in slot T is the state held during slot T.
 Two or three decisions of one input in one slot (a unicast cell and the heads
-of two multicast classes, section 14.4) share r(i, T).
+of two multicast classes, section 14.4) share r(i, T), so their marks are
+correlated. Decisions of one queue fall in different slots and draw
+independent bits.
 
 The seed state of input i is u = MARK_SEED[15:0] XOR (0x9E37 (i + 1) mod
 2^16), with bit 0 set if u is zero. Reset loads the seed state of the reset
@@ -1639,7 +1647,7 @@ at the rising edge that ends phase 7 is not. Software that changes MIN, MAX
 and S of one class in several writes should clear the class enable first.
 
 A unicast cell is decided in the slot g of its grant, when its class is
-picked (section 9.1). q and n are then the values after every enqueue,
+picked among the available classes (section 9.1). q and n are then the values after every enqueue,
 dequeue and splice of slot g, so they count a cell enqueued in slot g and
 still count the granted cell, which leaves its queue in slot g + 1. The cell
 enqueued in the slot of its own grant is therefore counted in q. A grant that
@@ -1672,8 +1680,8 @@ that starts after them in the same cell takes the cell's ce bit.
 ``m_axis_tuser[1]`` is the mark of the packet on every beat of it, so it is
 constant over a packet and can be used from the first beat. A termination
 beat (section 10.3) carries the mark of the packet that it ends, including
-the terminations of a port disable and of a reset of the source
-(sections 10.2 and 13.8). ``m_axis_tuser[1]`` is 0 while ``m_axis_tvalid`` is
+the terminations of a port disable (section 10.2) and of a source
+termination under pause (section 13.8). ``m_axis_tuser[1]`` is 0 while ``m_axis_tvalid`` is
 0. ``m_axis_tuser[0]`` keeps its meaning.
 
 14.6 Statistics
@@ -1693,9 +1701,13 @@ Both follow the rules of the statistics counters in section 3.2.
 14.7 Port disable and reset
 ---------------------------
 
-A port disable and a flush change no marking state. A marked packet cut by
-an output or input disable ends with a termination beat that carries its
-mark. A reset clears every head mark, every context mark and the pipeline of
+A port disable and a flush change no marking state, but a splice changes q
+and n. Section 10.2 bounds the slot of each splice rather than fixing it, so
+a decision of a cell of an input or output that is being flushed, or of any
+cell of that input while the flush of its queues is under way, may see the
+depths before or after a splice, and its mark is free within the two
+outcomes. A marked packet cut by an output or input disable ends with a
+termination beat that carries its mark. A reset clears every head mark, every context mark and the pipeline of
 the decisions, loads every marking LFSR from the reset value of MARK_SEED and
 resets the registers to the values of section 3.1. The first access after
 reset to a register of this section completes as section 10.4 states and a
