@@ -47,5 +47,6 @@ rtl/vbm/mps_vbm_wrr.sv
 rtl/vbm/mps_vbm_oldest.sv
 rtl/vbm/mps_vbm_store.sv
 rtl/vbm/mps_vbm_pfc.sv
+rtl/vbm/mps_vbm_mark.sv
 rtl/vbm/mps_vbm.sv
 rtl/top/mps_top.sv

@@ -1093,6 +1093,16 @@ module tb_vbm_env
     cfg.watchdog_slots = '0;
     cfg.xoff_threshold = '1;
     cfg.xon_threshold  = '1;
+    cfg.mark_enable    = '0;
+    cfg.mark_seed      = MARK_SEED_RESET;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg.mark_queue_min[c]   = MARK_DEPTH_W'(16'h0010);
+      cfg.mark_queue_max[c]   = MARK_DEPTH_W'(16'h0040);
+      cfg.mark_queue_slope[c] = MARK_SLOPE_W'(16'h0555);
+      cfg.mark_class_min[c]   = MARK_DEPTH_W'(16'h0040);
+      cfg.mark_class_max[c]   = MARK_DEPTH_W'(16'h0100);
+      cfg.mark_class_slope[c] = MARK_SLOPE_W'(16'h0155);
+    end
     block.blocked     = '0;
     blocked_before    = '0;
 

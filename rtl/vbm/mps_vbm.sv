@@ -190,19 +190,23 @@ module mps_vbm
   // The grant names the head of its class as presented in its slot, which the
   // head update at the end of the same phase may replace, so its cell and
   // class are taken in phase 6 and handed on with the class pick in phase 7.
-  logic               mc_leave;
-  logic               mc_live;
-  logic               mc_grant_null;
-  logic               mc_null;
-  logic               mc_grant_read;
-  logic               mc_grant_dequeue;
-  logic [CLASS_W-1:0] mc_grant_class;
-  logic [ CELL_W-1:0] mc_grant_cell;
-  logic               mc_read;
-  logic               mc_dequeue;
-  logic [CLASS_W-1:0] mc_class;
-  logic [ CELL_W-1:0] mc_cell;
-  logic [ CELL_W-1:0] grant_head_cell;
+  logic                   mc_leave;
+  logic                   mc_live;
+  logic                   mc_grant_null;
+  logic                   mc_null;
+  logic                   mc_grant_read;
+  logic                   mc_grant_mark;
+  logic                   mc_grant_dequeue;
+  logic [    CLASS_W-1:0] mc_grant_class;
+  logic [     CELL_W-1:0] mc_grant_cell;
+  logic                   mc_read;
+  logic                   mc_mark;
+  logic                   mc_dequeue;
+  logic [    CLASS_W-1:0] mc_class;
+  logic [     CELL_W-1:0] mc_cell;
+  logic [     CELL_W-1:0] grant_head_cell;
+  logic [NUM_CLASSES-1:0] head_mark;
+  logic                   uc_mark;
 
   assign mc_leave = (phase == PHASE_EVENT)
                     && ((grant.kind == GRANT_RELEASE)
@@ -215,18 +219,21 @@ module mps_vbm
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mc_grant_read    <= 1'b0;
+      mc_grant_mark    <= 1'b0;
       mc_grant_null    <= 1'b0;
       mc_null          <= 1'b0;
       mc_grant_dequeue <= 1'b0;
       mc_grant_class   <= '0;
       mc_grant_cell    <= '0;
       mc_read          <= 1'b0;
+      mc_mark          <= 1'b0;
       mc_dequeue       <= 1'b0;
       mc_class         <= '0;
       mc_cell          <= '0;
     end else begin
       if (phase == PHASE_EVENT) begin
         mc_grant_read    <= (grant.kind == GRANT_MULTICAST);
+        mc_grant_mark    <= head_mark[grant.mc_class];
         mc_grant_null    <= !mc_live;
         mc_grant_dequeue <= mc_leave && mc_live;
         mc_grant_class   <= grant.mc_class;
@@ -234,6 +241,7 @@ module mps_vbm
       end
       if (phase == PHASE_PICK) begin
         mc_read    <= mc_grant_read;
+        mc_mark    <= mc_grant_mark;
         mc_null    <= mc_grant_null;
         mc_dequeue <= mc_grant_dequeue;
         mc_class   <= mc_grant_class;
@@ -564,11 +572,11 @@ module mps_vbm
   // the one of the enqueue, so two reads of the group table serve every
   // update. The table is read in phase 6 only, so a write up to phase 5 is
   // seen by the update.
-  logic                                       promote_cont;
-  logic      [    GROUP_W-1:0]                promote_group;
-  logic      [NUM_CLASSES-1:0][NUM_PORTS-1:0] last_fanout;
-  logic      [  NUM_PORTS-1:0]                promote_fanout;
-  logic      [  NUM_PORTS-1:0]                open_fanout;
+  logic                                  promote_cont;
+  logic [    GROUP_W-1:0]                promote_group;
+  logic [NUM_CLASSES-1:0][NUM_PORTS-1:0] last_fanout;
+  logic [  NUM_PORTS-1:0]                promote_fanout;
+  logic [  NUM_PORTS-1:0]                open_fanout;
 
   assign promote_cont  = window[grant.mc_class][1].cont;
   assign promote_group = window[grant.mc_class][1].group;
@@ -684,6 +692,7 @@ module mps_vbm
     .write_data     (cell_in.data),
     .read_start     (pick_valid || mc_read),
     .read_null      (mc_read ? mc_null : pick_null),
+    .read_mark      (mc_read ? mc_mark : uc_mark),
     .read_cell      (mc_read ? mc_cell : deq_cell),
     .lane_valid     (lane.valid),
     .lane_sop       (lane.sop),
@@ -711,6 +720,8 @@ module mps_vbm
   // --------------------------------------------------------------------------
   // Priority flow control
   // --------------------------------------------------------------------------
+  logic [NUM_CLASSES-1:0][COUNT_W-1:0] class_counts;
+
   mps_vbm_pfc #(
     .NUM_PORTS(NUM_PORTS),
     .NUM_CELLS(NUM_CELLS)
@@ -734,7 +745,53 @@ module mps_vbm
     .xon_threshold (cfg.xon_threshold),
     .elig          (qevt.elig),
     .xoff          (pfc.xoff),
-    .xoff_slot     (stat.xoff_slot)
+    .xoff_slot     (stat.xoff_slot),
+    .class_counts  (class_counts)
+  );
+
+  // --------------------------------------------------------------------------
+  // Congestion marking
+  // --------------------------------------------------------------------------
+  // A unicast decision takes the picked queue, a multicast decision the class
+  // queue after the update. A head of a flushed input is cleared at the update
+  // and decides nothing.
+  logic [COUNT_W-1:0] uc_depth;
+  logic               promote_valid;
+  logic               open_valid;
+
+  assign uc_depth      = queue_lengths[{pick_output, pick_class}];
+  assign promote_valid = (promote != '0) && !input_flush;
+  assign open_valid    = (opening != '0) && !input_flush;
+
+  mps_vbm_mark #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_CELLS(NUM_CELLS)
+  ) u_mark (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .phase        (phase),
+    .port_id      (port_id),
+    .mark_enable  (cfg.mark_enable),
+    .mark_seed    (cfg.mark_seed),
+    .seed_load    (cfg.seed_load),
+    .queue_min    (cfg.mark_queue_min),
+    .queue_max    (cfg.mark_queue_max),
+    .queue_slope  (cfg.mark_queue_slope),
+    .class_min    (cfg.mark_class_min),
+    .class_max    (cfg.mark_class_max),
+    .class_slope  (cfg.mark_class_slope),
+    .class_depth  (class_counts),
+    .mc_depth     (mc_length),
+    .uc_depth     (uc_depth),
+    .uc_valid     (deq_valid),
+    .uc_class     (pick_class),
+    .promote_valid(promote_valid),
+    .promote_class(grant.mc_class),
+    .open_valid   (open_valid),
+    .open_class   (mc_arrival_class),
+    .uc_mark      (uc_mark),
+    .head_mark    (head_mark),
+    .marked       (stat.cell_marked)
   );
 
 endmodule

@@ -32,9 +32,10 @@ module mps_vbm_pfc
   input logic [NUM_CLASSES-1:0][THRESHOLD_W-1:0] xoff_threshold,
   input logic [NUM_CLASSES-1:0][THRESHOLD_W-1:0] xon_threshold,
 
-  output logic [  NUM_PORTS-1:0][ELIG_W-1:0] elig,
-  output logic [NUM_CLASSES-1:0]             xoff,
-  output logic                               xoff_slot
+  output logic [  NUM_PORTS-1:0][ ELIG_W-1:0] elig,
+  output logic [NUM_CLASSES-1:0]              xoff,
+  output logic                                xoff_slot,
+  output logic [NUM_CLASSES-1:0][COUNT_W-1:0] class_counts
 );
 
   localparam logic [PHASE_W-1:0] PHASE_UPDATE = 3'd2;
@@ -152,6 +153,8 @@ module mps_vbm_pfc
       end
     end
   end
+
+  assign class_counts = class_cells;
 
   // --------------------------------------------------------------------------
   // XOFF

@@ -18,6 +18,7 @@ module mps_vbm_store
 
   input logic              read_start,
   input logic              read_null,
+  input logic              read_mark,
   input logic [CELL_W-1:0] read_cell,
 
   output logic              lane_valid,
@@ -44,6 +45,7 @@ module mps_vbm_store
   logic [BEAT_W-1:0] write_beat;
   logic              read_active;
   logic              read_null_q;
+  logic              read_mark_q;
   logic [CELL_W-1:0] read_cell_q;
   logic              lane_null;
 
@@ -56,6 +58,7 @@ module mps_vbm_store
       write_cell_q <= '0;
       read_active  <= 1'b0;
       read_null_q  <= 1'b0;
+      read_mark_q  <= 1'b0;
       read_cell_q  <= '0;
     end else begin
       if (phase == PHASE_CELL_START) begin
@@ -65,6 +68,7 @@ module mps_vbm_store
       if (phase == PHASE_READ_LOAD) begin
         read_active <= read_start;
         read_null_q <= read_null;
+        read_mark_q <= read_start && read_mark && !read_null;
         read_cell_q <= read_cell;
       end
     end
@@ -222,11 +226,32 @@ module mps_vbm_store
     end
   end
 
+  // Congestion mark, ORed into ce of beat 0 as the beat is loaded at the end
+  // of phase 7, so the banks keep ce = 0. Its select is decoded one cycle
+  // ahead as the zero select is.
+  cell_header_t              ce_header;
+  logic         [BEAT_W-1:0] ce_word;
+  logic                      mark_beat_q;
+
+  always_comb begin
+    ce_header    = '0;
+    ce_header.ce = 1'b1;
+    ce_word      = BEAT_W'(ce_header);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_beat_q <= 1'b0;
+    end else begin
+      mark_beat_q <= (phase_next == PHASE_LANE_LOAD) && read_mark_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (beat_null_q) begin
       lane_data <= '0;
     end else if (phase[0]) begin
-      lane_data <= even_rdata;
+      lane_data <= even_rdata | (mark_beat_q ? ce_word : '0);
     end else begin
       lane_data <= odd_rdata;
     end

@@ -37,10 +37,11 @@ module mps_syn_vbm
   input  logic                                                    grant_free,
   input  logic        [             CLASS_W-1:0]                  grant_mc_class,
   output logic        [         NUM_CLASSES-1:0]                  mchead_valid,
-  output logic        [         NUM_CLASSES-1:0][NUM_PORTS-1:0]   mchead_fanout,
-  output logic        [         NUM_CLASSES-1:0][     TS_W-1:0]   mchead_ts,
+  output logic        [         NUM_CLASSES-1:0][  NUM_PORTS-1:0] mchead_fanout,
+  output logic        [         NUM_CLASSES-1:0][       TS_W-1:0] mchead_ts,
   output logic                                                    stat_cell_enqueued,
   output logic        [         BUF_COUNT_W-1:0]                  stat_cells_held,
+  output logic                                                    stat_cell_marked,
   output logic                                                    vbm_flushed,
   output logic                                                    term_request,
   output logic                                                    output_flushing,
@@ -89,6 +90,7 @@ module mps_syn_vbm
   assign mchead_ts          = mchead.ts;
   assign stat_cell_enqueued = stat.cell_enqueued;
   assign stat_cells_held    = stat.cells_held;
+  assign stat_cell_marked   = stat.cell_marked;
   assign vbm_flushed        = port.vbm_flushed;
   assign term_request       = port.term_request;
   assign output_flushing    = port.output_flushing;
