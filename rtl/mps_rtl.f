@@ -40,6 +40,7 @@ rtl/egr/mps_egr_align.sv
 rtl/egr/mps_egr.sv
 rtl/csr/mps_csr_stats.sv
 rtl/csr/mps_csr_pfc.sv
+rtl/csr/mps_csr_mark.sv
 rtl/csr/mps_csr.sv
 rtl/top/mps_slot_timer.sv
 rtl/vbm/mps_vbm_list.sv

@@ -69,6 +69,7 @@ module mps_csr #(
   localparam logic [6:0] GROUP_BASE_PAGE = 7'h04;
   localparam logic [3:0] EXTENDED_BASE_BLOCK = 4'h1;
   localparam logic [6:0] PFC_STAT_BASE_PAGE = 7'h10;
+  localparam logic [6:0] MARK_STAT_BASE_PAGE = 7'h12;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h4D50_5331;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {16'(NUM_CELLS), 8'(NUM_SEARCHERS), 8'(NUM_PORTS)};
@@ -128,12 +129,14 @@ module mps_csr #(
   logic              stat_hit;
   logic              group_hit;
   logic              pfc_stat_hit;
+  logic              mark_stat_hit;
+  logic              slot_page_hit;
   logic              counter_hit;
   logic [PORT_W-1:0] first_port;
   logic [PORT_W-1:0] extended_port;
   logic [PORT_W-1:0] stat_port;
   logic [       3:0] stat_word;
-  logic [PORT_W-1:0] pfc_stat_port;
+  logic [PORT_W-1:0] slot_page_port;
   logic [PORT_W-1:0] counter_port;
   logic [       3:0] counter_word;
   logic [       5:0] group_index;
@@ -156,13 +159,17 @@ module mps_csr #(
   assign stat_word = extended_hit ? paddr[5:2] : {2'b00, paddr[3:2]};
   assign group_index = paddr[8:3];
 
-  // Pause and XOFF slot counters, two words per port
+  // Pause and XOFF slot counters and marking counters, two words per port
+  // on pages of their own
   assign pfc_stat_hit = aligned && (paddr[15:9] == PFC_STAT_BASE_PAGE)
                         && ({1'b0, paddr[8:3]} < 7'(NUM_PORTS));
-  assign pfc_stat_port = PORT_W'(paddr[8:3]);
-  assign counter_hit = stat_hit || pfc_stat_hit;
-  assign counter_port = pfc_stat_hit ? pfc_stat_port : stat_port;
-  assign counter_word = pfc_stat_hit ? {3'b000, paddr[2]} : stat_word;
+  assign mark_stat_hit = aligned && (paddr[15:9] == MARK_STAT_BASE_PAGE)
+                         && ({1'b0, paddr[8:3]} < 7'(NUM_PORTS));
+  assign slot_page_hit = pfc_stat_hit || mark_stat_hit;
+  assign slot_page_port = PORT_W'(paddr[8:3]);
+  assign counter_hit = stat_hit || slot_page_hit;
+  assign counter_port = slot_page_hit ? slot_page_port : stat_port;
+  assign counter_word = slot_page_hit ? {3'b000, paddr[2]} : stat_word;
 
   // Read data, the error flag and the counter decode are taken in the setup
   // phase, and again while an access waits for the end of reset.
@@ -475,6 +482,7 @@ module mps_csr #(
   logic                             access_stat_q;
   logic                             access_extended_q;
   logic                             access_pfc_q;
+  logic                             access_mark_q;
   logic [   PORT_W-1:0]             access_port_q;
   logic [          3:0]             access_word_q;
   logic [NUM_PORTS-1:0]             drop_dest;
@@ -484,6 +492,8 @@ module mps_csr #(
   logic [NUM_PORTS-1:0][DATA_W-1:0] stat_data;
   logic [NUM_PORTS-1:0][DATA_W-1:0] paused_slots;
   logic [NUM_PORTS-1:0][DATA_W-1:0] xoff_slots;
+  logic [NUM_PORTS-1:0][DATA_W-1:0] marked_cells;
+  logic [NUM_PORTS-1:0][DATA_W-1:0] marked_packets;
 
   // APB holds the address into the access phase, so the counter decode is
   // registered and the clear reaches the counters from a flop.
@@ -492,12 +502,14 @@ module mps_csr #(
       access_stat_q     <= 1'b0;
       access_extended_q <= 1'b0;
       access_pfc_q      <= 1'b0;
+      access_mark_q     <= 1'b0;
       access_port_q     <= '0;
       access_word_q     <= '0;
     end else if (capture) begin
       access_stat_q     <= counter_hit;
       access_extended_q <= extended_hit;
       access_pfc_q      <= pfc_stat_hit;
+      access_mark_q     <= mark_stat_hit;
       access_port_q     <= counter_port;
       access_word_q     <= counter_word;
     end
@@ -511,6 +523,7 @@ module mps_csr #(
       .clear_valid   (write_access && access_stat_q && (access_port_q == PORT_W'(p))),
       .clear_extended(access_extended_q),
       .clear_pfc     (access_pfc_q),
+      .clear_mark    (access_mark_q),
       .clear_word    (access_word_q),
       .read_capture  (capture && !pwrite && stat_hit && (stat_port == PORT_W'(p))),
       .read_extended (extended_hit),
@@ -521,7 +534,9 @@ module mps_csr #(
       .drop_group    (drop_group[p]),
       .drop_disabled (drop_disabled[p]),
       .paused_slots  (paused_slots[p]),
-      .xoff_slots    (xoff_slots[p])
+      .xoff_slots    (xoff_slots[p]),
+      .marked_cells  (marked_cells[p]),
+      .marked_packets(marked_packets[p])
     );
   end
 
@@ -595,14 +610,40 @@ module mps_csr #(
   );
 
   // --------------------------------------------------------------------------
+  // Congestion marking registers
+  // --------------------------------------------------------------------------
+  logic              mark_config_hit;
+  logic [DATA_W-1:0] mark_config_data;
+
+  mps_csr_mark u_mark (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .paddr       (paddr),
+    .pwdata      (pwdata),
+    .pstrb       (pstrb),
+    .write_access(write_access),
+    .mark_enable (cfg.mark_enable),
+    .mark_seed   (cfg.mark_seed),
+    .queue_min   (cfg.mark_queue_min),
+    .queue_max   (cfg.mark_queue_max),
+    .queue_slope (cfg.mark_queue_slope),
+    .class_min   (cfg.mark_class_min),
+    .class_max   (cfg.mark_class_max),
+    .class_slope (cfg.mark_class_slope),
+    .config_hit  (mark_config_hit),
+    .config_data (mark_config_data)
+  );
+
+  // --------------------------------------------------------------------------
   // Read data
   // --------------------------------------------------------------------------
-  logic [DATA_W-1:0] read_value;
-  logic [DATA_W-1:0] read_data_q;
-  logic [DATA_W-1:0] pfc_read_value;
-  logic [DATA_W-1:0] pfc_read_q;
-  logic              pfc_area_q;
-  logic              error_q;
+  logic [NUM_PORTS-1:0][DATA_W-1:0] slot_page_words;
+  logic [   DATA_W-1:0]             read_value;
+  logic [   DATA_W-1:0]             read_data_q;
+  logic [   DATA_W-1:0]             pfc_read_value;
+  logic [   DATA_W-1:0]             pfc_read_q;
+  logic                             pfc_area_q;
+  logic                             error_q;
 
   always_comb begin
     read_value = '0;
@@ -636,21 +677,35 @@ module mps_csr #(
         ADDR_INPUT_DONE_HI:    read_value = input_done_word[2*DATA_W-1:DATA_W];
         ADDR_OUTPUT_DONE_LO:   read_value = output_done_word[DATA_W-1:0];
         ADDR_OUTPUT_DONE_HI:   read_value = output_done_word[2*DATA_W-1:DATA_W];
-        default:               read_value = pfc_config_data;
+        default:               read_value = pfc_config_data | mark_config_data;
       endcase
     end
   end
 
-  // The status words and slot counters take a capture register of their
-  // own, and the access phase selects between the two registers. This keeps
-  // their mux off the 64-port statistics path, which has only a few
-  // picoseconds to spare.
+  // The status words and the counters of the two slot pages take a capture
+  // register of their own, and the access phase selects between the two
+  // registers. This keeps their mux off the 64-port statistics path, which
+  // has only a few picoseconds to spare. Each port picks its word of the two
+  // pages first, so one port mux serves both pages.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_slot_page
+    always_comb begin
+      unique case ({
+        paddr[10], paddr[2]
+      })
+        2'b00:   slot_page_words[p] = paused_slots[p];
+        2'b01:   slot_page_words[p] = xoff_slots[p];
+        2'b10:   slot_page_words[p] = marked_cells[p];
+        default: slot_page_words[p] = marked_packets[p];
+      endcase
+    end
+  end
+
   always_comb begin
     pfc_read_value = '0;
     if (pfc_status_hit) begin
       pfc_read_value = pfc_status_data;
-    end else if (pfc_stat_hit) begin
-      pfc_read_value = paddr[2] ? xoff_slots[pfc_stat_port] : paused_slots[pfc_stat_port];
+    end else if (slot_page_hit) begin
+      pfc_read_value = slot_page_words[slot_page_port];
     end
   end
 
@@ -663,9 +718,9 @@ module mps_csr #(
     end else if (capture) begin
       read_data_q <= read_value;
       pfc_read_q <= pfc_read_value;
-      pfc_area_q <= pfc_status_hit || pfc_stat_hit;
-      error_q     <= !(register_hit || pfc_config_hit || stat_hit || group_hit || pfc_status_hit
-                       || pfc_stat_hit);
+      pfc_area_q <= pfc_status_hit || slot_page_hit;
+      error_q     <= !(register_hit || pfc_config_hit || mark_config_hit || stat_hit || group_hit
+                       || pfc_status_hit || slot_page_hit);
     end
   end
 

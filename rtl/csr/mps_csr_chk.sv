@@ -2,34 +2,42 @@
 // mps_csr_chk.sv : register block assertions
 // ============================================================================
 
-module mps_csr_chk #(
+module mps_csr_chk
+  import mps_pkg::*;
+#(
   parameter int NUM_PORTS = 16,
-  parameter int PORT_W    = 4,
-  parameter int INT_W     = 7
+  parameter int PORT_W = 4,
+  parameter int INT_W = 7,
+  parameter int MARK_FIELDS_W = NUM_CLASSES + MARK_LFSR_W
+                                + NUM_CLASSES * (4 * MARK_DEPTH_W + 2 * MARK_SLOPE_W)
 ) (
-  input logic              clk,
-  input logic              rst_n,
-  input logic              psel,
-  input logic              penable,
-  input logic              pready,
-  input logic              pslverr,
-  input logic [      15:0] paddr,
-  input logic              pwrite,
-  input logic              counter_hit,
-  input logic              extended_hit,
-  input logic              pfc_stat_hit,
-  input logic [PORT_W-1:0] counter_port,
-  input logic [       3:0] counter_word,
-  input logic              access_stat_q,
-  input logic              access_extended_q,
-  input logic              access_pfc_q,
-  input logic [PORT_W-1:0] access_port_q,
-  input logic [       3:0] access_word_q,
-  input logic [ INT_W-1:0] int_set,
-  input logic [ INT_W-1:0] int_status_q,
-  input logic [ INT_W-1:0] int_enable_q,
-  input logic              seed_load_q,
-  input logic              irq,
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic                     psel,
+  input logic                     penable,
+  input logic                     pready,
+  input logic                     pslverr,
+  input logic [             15:0] paddr,
+  input logic                     pwrite,
+  input logic                     counter_hit,
+  input logic                     extended_hit,
+  input logic                     pfc_stat_hit,
+  input logic                     mark_stat_hit,
+  input logic [       PORT_W-1:0] counter_port,
+  input logic [              3:0] counter_word,
+  input logic                     access_stat_q,
+  input logic                     access_extended_q,
+  input logic                     access_pfc_q,
+  input logic                     access_mark_q,
+  input logic [       PORT_W-1:0] access_port_q,
+  input logic [              3:0] access_word_q,
+  input logic [        INT_W-1:0] int_set,
+  input logic [        INT_W-1:0] int_status_q,
+  input logic [        INT_W-1:0] int_enable_q,
+  input logic                     seed_load_q,
+  input logic                     write_access,
+  input logic [MARK_FIELDS_W-1:0] mark_fields,
+  input logic                     irq,
 
   input logic [NUM_PORTS-1:0] input_enable_q,
   input logic [NUM_PORTS-1:0] output_enable_q,
@@ -171,7 +179,8 @@ module mps_csr_chk #(
   a_decode_matches :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |->
     access_stat_q == counter_hit && (!counter_hit || (access_extended_q == extended_hit
-    && access_pfc_q == pfc_stat_hit && access_port_q == counter_port
+    && access_pfc_q == pfc_stat_hit && access_mark_q == mark_stat_hit
+    && access_port_q == counter_port
     && access_word_q == counter_word)))
   else $error("counter decode differs from the access address");
 
@@ -193,6 +202,18 @@ module mps_csr_chk #(
   ))
   else $error("irq does not follow INT_STATUS and INT_ENABLE");
 
+  // Marking registers change only by a write, so a decision never sees a
+  // value that software did not write
+  a_mark_fields_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+    write_access
+  ) && $past(
+    rst_n
+  ) |-> $stable(
+    mark_fields
+  ))
+  else $error("marking register changed without a write");
+
   // Seed load is a single-cycle pulse
   a_seed_load_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) seed_load_q |=> !seed_load_q)
@@ -205,34 +226,47 @@ bind mps_csr mps_csr_chk #(
   .PORT_W   (PORT_W),
   .INT_W    (INT_W)
 ) u_csr_chk (
-  .clk              (clk),
-  .rst_n            (rst_n),
-  .psel             (psel),
-  .penable          (penable),
-  .pready           (pready),
-  .pslverr          (pslverr),
-  .paddr            (paddr),
-  .pwrite           (pwrite),
-  .counter_hit      (counter_hit),
-  .extended_hit     (extended_hit),
-  .pfc_stat_hit     (pfc_stat_hit),
-  .counter_port     (counter_port),
-  .counter_word     (counter_word),
-  .access_stat_q    (access_stat_q),
+  .clk(clk),
+  .rst_n(rst_n),
+  .psel(psel),
+  .penable(penable),
+  .pready(pready),
+  .pslverr(pslverr),
+  .paddr(paddr),
+  .pwrite(pwrite),
+  .counter_hit(counter_hit),
+  .extended_hit(extended_hit),
+  .pfc_stat_hit(pfc_stat_hit),
+  .mark_stat_hit(mark_stat_hit),
+  .counter_port(counter_port),
+  .counter_word(counter_word),
+  .access_stat_q(access_stat_q),
   .access_extended_q(access_extended_q),
-  .access_pfc_q     (access_pfc_q),
-  .access_port_q    (access_port_q),
-  .access_word_q    (access_word_q),
-  .int_set          (int_set),
-  .int_status_q     (int_status_q),
-  .int_enable_q     (int_enable_q),
-  .seed_load_q      (seed_load_q),
-  .irq              (irq),
-  .input_enable_q   (input_enable_q),
-  .output_enable_q  (output_enable_q),
-  .input_active_q   (input_active_q),
-  .output_active_q  (output_active_q),
-  .input_done_q     (input_done_q),
-  .output_done_q    (output_done_q),
-  .watchdog_event_q (u_pfc.watchdog_event_q)
+  .access_pfc_q(access_pfc_q),
+  .access_mark_q(access_mark_q),
+  .access_port_q(access_port_q),
+  .access_word_q(access_word_q),
+  .int_set(int_set),
+  .int_status_q(int_status_q),
+  .int_enable_q(int_enable_q),
+  .seed_load_q(seed_load_q),
+  .write_access(write_access),
+  .mark_fields({
+    u_mark.mark_enable_q,
+    u_mark.mark_seed_q,
+    u_mark.queue_min_q,
+    u_mark.queue_max_q,
+    u_mark.queue_slope_q,
+    u_mark.class_min_q,
+    u_mark.class_max_q,
+    u_mark.class_slope_q
+  }),
+  .irq(irq),
+  .input_enable_q(input_enable_q),
+  .output_enable_q(output_enable_q),
+  .input_active_q(input_active_q),
+  .output_active_q(output_active_q),
+  .input_done_q(input_done_q),
+  .output_done_q(output_done_q),
+  .watchdog_event_q(u_pfc.watchdog_event_q)
 );

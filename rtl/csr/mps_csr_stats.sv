@@ -11,6 +11,7 @@ module mps_csr_stats (
   input logic       clear_valid,
   input logic       clear_extended,
   input logic       clear_pfc,
+  input logic       clear_mark,
   input logic [3:0] clear_word,
 
   // Read, decoded from the setup-phase address
@@ -27,7 +28,11 @@ module mps_csr_stats (
 
   // Pause and XOFF slot counters, read outside
   output logic [31:0] paused_slots,
-  output logic [31:0] xoff_slots
+  output logic [31:0] xoff_slots,
+
+  // Marking counters, read outside
+  output logic [31:0] marked_cells,
+  output logic [31:0] marked_packets
 );
 
   import mps_pkg::*;
@@ -90,6 +95,8 @@ module mps_csr_stats (
     CNT_NULL_CELLS,
     CNT_PAUSED_SLOTS,
     CNT_XOFF_SLOTS,
+    CNT_MARKED_CELLS,
+    CNT_MARKED_PACKETS,
     NUM_COUNTERS
   } counter_e;
 
@@ -156,6 +163,8 @@ module mps_csr_stats (
   logic                    null_cell_q;
   logic                    paused_slot_q;
   logic                    xoff_slot_q;
+  logic                    cell_marked_q;
+  logic                    tx_marked_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,6 +185,8 @@ module mps_csr_stats (
       null_cell_q     <= 1'b0;
       paused_slot_q   <= 1'b0;
       xoff_slot_q     <= 1'b0;
+      cell_marked_q   <= 1'b0;
+      tx_marked_q     <= 1'b0;
     end else begin
       rx_packet_q <= stat.rx_packet;
       rx_multicast_q <= stat.rx_multicast;
@@ -195,6 +206,8 @@ module mps_csr_stats (
       null_cell_q <= stat.null_cell;
       paused_slot_q <= stat.paused_slot;
       xoff_slot_q <= stat.xoff_slot;
+      cell_marked_q <= stat.cell_marked;
+      tx_marked_q <= stat.tx_marked;
     end
   end
 
@@ -208,21 +221,23 @@ module mps_csr_stats (
   // --------------------------------------------------------------------------
   logic [NUM_COUNTERS-1:0][INCREMENT_W-1:0] increment;
 
-  assign increment[CNT_RX_PACKETS]    = INCREMENT_W'(rx_packet_q);
-  assign increment[CNT_RX_DROPS]      = drop_sum_q;
-  assign increment[CNT_TX_PACKETS]    = INCREMENT_W'(tx_packet_q);
-  assign increment[CNT_TX_ERRORS]     = INCREMENT_W'(tx_error_q);
-  assign increment[CNT_RX_MCAST]      = INCREMENT_W'(rx_multicast_q);
-  assign increment[CNT_DROP_DEST]     = INCREMENT_W'(drop_dest_q);
-  assign increment[CNT_DROP_FORMAT]   = INCREMENT_W'(drop_format_q);
-  assign increment[CNT_DROP_DISABLED] = INCREMENT_W'(drop_disabled_q);
-  assign increment[CNT_DROP_GROUP]    = INCREMENT_W'(drop_group_q);
-  assign increment[CNT_RX_CELLS]      = INCREMENT_W'(cell_enqueued_q);
-  assign increment[CNT_TX_MCAST]      = INCREMENT_W'(tx_multicast_q);
-  assign increment[CNT_NO_CREDIT]     = INCREMENT_W'(no_credit_q);
-  assign increment[CNT_NULL_CELLS]    = INCREMENT_W'(null_cell_q);
-  assign increment[CNT_PAUSED_SLOTS]  = INCREMENT_W'(paused_slot_q);
-  assign increment[CNT_XOFF_SLOTS]    = INCREMENT_W'(xoff_slot_q);
+  assign increment[CNT_RX_PACKETS]     = INCREMENT_W'(rx_packet_q);
+  assign increment[CNT_RX_DROPS]       = drop_sum_q;
+  assign increment[CNT_TX_PACKETS]     = INCREMENT_W'(tx_packet_q);
+  assign increment[CNT_TX_ERRORS]      = INCREMENT_W'(tx_error_q);
+  assign increment[CNT_RX_MCAST]       = INCREMENT_W'(rx_multicast_q);
+  assign increment[CNT_DROP_DEST]      = INCREMENT_W'(drop_dest_q);
+  assign increment[CNT_DROP_FORMAT]    = INCREMENT_W'(drop_format_q);
+  assign increment[CNT_DROP_DISABLED]  = INCREMENT_W'(drop_disabled_q);
+  assign increment[CNT_DROP_GROUP]     = INCREMENT_W'(drop_group_q);
+  assign increment[CNT_RX_CELLS]       = INCREMENT_W'(cell_enqueued_q);
+  assign increment[CNT_TX_MCAST]       = INCREMENT_W'(tx_multicast_q);
+  assign increment[CNT_NO_CREDIT]      = INCREMENT_W'(no_credit_q);
+  assign increment[CNT_NULL_CELLS]     = INCREMENT_W'(null_cell_q);
+  assign increment[CNT_PAUSED_SLOTS]   = INCREMENT_W'(paused_slot_q);
+  assign increment[CNT_XOFF_SLOTS]     = INCREMENT_W'(xoff_slot_q);
+  assign increment[CNT_MARKED_CELLS]   = INCREMENT_W'(cell_marked_q);
+  assign increment[CNT_MARKED_PACKETS] = INCREMENT_W'(tx_marked_q);
 
   // --------------------------------------------------------------------------
   // 32-bit counters
@@ -234,7 +249,10 @@ module mps_csr_stats (
     logic [DATA_W-1:0] value_q;
 
     if (k < 4) begin : g_first_block
-      assign clear = clear_valid && !clear_extended && !clear_pfc && (clear_word == 4'(k));
+      assign clear = clear_valid && !clear_extended && !clear_pfc && !clear_mark
+                     && (clear_word == 4'(k));
+    end else if (k >= CNT_MARKED_CELLS) begin : g_mark_block
+      assign clear = clear_valid && clear_mark && (clear_word == 4'(k - CNT_MARKED_CELLS));
     end else if (k >= CNT_PAUSED_SLOTS) begin : g_pfc_block
       assign clear = clear_valid && clear_pfc && (clear_word == 4'(k - CNT_PAUSED_SLOTS));
     end else begin : g_extended
@@ -360,8 +378,10 @@ module mps_csr_stats (
     endcase
   end
 
-  assign read_data    = read_extended ? extended_data : count_q[{2'b00, read_word[1:0]}];
+  assign read_data = read_extended ? extended_data : count_q[$clog2(NUM_COUNTERS)'(read_word[1:0])];
   assign paused_slots = count_q[CNT_PAUSED_SLOTS];
-  assign xoff_slots   = count_q[CNT_XOFF_SLOTS];
+  assign xoff_slots = count_q[CNT_XOFF_SLOTS];
+  assign marked_cells = count_q[CNT_MARKED_CELLS];
+  assign marked_packets = count_q[CNT_MARKED_PACKETS];
 
 endmodule

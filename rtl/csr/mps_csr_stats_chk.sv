@@ -16,8 +16,10 @@ module mps_csr_stats_chk
   input logic                    read_capture,
   input logic                    clear_valid,
   input logic                    clear_pfc,
+  input logic                    clear_mark,
   input logic [             3:0] first_clear,
-  input logic [             1:0] pfc_clear
+  input logic [             1:0] pfc_clear,
+  input logic [             1:0] mark_clear
 );
 
   // --------------------------------------------------------------------------
@@ -68,6 +70,13 @@ module mps_csr_stats_chk
   ))
   else $error("slot counter clear decoded with another counter");
 
+  a_mark_clear_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (mark_clear != '0) |-> clear_mark
+    && !clear_pfc && first_clear == '0 && pfc_clear == '0 && $onehot(
+    mark_clear
+  ))
+  else $error("marking counter clear decoded with another counter");
+
 endmodule
 
 bind mps_csr_stats mps_csr_stats_chk u_stats_chk (
@@ -82,6 +91,8 @@ bind mps_csr_stats mps_csr_stats_chk u_stats_chk (
   .read_capture (read_capture),
   .clear_valid  (clear_valid),
   .clear_pfc    (clear_pfc),
+  .clear_mark   (clear_mark),
   .first_clear  ({g_counter[3].clear, g_counter[2].clear, g_counter[1].clear, g_counter[0].clear}),
-  .pfc_clear    ({g_counter[14].clear, g_counter[13].clear})
+  .pfc_clear    ({g_counter[14].clear, g_counter[13].clear}),
+  .mark_clear   ({g_counter[16].clear, g_counter[15].clear})
 );
