@@ -42,7 +42,10 @@ module mps_egr
   logic unused;
   assign unused = ^{slot.slot, cfg.input_enable, cfg.class_weight, cfg.weight_mode,
                     cfg.age_threshold, cfg.age_boost, cfg.mc_age_threshold, cfg.pack_timeout,
-                    cfg.rnd_seed, cfg.search_seed, cfg.seed_load};
+                    cfg.rnd_seed, cfg.search_seed, cfg.seed_load, cfg.mark_enable,
+                    cfg.mark_seed, cfg.mark_queue_min, cfg.mark_queue_max,
+                    cfg.mark_queue_slope, cfg.mark_class_min, cfg.mark_class_max,
+                    cfg.mark_class_slope};
 
   logic out_active;
 
@@ -165,48 +168,50 @@ module mps_egr
   );
 
   // Sequencer and realigner links
-  egr_op_t                                                          op;
-  logic                                                             op_valid;
-  logic                                                             release_buffer;
-  logic                                                             release_now;
-  logic                                                             next_buffer;
-  logic                                                             next_take;
-  logic    [                   1:0]                                 fin_pending;
-  logic                                                             issue_ok;
-  logic                                                             beat_issue;
-  logic    [         RESIDUE_W-1:0]                                 ctx_residue;
-  logic                                                             ctx_wen;
-  logic    [         CTX_MAX_W-1:0]                                 ctx_widx;
-  logic    [PREFIX_W+RESIDUE_W-1:0]                                 ctx_wdata;
-  logic                                                             beat_valid;
-  logic    [            BEAT_W-1:0]                                 beat_data;
-  logic    [            KEEP_W-1:0]                                 beat_keep;
-  logic                                                             beat_last;
-  logic                                                             beat_error;
-  logic    [             TID_W-1:0]                                 beat_tid;
+  egr_op_t                                                  op;
+  logic                                                     op_valid;
+  logic                                                     release_buffer;
+  logic                                                     release_now;
+  logic                                                     next_buffer;
+  logic                                                     next_take;
+  logic    [           1:0]                                 fin_pending;
+  logic                                                     issue_ok;
+  logic                                                     beat_issue;
+  logic    [ RESIDUE_W-1:0]                                 ctx_residue;
+  logic                                                     ctx_wen;
+  logic    [ CTX_MAX_W-1:0]                                 ctx_widx;
+  logic    [CTX_DATA_W-1:0]                                 ctx_wdata;
+  logic                                                     beat_valid;
+  logic    [    BEAT_W-1:0]                                 beat_data;
+  logic    [    KEEP_W-1:0]                                 beat_keep;
+  logic                                                     beat_last;
+  logic                                                     beat_error;
+  logic                                                     beat_ce;
+  logic                                                     beat_first;
+  logic    [     TID_W-1:0]                                 beat_tid;
 
   // --------------------------------------------------------------------------
   // Cell loader
   // --------------------------------------------------------------------------
-  logic                                                             load_busy_q;
-  logic    [            WORD_W-1:0]                                 load_word_q;
-  logic                                                             load_buffer_q;
-  logic                                                             load_start;
-  logic                                                             buf_free;
-  logic                                                             load_want;
-  logic                                                             cap_valid_q;
-  logic    [            WORD_W-1:0]                                 cap_word_q;
-  logic                                                             cap_buffer_q;
-  logic    [                   1:0]                                 buf_used_q;
-  logic    [                   1:0]                                 buf_hdr_q;
-  logic    [                   1:0]                                 buf_full_q;
-  logic    [                   1:0][BEATS_PER_CELL-1:0][BEAT_W-1:0] cells_q;
-  logic                                                             pick_valid;
-  logic    [            FIFO_W-1:0]                                 pick_slot;
-  logic                                                             pick_mark;
-  logic    [            PORT_W-1:0]                                 pick_source;
-  logic    [                   1:0]                                 buf_mark_q;
-  logic    [                   1:0][        PORT_W-1:0]             buf_source_q;
+  logic                                                     load_busy_q;
+  logic    [    WORD_W-1:0]                                 load_word_q;
+  logic                                                     load_buffer_q;
+  logic                                                     load_start;
+  logic                                                     buf_free;
+  logic                                                     load_want;
+  logic                                                     cap_valid_q;
+  logic    [    WORD_W-1:0]                                 cap_word_q;
+  logic                                                     cap_buffer_q;
+  logic    [           1:0]                                 buf_used_q;
+  logic    [           1:0]                                 buf_hdr_q;
+  logic    [           1:0]                                 buf_full_q;
+  logic    [           1:0][BEATS_PER_CELL-1:0][BEAT_W-1:0] cells_q;
+  logic                                                     pick_valid;
+  logic    [    FIFO_W-1:0]                                 pick_slot;
+  logic                                                     pick_mark;
+  logic    [    PORT_W-1:0]                                 pick_source;
+  logic    [           1:0]                                 buf_mark_q;
+  logic    [           1:0][        PORT_W-1:0]             buf_source_q;
 
   // A buffer is refilled from the cycle its last operation issues. That
   // operation reads the buffer in the next cycle, before the first word lands.
@@ -413,6 +418,8 @@ module mps_egr
     .beat_keep  (beat_keep),
     .beat_last  (beat_last),
     .beat_error (beat_error),
+    .beat_ce    (beat_ce),
+    .beat_first (beat_first),
     .beat_tid   (beat_tid),
     .ctx_wen    (ctx_wen),
     .ctx_widx   (ctx_widx),
@@ -431,6 +438,8 @@ module mps_egr
     logic [KEEP_W-1:0] keep;
     logic              last;
     logic              error;
+    logic              ce;
+    logic              first;
     logic [TID_W-1:0]  tid;
   } out_entry_t;
 
@@ -469,6 +478,8 @@ module mps_egr
         keep: beat_keep,
         last: beat_last,
         error: beat_error,
+        ce: beat_ce,
+        first: beat_first,
         tid: beat_tid
       };
     end
@@ -476,12 +487,13 @@ module mps_egr
 
   // The output entries are not reset, so tlast and tuser are held low without
   // tvalid to keep them known from reset on.
-  assign m_axis_tvalid   = (out_count_q != '0);
-  assign m_axis_tdata    = out_q[out_rd_q].data;
-  assign m_axis_tkeep    = out_q[out_rd_q].keep;
-  assign m_axis_tlast    = m_axis_tvalid && out_q[out_rd_q].last;
-  assign m_axis_tid      = out_q[out_rd_q].tid;
-  assign m_axis_tuser[0] = m_axis_tvalid && out_q[out_rd_q].error;
+  assign m_axis_tvalid                 = (out_count_q != '0);
+  assign m_axis_tdata                  = out_q[out_rd_q].data;
+  assign m_axis_tkeep                  = out_q[out_rd_q].keep;
+  assign m_axis_tlast                  = m_axis_tvalid && out_q[out_rd_q].last;
+  assign m_axis_tid                    = out_q[out_rd_q].tid;
+  assign m_axis_tuser[TUSER_ERROR_BIT] = m_axis_tvalid && out_q[out_rd_q].error;
+  assign m_axis_tuser[TUSER_MARK_BIT]  = m_axis_tvalid && out_q[out_rd_q].ce;
 
   // --------------------------------------------------------------------------
   // Statistics
@@ -492,6 +504,7 @@ module mps_egr
   logic [STAT_BYTES_W-1:0] tx_bytes_q;
   logic [STAT_BYTES_W-1:0] keep_ones;
   logic                    null_cell_q;
+  logic                    tx_marked_q;
 
   always_comb begin
     keep_ones = '0;
@@ -507,12 +520,14 @@ module mps_egr
       tx_multicast_q <= 1'b0;
       tx_bytes_q     <= '0;
       null_cell_q    <= 1'b0;
+      tx_marked_q    <= 1'b0;
     end else begin
-      tx_packet_q    <= out_pop && m_axis_tlast && !m_axis_tuser[0];
-      tx_error_q     <= out_pop && m_axis_tlast && m_axis_tuser[0];
+      tx_packet_q    <= out_pop && m_axis_tlast && !m_axis_tuser[TUSER_ERROR_BIT];
+      tx_error_q     <= out_pop && m_axis_tlast && m_axis_tuser[TUSER_ERROR_BIT];
       tx_multicast_q <= out_pop && m_axis_tlast && m_axis_tid[TID_W-1];
       tx_bytes_q     <= out_pop ? keep_ones : '0;
       null_cell_q    <= null_removed;
+      tx_marked_q    <= out_pop && out_q[out_rd_q].first && m_axis_tuser[TUSER_MARK_BIT];
     end
   end
 
@@ -522,6 +537,7 @@ module mps_egr
   assign stat.tx_bytes     = tx_bytes_q;
   assign stat.null_cell    = null_cell_q;
   assign stat.fifo_level   = fill_q;
+  assign stat.tx_marked    = tx_marked_q;
 
   // --------------------------------------------------------------------------
   // Disable status

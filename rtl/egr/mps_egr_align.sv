@@ -22,12 +22,14 @@ module mps_egr_align
   output logic [KEEP_W-1:0] beat_keep,
   output logic              beat_last,
   output logic              beat_error,
+  output logic              beat_ce,
+  output logic              beat_first,
   output logic [ TID_W-1:0] beat_tid,
 
   // Context write
-  output logic                          ctx_wen,
-  output logic [         CTX_MAX_W-1:0] ctx_widx,
-  output logic [PREFIX_W+RESIDUE_W-1:0] ctx_wdata
+  output logic                  ctx_wen,
+  output logic [ CTX_MAX_W-1:0] ctx_widx,
+  output logic [CTX_DATA_W-1:0] ctx_wdata
 );
 
   localparam int PAIR_W = 2 * BEAT_W;
@@ -116,22 +118,28 @@ module mps_egr_align
   logic                 c_wen_q;
   logic [CTX_MAX_W-1:0] c_idx_q;
   logic [ PREFIX_W-1:0] c_count_q;
+  logic                 c_ce_q;
+  logic                 c_started_q;
   logic                 c_buffer_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_valid <= 1'b0;
-      c_wen_q    <= 1'b0;
-      c_idx_q    <= '0;
-      c_count_q  <= '0;
-      c_buffer_q <= 1'b0;
+      beat_valid  <= 1'b0;
+      c_wen_q     <= 1'b0;
+      c_idx_q     <= '0;
+      c_count_q   <= '0;
+      c_ce_q      <= 1'b0;
+      c_started_q <= 1'b0;
+      c_buffer_q  <= 1'b0;
     end else begin
       beat_valid <= b_valid_q && b_op_q.beat;
       c_wen_q    <= b_valid_q && b_op_q.fin;
       if (b_valid_q && b_op_q.fin) begin
-        c_idx_q    <= b_op_q.ctx;
-        c_count_q  <= b_op_q.fin_count;
-        c_buffer_q <= b_op_q.buffer;
+        c_idx_q     <= b_op_q.ctx;
+        c_count_q   <= b_op_q.fin_count;
+        c_ce_q      <= b_op_q.fin_ce;
+        c_started_q <= b_op_q.fin_started;
+        c_buffer_q  <= b_op_q.buffer;
       end
     end
   end
@@ -142,6 +150,8 @@ module mps_egr_align
       beat_keep  <= keep;
       beat_last  <= b_op_q.last;
       beat_error <= b_op_q.error;
+      beat_ce    <= b_op_q.ce;
+      beat_first <= b_op_q.first;
       beat_tid   <= b_op_q.tid;
     end
     if (b_valid_q && b_op_q.fin) begin
@@ -154,7 +164,7 @@ module mps_egr_align
   // --------------------------------------------------------------------------
   assign ctx_wen   = c_wen_q;
   assign ctx_widx  = c_idx_q;
-  assign ctx_wdata = {c_count_q, fin_residue_q};
+  assign ctx_wdata = {c_started_q, c_ce_q, c_count_q, fin_residue_q};
 
   always_comb begin
     fin_pending = '0;

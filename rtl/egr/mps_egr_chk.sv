@@ -24,6 +24,7 @@ module mps_egr_chk
   input logic [            5:0] tx_bytes,
   input logic                   tx_multicast,
   input logic                   tx_last,
+  input logic                   tx_marked,
   input logic                   out_active,
   input logic                   ends_done,
   input logic                   beat_issue,
@@ -54,7 +55,15 @@ module mps_egr_chk
   input logic [   NUM_CLASSES-1:0][FIFO_COUNT_W-1:0] length,
   input logic [EGR_FIFO_CELLS-1:0][             7:0] slot_seq,
   input logic                                        in_skip,
-  input logic                                        load_busy
+  input logic                                        load_busy,
+
+  // Sequencer events for the mark cover points
+  input logic       term_marked,
+  input logic       scan_marked,
+  input logic       continues,
+  input logic [1:0] continue_ce,
+  input logic       end_restart,
+  input logic [2:0] restart_state
 );
 
   localparam int OUTSTANDING_W = 8;
@@ -80,14 +89,14 @@ module mps_egr_chk
 
   a_keep_inner :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && !m_axis_tlast |-> (m_axis_tkeep == '1) && (m_axis_tuser == '0))
-  else $error("inner beat with partial tkeep or tuser set");
+    m_axis_tvalid && !m_axis_tlast |-> (m_axis_tkeep == '1) && !m_axis_tuser[TUSER_ERROR_BIT])
+  else $error("inner beat with partial tkeep or the error flag set");
 
   a_keep_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && m_axis_tlast |->
       ((m_axis_tkeep & (m_axis_tkeep + KEEP_W'(1))) == '0) &&
-      ((m_axis_tkeep != '0) || m_axis_tuser[0]))
+      ((m_axis_tkeep != '0) || m_axis_tuser[TUSER_ERROR_BIT]))
   else $error("last beat tkeep not of the form 2^m - 1");
 
   a_valid_known :
@@ -97,6 +106,53 @@ module mps_egr_chk
     {m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tuser}
   )))
   else $error("unknown output control");
+
+  a_idle_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !m_axis_tvalid |-> !m_axis_tlast && (m_axis_tuser == '0))
+  else $error("tlast or tuser set without tvalid");
+
+  // --------------------------------------------------------------------------
+  // Congestion mark
+  // --------------------------------------------------------------------------
+  // Each tid is followed from its accepted beats, so the first beat of a
+  // packet is the first one accepted after the tid's last beat or reset.
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int NUM_TIDS = 2 * NUM_CLASSES * NUM_PORTS;
+
+  logic [$clog2(NUM_TIDS)-1:0] tid_index;
+  logic [        NUM_TIDS-1:0] tid_open_q;
+  logic [        NUM_TIDS-1:0] tid_mark_q;
+  logic                        accepted;
+  logic                        first_beat;
+  logic                        marked_due_q;
+
+  assign tid_index  = {m_axis_tid[TID_W-1], m_axis_tid[TID_W-2-:CLASS_W], m_axis_tid[PORT_W-1:0]};
+  assign accepted   = m_axis_tvalid && m_axis_tready;
+  assign first_beat = !tid_open_q[tid_index];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tid_open_q   <= '0;
+      tid_mark_q   <= '0;
+      marked_due_q <= 1'b0;
+    end else begin
+      marked_due_q <= accepted && first_beat && m_axis_tuser[TUSER_MARK_BIT];
+      if (accepted) begin
+        tid_open_q[tid_index] <= !m_axis_tlast;
+        tid_mark_q[tid_index] <= m_axis_tuser[TUSER_MARK_BIT];
+      end
+    end
+  end
+
+  a_mark_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && !first_beat |-> (m_axis_tuser[TUSER_MARK_BIT] == tid_mark_q[tid_index]))
+  else $error("mark of tid %03h changed within a packet", m_axis_tid);
+
+  a_tx_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_marked == marked_due_q)
+  else $error("tx_marked %0b without an accepted first beat of a marked packet", tx_marked);
 
   // --------------------------------------------------------------------------
   // Cell FIFO and credits
@@ -250,7 +306,8 @@ module mps_egr_chk
 
   a_list_total :
   assert property (@(posedge clk) disable iff (!rst_n) list_total == fill)
-  else $error("cells in lists, written and loaded %0d differ from held cells %0d", list_total, fill);
+  else
+    $error("cells in lists, written and loaded %0d differ from held cells %0d", list_total, fill);
 
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) cell_kept |-> (free_count != '0))
@@ -306,6 +363,21 @@ module mps_egr_chk
   cov_discard :
   cover property (@(posedge clk) disable iff (!rst_n) discard_free);
 
+  cov_mark_term_start :
+  cover property (@(posedge clk) disable iff (!rst_n) term_marked);
+
+  cov_mark_term_scan :
+  cover property (@(posedge clk) disable iff (!rst_n) scan_marked);
+
+  // A continuation whose ce differs from the mark of its packet
+  cov_mark_ce_differs :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    out_active && continues && (continue_ce[1] != continue_ce[0]));
+
+  // A packet that began in a marked cell ends and another begins after it
+  cov_mark_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) end_restart && (restart_state == 3'b011));
+
 endmodule
 
 bind mps_egr mps_egr_chk #(
@@ -328,6 +400,7 @@ bind mps_egr mps_egr_chk #(
   .tx_bytes     (tx_bytes_q),
   .tx_multicast (tx_multicast_q),
   .tx_last      (tx_packet_q || tx_error_q),
+  .tx_marked    (tx_marked_q),
   .out_active   (out_active),
   .ends_done    (ends_done),
   .beat_issue   (beat_issue),
@@ -356,5 +429,11 @@ bind mps_egr mps_egr_chk #(
   .length       (u_list.length_q),
   .slot_seq     (u_list.slot_seq_q),
   .in_skip      (in_skip_q),
-  .load_busy    (load_busy_q)
+  .load_busy    (load_busy_q),
+  .term_marked  (u_seq.op_fire && u_seq.term_q && u_seq.ctx_ce_q),
+  .scan_marked  (u_seq.scan_fire && u_seq.scan_op.ce),
+  .continues    (u_seq.start && u_seq.next_hdr.cont && u_seq.eff_inpkt),
+  .continue_ce  ({u_seq.next_hdr.ce, u_seq.eff_ce}),
+  .end_restart  (u_seq.op_fire && u_seq.op_next.last && u_seq.open_after_end),
+  .restart_state({u_seq.term_q, u_seq.new_packet_q, u_seq.cell_ce_q})
 );

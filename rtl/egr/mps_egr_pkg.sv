@@ -13,6 +13,12 @@ package mps_egr_pkg;
   localparam int PREFIX_W = 5;
   localparam int HELD_W = 3;
 
+  // Context word: packet has sent a beat, congestion mark, residue length and
+  // residue bytes
+  localparam int CTX_CE_BIT = PREFIX_W + RESIDUE_W;
+  localparam int CTX_STARTED_BIT = CTX_CE_BIT + 1;
+  localparam int CTX_DATA_W = CTX_STARTED_BIT + 1;
+
   // One operation of the sequencer. Windows are byte indices into the cell
   // extended by one empty beat below beat 0, so a window may start up to 31
   // bytes ahead of the first payload byte when a residue fills its front.
@@ -26,11 +32,15 @@ package mps_egr_pkg;
     logic [COUNT_W-1:0]   count;
     logic                 last;
     logic                 error;
+    logic                 ce;
+    logic                 first;
     logic [TID_W-1:0]     tid;
     logic                 fin;
     logic                 fin_tail;
     logic [WINDOW_W-1:0]  tail_window;
     logic [PREFIX_W-1:0]  fin_count;
+    logic                 fin_ce;
+    logic                 fin_started;
     logic [CTX_MAX_W-1:0] ctx;
   } egr_op_t;
 

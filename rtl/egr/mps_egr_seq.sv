@@ -45,17 +45,17 @@ module mps_egr_seq
   output logic    [RESIDUE_W-1:0] ctx_residue,
 
   // Context write from the realigner
-  input logic                          ctx_wen,
+  input logic                  ctx_wen,
   // Indices are carried at the widest build and cut to this one
   /* verilator lint_off UNUSEDSIGNAL */
-  input logic [         CTX_MAX_W-1:0] ctx_widx,
+  input logic [ CTX_MAX_W-1:0] ctx_widx,
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic [PREFIX_W+RESIDUE_W-1:0] ctx_wdata
+  input logic [CTX_DATA_W-1:0] ctx_wdata
 );
 
   localparam int NUM_CTX = NUM_PORTS * 2 * NUM_CLASSES;
   localparam int CTX_W = $clog2(NUM_CTX);
-  localparam int CTX_DATA = PREFIX_W + RESIDUE_W;
+  localparam int CTX_DATA = CTX_DATA_W;
   localparam int LIM_W = 9;
 
   typedef enum logic [1:0] {
@@ -80,7 +80,7 @@ module mps_egr_seq
   logic                    ended_q;
   logic    [NUM_PORTS-1:0] pending_q;
   logic    [NUM_PORTS-1:0] scanned_q;
-  logic    [   HELD_W-1:0] drain_q       [NUM_PORTS];
+  logic    [   HELD_W-1:0] drain_q        [NUM_PORTS];
   logic    [   HELD_W-1:0] held_after;
   logic    [ PREFIX_W-1:0] scan_count;
   egr_op_t                 scan_op;
@@ -109,6 +109,8 @@ module mps_egr_seq
   pref_e                   pref_state_q;
   logic                    pref_inpkt_q;
   logic    [ PREFIX_W-1:0] pref_count_q;
+  logic                    pref_ce_q;
+  logic                    pref_started_q;
   logic                    pref_read;
 
   logic                    active_q;
@@ -157,10 +159,19 @@ module mps_egr_seq
   logic  [       TID_W-1:0]      tid_q;
   logic  [   CTX_MAX_W-1:0]      ctx_q;
 
+  // Congestion mark of the cell, of the packet open in its context, and the
+  // state of the packet being sent
+  logic                          cell_ce_q;
+  logic                          ctx_ce_q;
+  logic                          new_packet_q;
+  logic                          started_q;
+
   logic                          last_valid_q;
   logic  [   CTX_MAX_W-1:0]      last_ctx_q;
   logic                          last_inpkt_q;
   logic  [    PREFIX_W-1:0]      last_count_q;
+  logic                          last_ce_q;
+  logic                          last_started_q;
 
   // Step decision
   logic  [       LIM_W-1:0]      offset;
@@ -203,8 +214,19 @@ module mps_egr_seq
   logic                   cell_done;
   logic                   fin_inpkt;
   logic    [PREFIX_W-1:0] fin_count;
+  logic                   packet_ce;
+  logic                   fin_ce;
+  logic                   fin_started;
 
   assign op_fire = active_q && issue_ok;
+
+  // A packet that begins in this cell takes the cell's ce bit, and one that
+  // continues keeps the mark of its first cell. The context keeps the mark
+  // and the sent-a-beat flag of an open packet only, so both read 0 in an
+  // idle context.
+  assign packet_ce = (new_packet_q && !term_q) ? cell_ce_q : ctx_ce_q;
+  assign fin_ce = op_next.fin_ce;
+  assign fin_started = op_next.fin_started;
 
   always_comb begin
     op_next            = '0;
@@ -213,6 +235,8 @@ module mps_egr_seq
     op_next.prefix     = prefix_q;
     op_next.res_bypass = bypass_q;
     op_next.tid        = tid_q;
+    op_next.ce         = packet_ce;
+    op_next.first      = !started_q;
     op_next.ctx        = ctx_q;
     cell_done          = 1'b0;
     fin_inpkt          = 1'b0;
@@ -260,7 +284,9 @@ module mps_egr_seq
       end
     endcase
 
-    op_next.fin_count = fin_count;
+    op_next.fin_count   = fin_count;
+    op_next.fin_ce      = fin_inpkt && (end_beat ? cell_ce_q : packet_ce);
+    op_next.fin_started = fin_inpkt && !end_beat && (full_beat || started_q);
   end
 
   // --------------------------------------------------------------------------
@@ -273,6 +299,8 @@ module mps_egr_seq
   logic                bypass;
   logic                eff_inpkt;
   logic [PREFIX_W-1:0] eff_count;
+  logic                eff_ce;
+  logic                eff_started;
 
   assign done_now = op_fire && cell_done;
   assign writes_now = done_now && (mode_q != MODE_NULL);
@@ -287,59 +315,72 @@ module mps_egr_seq
   assign bypass = writes_now ? (next_ctx == ctx_q) : (last_valid_q && (next_ctx == last_ctx_q));
   assign eff_inpkt = bypass ? (writes_now ? fin_inpkt : last_inpkt_q) : pref_inpkt_q;
   assign eff_count = bypass ? (writes_now ? fin_count : last_count_q) : pref_count_q;
+  assign eff_ce = bypass ? (writes_now ? fin_ce : last_ce_q) : pref_ce_q;
+  assign eff_started = bypass ? (writes_now ? fin_started : last_started_q) : pref_started_q;
 
   // --------------------------------------------------------------------------
   // Sequencer registers
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q     <= 1'b0;
-      first_q      <= 1'b0;
-      mode_q       <= MODE_NULL;
-      term_q       <= 1'b0;
-      empty_q      <= 1'b0;
-      next_buffer  <= 1'b0;
-      buffer_q     <= 1'b0;
-      bypass_q     <= 1'b0;
-      open_q       <= 1'b0;
-      count_q      <= '0;
-      lim_q        <= '0;
-      prefix_q     <= '0;
-      ends_left_q  <= '0;
-      end_offset_q <= '0;
-      end_error_q  <= '0;
-      tid_q        <= '0;
-      ctx_q        <= '0;
-      last_valid_q <= 1'b0;
-      last_ctx_q   <= '0;
-      last_inpkt_q <= 1'b0;
-      last_count_q <= '0;
-      op_valid     <= 1'b0;
+      active_q       <= 1'b0;
+      first_q        <= 1'b0;
+      mode_q         <= MODE_NULL;
+      term_q         <= 1'b0;
+      empty_q        <= 1'b0;
+      next_buffer    <= 1'b0;
+      buffer_q       <= 1'b0;
+      bypass_q       <= 1'b0;
+      open_q         <= 1'b0;
+      count_q        <= '0;
+      lim_q          <= '0;
+      prefix_q       <= '0;
+      ends_left_q    <= '0;
+      end_offset_q   <= '0;
+      end_error_q    <= '0;
+      tid_q          <= '0;
+      ctx_q          <= '0;
+      cell_ce_q      <= 1'b0;
+      ctx_ce_q       <= 1'b0;
+      new_packet_q   <= 1'b0;
+      started_q      <= 1'b0;
+      last_valid_q   <= 1'b0;
+      last_ctx_q     <= '0;
+      last_inpkt_q   <= 1'b0;
+      last_count_q   <= '0;
+      last_ce_q      <= 1'b0;
+      last_started_q <= 1'b0;
+      op_valid       <= 1'b0;
     end else begin
       op_valid <= op_fire || scan_fire;
 
       if (op_fire) begin
         first_q <= 1'b0;
         if (term_q) begin
-          term_q   <= 1'b0;
-          prefix_q <= '0;
+          term_q    <= 1'b0;
+          prefix_q  <= '0;
+          started_q <= 1'b0;
         end else if ((mode_q == MODE_DATA) && data_beat && !fin_after) begin
-          lim_q    <= lim_next;
-          prefix_q <= '0;
+          lim_q     <= lim_next;
+          prefix_q  <= '0;
+          started_q <= !end_beat;
           if (end_beat) begin
             ends_left_q  <= ends_left_q - END_COUNT_W'(1);
             end_offset_q <= {8'd0, end_offset_q[MAX_ENDS-1:1]};
             end_error_q  <= {1'b0, end_error_q[MAX_ENDS-1:1]};
             open_q       <= open_after_end;
+            new_packet_q <= 1'b1;
           end
         end
       end
 
       if (writes_now) begin
-        last_valid_q <= 1'b1;
-        last_ctx_q   <= ctx_q;
-        last_inpkt_q <= fin_inpkt;
-        last_count_q <= fin_count;
+        last_valid_q   <= 1'b1;
+        last_ctx_q     <= ctx_q;
+        last_inpkt_q   <= fin_inpkt;
+        last_count_q   <= fin_count;
+        last_ce_q      <= fin_ce;
+        last_started_q <= fin_started;
       end
       if (scan_fire) begin
         last_valid_q <= 1'b0;
@@ -358,6 +399,10 @@ module mps_egr_seq
         count_q      <= next_hdr.byte_count;
         tid_q        <= {next_hdr.cell_type[1], next_hdr.cls, next_hdr.source[5:0]};
         ctx_q        <= next_ctx;
+        cell_ce_q    <= next_hdr.ce;
+        ctx_ce_q     <= eff_ce;
+        new_packet_q <= !(next_hdr.cont && eff_inpkt);
+        started_q    <= eff_started;
         term_q       <= 1'b0;
         empty_q      <= (next_hdr.byte_count == '0);
         open_q       <= 1'b1;
@@ -413,10 +458,12 @@ module mps_egr_seq
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inpkt_q      <= '0;
-      pref_state_q <= PREF_IDLE;
-      pref_inpkt_q <= 1'b0;
-      pref_count_q <= '0;
+      inpkt_q        <= '0;
+      pref_state_q   <= PREF_IDLE;
+      pref_inpkt_q   <= 1'b0;
+      pref_count_q   <= '0;
+      pref_ce_q      <= 1'b0;
+      pref_started_q <= 1'b0;
     end else begin
       if (writes_now) begin
         inpkt_q[ctx_q[CTX_W-1:0]] <= fin_inpkt;
@@ -433,8 +480,10 @@ module mps_egr_seq
           end
         end
         PREF_WAIT: begin
-          pref_state_q <= PREF_DONE;
-          pref_count_q <= ram_rdata[CTX_DATA-1:RESIDUE_W];
+          pref_state_q   <= PREF_DONE;
+          pref_count_q   <= ram_rdata[CTX_CE_BIT-1:RESIDUE_W];
+          pref_ce_q      <= pref_inpkt_q && ram_rdata[CTX_CE_BIT];
+          pref_started_q <= pref_inpkt_q && ram_rdata[CTX_STARTED_BIT];
         end
         default: begin
         end
@@ -479,7 +528,7 @@ module mps_egr_seq
   assign scan_fire = scan_busy_q && scan_wait_q && issue_ok;
   assign scan_step = scan_busy_q && ((!scan_wait_q && !inpkt_q[scan_ctx]) || scan_fire);
   assign scan_done = scan_step && scan_last;
-  assign scan_count = ram_rdata[CTX_DATA-1:RESIDUE_W];
+  assign scan_count = ram_rdata[CTX_CE_BIT-1:RESIDUE_W];
 
   always_comb begin
     scan_op        = '0;
@@ -489,6 +538,8 @@ module mps_egr_seq
     scan_op.count  = COUNT_W'(scan_count);
     scan_op.last   = 1'b1;
     scan_op.error  = 1'b1;
+    scan_op.ce     = ram_rdata[CTX_CE_BIT];
+    scan_op.first  = !ram_rdata[CTX_STARTED_BIT];
     scan_op.tid    = {scan_ctx[CTX_W-1], scan_ctx[CTX_W-2-:CLASS_W], 6'(scan_ctx[PORT_W-1:0])};
     scan_op.fin    = 1'b1;
     scan_op.ctx    = CTX_MAX_W'(scan_ctx);

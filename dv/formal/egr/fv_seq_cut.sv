@@ -41,7 +41,7 @@ module mps_egr_seq
   output logic         [      RESIDUE_W-1:0]   ctx_residue,
   input  logic                                 ctx_wen,
   input  logic         [      CTX_MAX_W-1:0]   ctx_widx,
-  input  logic         [PREFIX_W+RESIDUE_W-1:0] ctx_wdata
+  input  logic         [     CTX_DATA_W-1:0]   ctx_wdata
 );
 
   logic unused;
@@ -68,10 +68,12 @@ module mps_egr_align
   output logic    [KEEP_W-1:0]                                    beat_keep,
   output logic                                                    beat_last,
   output logic                                                    beat_error,
+  output logic                                                    beat_ce,
+  output logic                                                    beat_first,
   output logic    [ TID_W-1:0]                                    beat_tid,
   output logic                                                    ctx_wen,
   output logic    [CTX_MAX_W-1:0]                                 ctx_widx,
-  output logic    [PREFIX_W+RESIDUE_W-1:0]                        ctx_wdata
+  output logic    [CTX_DATA_W-1:0]                                ctx_wdata
 );
 
   logic unused;
