@@ -26,6 +26,7 @@ module mps_syn_egr
   output logic                            stat_null_cell,
   output logic [        FIFO_COUNT_W-1:0] stat_fifo_level,
   output logic                            stat_paused_slot,
+  output logic                            stat_tx_marked,
   input  logic [         NUM_CLASSES-1:0] pfc_pause,
   output logic [         NUM_CLASSES-1:0] pfc_blocked,
   output logic [         NUM_CLASSES-1:0] pfc_paused,
@@ -50,26 +51,27 @@ module mps_syn_egr
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port ();
   mps_pfc_if pfc ();
 
-  assign pfc.pause          = pfc_pause;
-  assign pfc_blocked        = pfc.blocked;
-  assign pfc_paused         = pfc.paused;
-  assign pfc_watchdog       = pfc.watchdog;
-  assign stat_paused_slot   = stat.paused_slot;
+  assign pfc.pause         = pfc_pause;
+  assign pfc_blocked       = pfc.blocked;
+  assign pfc_paused        = pfc.paused;
+  assign pfc_watchdog      = pfc.watchdog;
+  assign stat_paused_slot  = stat.paused_slot;
 
-  assign slot.phase         = slot_phase;
-  assign slot.slot          = slot_slot;
-  assign lane.valid         = lane_valid;
-  assign lane.sop           = lane_sop;
-  assign lane.data          = lane_data;
-  assign credit_ret         = credit.ret;
-  assign stat_tx_packet     = stat.tx_packet;
-  assign stat_tx_error      = stat.tx_error;
-  assign stat_tx_multicast  = stat.tx_multicast;
-  assign stat_tx_bytes      = stat.tx_bytes;
-  assign stat_null_cell     = stat.null_cell;
-  assign stat_fifo_level    = stat.fifo_level;
-  assign egr_quiet          = port.egr_quiet;
-  assign term_pending       = port.term_pending;
+  assign slot.phase        = slot_phase;
+  assign slot.slot         = slot_slot;
+  assign lane.valid        = lane_valid;
+  assign lane.sop          = lane_sop;
+  assign lane.data         = lane_data;
+  assign credit_ret        = credit.ret;
+  assign stat_tx_packet    = stat.tx_packet;
+  assign stat_tx_error     = stat.tx_error;
+  assign stat_tx_multicast = stat.tx_multicast;
+  assign stat_tx_bytes     = stat.tx_bytes;
+  assign stat_null_cell    = stat.null_cell;
+  assign stat_fifo_level   = stat.fifo_level;
+  assign stat_tx_marked    = stat.tx_marked;
+  assign egr_quiet         = port.egr_quiet;
+  assign term_pending      = port.term_pending;
 
   mps_syn_cfg #(
     .NUM_PORTS(NUM_PORTS)
