@@ -6,7 +6,7 @@
 import argparse
 import os
 import sys
-from collections import deque
+from collections import deque, namedtuple
 
 import numpy as np
 
@@ -47,6 +47,7 @@ LFSR_TAPS = {
     53: (53, 52, 38, 37), 59: (59, 58, 38, 37), 61: (61, 60, 46, 45),
     67: (67, 66, 58, 57), 71: (71, 65),        73: (73, 48),
     79: (79, 70),
+    16: (16, 15, 13, 4),
 }
 
 CELLS_PER_INPUT = {4: 512, 8: 512, 16: 512, 32: 1024, 64: 1024}
@@ -64,6 +65,8 @@ RESET_CONFIG = {
     'mc_age_threshold': 0x0400,
     'rnd_seed':         0x2545F491,
     'search_seed':      0x9E3779B9,
+    'mark_enable':      0,
+    'mark_seed':        0xACE1,
 }
 
 # Priority flow control
@@ -85,6 +88,13 @@ def threshold_resets(cells):
 for _cls in range(NUM_CLASSES):
     RESET_CONFIG[f'xoff_threshold{_cls}'], RESET_CONFIG[f'xon_threshold{_cls}'] = \
         threshold_resets(512)
+
+# Congestion marking registers, one word each as the register map holds it
+for _cls in range(NUM_CLASSES):
+    RESET_CONFIG[f'mark_queue_limits{_cls}'] = 0x00400010
+    RESET_CONFIG[f'mark_queue_slope{_cls}'] = 0x0555
+    RESET_CONFIG[f'mark_class_limits{_cls}'] = 0x01000040
+    RESET_CONFIG[f'mark_class_slope{_cls}'] = 0x0155
 
 CONFIG_KEYS = tuple(RESET_CONFIG) + ('seed_load',)
 NUM_GROUPS = 64
@@ -284,6 +294,162 @@ def edge_weights(avail, ts, credit, config, slot_count, saturated=None, eligible
     return np.where(live, weight, 0).astype(np.int64)
 
 # =============================================================================
+# Congestion marking
+# =============================================================================
+
+MARK_LENGTH      = 16
+MARK_STEPS       = 16       # LFSR steps per slot
+MARK_GOLDEN      = 0x9E37
+MARK_MASK        = 0xFFFF
+MARK_LIMIT_MASK  = 0x7FF
+MARK_ENABLE_MASK = 0xF
+
+ADDR_CONTROL           = 0x0008
+ADDR_MARK_ENABLE       = 0x00A0
+ADDR_MARK_SEED         = 0x00A4
+ADDR_MARK_QUEUE_LIMITS = 0x00C0
+ADDR_MARK_QUEUE_SLOPE  = 0x00C4
+ADDR_MARK_CLASS_LIMITS = 0x00C8
+ADDR_MARK_CLASS_SLOPE  = 0x00CC
+MARK_CLASS_STRIDE      = 16
+
+UNICAST = 'unicast'
+MULTICAST = 'multicast'
+
+
+def mark_seed_state(seed, index):
+    u = (seed ^ (MARK_GOLDEN * (index + 1))) & MARK_MASK
+    return u or 1
+
+
+def _mark_step_tables():
+    # Sixteen steps are linear in the state, so each byte of the state maps
+    # through its own table and the two images are XORed
+    tables = []
+    for shift in (0, 8):
+        table = np.zeros(256, np.int64)
+        for value in range(256):
+            lfsr = Lfsr(MARK_LENGTH, value << shift)
+            lfsr.step(MARK_STEPS)
+            table[value] = lfsr.state
+        tables.append(table)
+    return tables
+
+
+MARK_STEP_LOW, MARK_STEP_HIGH = _mark_step_tables()
+
+
+class MarkLfsrs:
+    """The marking LFSR of every input. state[i] is r(i, T) during slot T."""
+
+    def __init__(self, ports, seed):
+        self.ports = ports
+        self.load(seed)
+
+    def load(self, seed):
+        self.state = np.array([mark_seed_state(seed, i) for i in range(self.ports)], np.int64)
+
+    def advance(self):
+        self.state = MARK_STEP_LOW[self.state & 0xFF] ^ MARK_STEP_HIGH[self.state >> 8]
+
+    def end_of_slot(self, seed_load, seed):
+        if seed_load:
+            self.load(seed)
+        else:
+            self.advance()
+
+
+def mark_trigger(depth, low, high, slope, r):
+    return depth >= high or (depth >= low and r < (depth - low) * slope)
+
+
+def mark_limits(config, cls):
+    """(MIN, MAX, S) of the queue trigger and of the class trigger of a class."""
+    rows = []
+    for name in ('queue', 'class'):
+        limits = config[f'mark_{name}_limits{cls}']
+        rows.append((limits & MARK_LIMIT_MASK, (limits >> 16) & MARK_LIMIT_MASK,
+                     config[f'mark_{name}_slope{cls}'] & MARK_MASK))
+    return rows
+
+
+def mark_decision(config, cls, q, n, r):
+    """(mark, queue trigger, class trigger) of one cell."""
+    queue, held = mark_limits(config, cls)
+    by_queue = mark_trigger(q, *queue, r)
+    by_class = mark_trigger(n, *held, r)
+    enable = (config['mark_enable'] >> cls) & 1
+    return bool(enable and (by_queue or by_class)), by_queue, by_class
+
+
+def trigger_outcome(low, high, slope, cells):
+    """'always', 'never' or 'maybe' for depths from 1 to cells. r is never 0,
+    so a product of 1 never marks."""
+    if high <= 1:
+        return 'always'
+    if high > cells and (low > cells or (cells - low) * slope <= 1):
+        return 'never'
+    return 'maybe'
+
+
+def mark_expectation(config, cls, cells):
+    """0 no mark, 1 a mark, 2 either, for every cell of a class whatever q and n."""
+    if not (config['mark_enable'] >> cls) & 1:
+        return 0
+    outcomes = [trigger_outcome(*limits, cells) for limits in mark_limits(config, cls)]
+    if 'always' in outcomes:
+        return 1
+    if outcomes == ['never', 'never']:
+        return 0
+    return 2
+
+
+# One decision, with the unicast output (None for multicast) and the enqueue
+# slot of the cell
+MarkDecision = namedtuple('MarkDecision', ('slot', 'input', 'cls', 'kind', 'q', 'n', 'r', 'mark',
+                                           'by_queue', 'by_class', 'output', 'enqueued'))
+
+
+def mark_arguments(args):
+    """Register values that --mark-enable, --mark-seed, --mark-queue and
+    --mark-class give, keyed as the configuration."""
+    values = {}
+    if getattr(args, 'mark_enable', None):
+        values['mark_enable'] = parse_int(args.mark_enable) & MARK_ENABLE_MASK
+    if getattr(args, 'mark_seed', None):
+        values['mark_seed'] = parse_int(args.mark_seed) & MARK_MASK
+    for name in ('queue', 'class'):
+        for item in getattr(args, f'mark_{name}', None) or []:
+            parts = item.split(':')
+            if len(parts) != 4:
+                raise SystemExit(f'--mark-{name} {item} is malformed')
+            cls, low, high, slope = (int(x, 0) for x in parts)
+            if not (0 <= cls < NUM_CLASSES and 0 <= low <= MARK_LIMIT_MASK
+                    and 0 <= high <= MARK_LIMIT_MASK and 0 <= slope <= MARK_MASK):
+                raise SystemExit(f'--mark-{name} {item} is out of range')
+            values[f'mark_{name}_limits{cls}'] = low | (high << 16)
+            values[f'mark_{name}_slope{cls}'] = slope
+    return values
+
+
+def mark_address(key):
+    """Register address of a marking configuration key."""
+    if key == 'mark_enable':
+        return ADDR_MARK_ENABLE
+    if key == 'mark_seed':
+        return ADDR_MARK_SEED
+    base = {'mark_queue_limits': ADDR_MARK_QUEUE_LIMITS, 'mark_queue_slope': ADDR_MARK_QUEUE_SLOPE,
+            'mark_class_limits': ADDR_MARK_CLASS_LIMITS, 'mark_class_slope': ADDR_MARK_CLASS_SLOPE}
+    return base[key[:-1]] + MARK_CLASS_STRIDE * int(key[-1])
+
+
+MARK_KEYS = ('mark_enable', 'mark_seed') + tuple(
+    f'mark_{name}_{field}{cls}' for cls in range(NUM_CLASSES)
+    for name in ('queue', 'class') for field in ('limits', 'slope'))
+MARK_ADDRESSES = {mark_address(key): key for key in MARK_KEYS}
+
+
+# =============================================================================
 # Scheduler environment: configuration timeline, buffer managers, egresses
 # =============================================================================
 
@@ -332,7 +498,7 @@ class ConfigTimeline:
     slot share one phase so that the ledger sample in phase 6 is unambiguous.
     """
 
-    def __init__(self, ports, slots, events, groups=None):
+    def __init__(self, ports, slots, events, groups=None, marking=None):
         base = dict(RESET_CONFIG)
         base['in_en'] = (1 << ports) - 1
         base['out_en'] = (1 << ports) - 1
@@ -340,6 +506,7 @@ class ConfigTimeline:
             base[f'xoff_threshold{cls}'], base[f'xon_threshold{cls}'] = \
                 threshold_resets(CELLS_PER_INPUT[ports])
         base['groups'] = tuple(groups or [0] * NUM_GROUPS)
+        base.update(marking or {})
         self.lines = []
         value = dict(base)
         for slot in range(slots):
@@ -969,7 +1136,8 @@ def make_egress(args, rng, ports, slots):
 
 def run_scheduler(args, ports, slots, rng, sink=None):
     events = parse_events(args.event, slots)
-    timeline = ConfigTimeline(ports, slots, events, parse_groups(args.groups, ports))
+    timeline = ConfigTimeline(ports, slots, events, parse_groups(args.groups, ports),
+                              mark_arguments(args))
     if args.mode == 'quality':
         offered = harness_arrivals(args, ports, slots)
     else:
@@ -1009,6 +1177,12 @@ def run_scheduler(args, ports, slots, rng, sink=None):
     active_out = np.ones(ports, bool)
     discarding = [False] * ports
     xoff = np.zeros((ports, NUM_CLASSES), bool)
+
+    # Marking registers given on the command line are loaded before slot 0,
+    # so the LFSRs start from their seed as after a SEED_LOAD
+    marking = MarkLfsrs(ports, timeline.reset_value['mark_seed'])
+    marks = []
+    marked_cells = np.zeros(ports, np.int64)
 
     for slot in range(slots + 3):
         line = timeline.line(slot)
@@ -1146,6 +1320,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                     stats['null_outside_window'] += 1
 
         # Multicast heads after the update, and the credits of multicast copies
+        new_heads = []
         for i in range(ports):
             kind = presented_fill['kind'][i]
             leaving = kind == GRANT_RELEASE or (kind == GRANT_MULTICAST and presented_fill['free'][i])
@@ -1157,6 +1332,8 @@ def run_scheduler(args, ports, slots, rng, sink=None):
                 bm.flush_multicast(i)
                 stats['flushed_cells'] += stored - int(bm.stored[i])
                 stats['flushed_mc_cells'] += stored - int(bm.stored[i])
+            new_heads.extend((i, cls) for cls, head in enumerate(bm.heads[i])
+                             if head is not None and head is not before[cls])
             for cls, head in enumerate(bm.heads[i]):
                 if (head is not None and head is not before[cls] and head['cell']['cont']
                         and head['fanout'] != head_groups[head['cell']['group']]):
@@ -1169,6 +1346,29 @@ def run_scheduler(args, ports, slots, rng, sink=None):
 
         # XOFF from the cells of each class after the update
         held = bm.class_cells(cells)
+
+        # Marking decisions of the slot, on the depths after its update
+        decisions = []
+        for i, pick in enumerate(picks):
+            if pick is not None and pick[1] is not None:
+                j, cls, _ = pick
+                queue = bm.fifo[i][j][cls]
+                decisions.append((i, cls, UNICAST, len(queue), j, queue[0]))
+        for i, cls in new_heads:
+            queue = bm.mqueue[i][cls]
+            decisions.append((i, cls, MULTICAST, len(queue), None, queue[0]['slot']))
+        decided = []
+        for i, cls, kind, q, j, enqueued in decisions:
+            n = int(held[i, cls])
+            r = int(marking.state[i])
+            mark, by_queue, by_class = mark_decision(line['value'], cls, q, n, r)
+            decided.append(MarkDecision(slot, i, cls, kind, q, n, r, mark, by_queue, by_class,
+                                        j, enqueued))
+            if in_range:
+                marked_cells[i] += mark
+        if sink is None and in_range:
+            marks.extend(decided)
+
         level = xoff_update(xoff, held, line['value'], in_en)
         rising = level & ~xoff
         xoff = level
@@ -1242,7 +1442,7 @@ def run_scheduler(args, ports, slots, rng, sink=None):
             'credit_events': credit_events, 'credit_zero': credit_zero,
             'stored': int(bm.stored.sum()),
             'block': block[slot], 'elig': elig, 'picks': picks, 'xoff': xoff,
-            'held': held,
+            'held': held, 'marks': decided,
             'offered': sum(cell is not None for cell in offered[slot]) if in_range else 0,
         }
         if sink is None:
@@ -1253,13 +1453,15 @@ def run_scheduler(args, ports, slots, rng, sink=None):
         presented_fill = fill
         sched.end_of_slot(line['seed_load'], line['value']['rnd_seed'],
                           line['value']['search_seed'])
+        marking.end_of_slot(line['seed_load'], line['value']['mark_seed'])
 
     stats['slots'] = slots
     stats['searchers'] = searchers
     stats['greedy'] = int(greedy_on)
     return {'records': records[:slots], 'drain': drain, 'phase': return_phase,
             'stats': stats, 'ports': ports, 'slots': slots, 'searchers': searchers,
-            'candidates': searchers + 2 + int(greedy_on)}
+            'candidates': searchers + 2 + int(greedy_on), 'marks': marks,
+            'marked_cells': marked_cells}
 
 # =============================================================================
 # Scheduler vector files
@@ -1691,11 +1893,18 @@ def ingress_outcome(packet, ports, groups=None, written=None, excluded=()):
     return ('pass', None, packet['length'], 0, outputs)
 
 
-def segment_and_reassemble(packets, ports, outcomes=None):
+def segment_and_reassemble(packets, ports, outcomes=None, layout=None):
     """Cells by the packing rules, then egress contexts, as a cross-check.
-    Multicast cells follow the first fanout of their packet."""
+    Multicast cells follow the first fanout of their packet. layout, when
+    given, takes the index of the cell that holds the first byte of every
+    packet ('first', keyed by input and packet number) and the cells of every
+    input and class ('cells')."""
     if outcomes is None:
         outcomes = [ingress_outcome(packet, ports) for packet in packets]
+    if layout is None:
+        layout = {}
+    layout['first'] = {}
+    layout['cells'] = np.zeros((ports, NUM_CLASSES), np.int64)
     queues = {}
     cells_per_input = [0] * ports
     for p in range(ports):
@@ -1704,6 +1913,7 @@ def segment_and_reassemble(packets, ports, outcomes=None):
         def close(cell):
             queues.setdefault(cell['queue'], []).append(cell)
             cells_per_input[p] += 1
+            layout['cells'][p, cell['key'][2]] += 1
 
         for packet, outcome in zip(packets, outcomes):
             if packet['port'] != p:
@@ -1722,7 +1932,10 @@ def segment_and_reassemble(packets, ports, outcomes=None):
             while placed < size:
                 if open_cell is None:
                     open_cell = {'key': key, 'queue': queue, 'bytes': 0, 'ends': [],
-                                 'cont': cont, 'outputs': outputs[0]}
+                                 'cont': cont, 'outputs': outputs[0],
+                                 'index': cells_per_input[p]}
+                if placed == 0:
+                    layout['first'][(p, packet['n'])] = open_cell['index']
                 take = min(PAYLOAD_BYTES - open_cell['bytes'], size - placed)
                 open_cell['bytes'] += take
                 placed += take
@@ -1790,7 +2003,7 @@ def run_top(args, ports, rng):
             old = written.get(group, groups.get(group, 0))
             shift = 32 if address & 4 else 0
             written[group] = (old & ~(MASK32 << shift)) | (data << shift)
-        elif address in PFC_ADDRESSES:
+        elif address in PFC_ADDRESSES or address in MARK_ADDRESSES:
             pass
         elif address in (ADDR_OUTPUT_ENABLE_LO, ADDR_OUTPUT_ENABLE_HI):
             base = 32 if address == ADDR_OUTPUT_ENABLE_HI else 0
@@ -1883,7 +2096,9 @@ def run_top(args, ports, rng):
         for out in outputs[0]:
             direct.append((out, packet['cls'], p, packet['mcast'], packet['n'], size, error))
 
-    delivered, terminations, orphans, cells = segment_and_reassemble(packets, ports, outcomes)
+    layout = {}
+    delivered, terminations, orphans, cells = segment_and_reassemble(packets, ports, outcomes,
+                                                                     layout)
     direct = sorted(direct)
     rebuilt = sorted(delivered)
     if direct != rebuilt or terminations or orphans:
@@ -1956,7 +2171,86 @@ def run_top(args, ports, rng):
     counters = [[(high[p][k] << 32) | low[p][k] for k in range(len(COUNTER_NAMES))]
                 for p in range(ports)]
     args.pfc = pfc
+    args.marking = mark_expectations(args, ports, packets, outcomes, expected, writes, layout,
+                                     rx_cells_loose)
     return packets, expected, counters, disabled, groups, writes, sequences
+
+
+def mark_register_value(key, data):
+    """Marking register as it stores a written word."""
+    if key == 'mark_enable':
+        return data & MARK_ENABLE_MASK
+    if 'limits' in key:
+        return data & (MARK_LIMIT_MASK | (MARK_LIMIT_MASK << 16))
+    return data & MARK_MASK
+
+
+def mark_expectations(args, ports, packets, outcomes, expected, writes, layout, loose):
+    """Marks that the specification fixes whatever the timing: per class, per
+    counter and the cell of every packet's first byte."""
+    given = mark_arguments(args)
+    config = dict(RESET_CONFIG)
+    config.update(given)
+    cells_per_input = CELLS_PER_INPUT[ports]
+
+    # A class keeps its outcome only when every register state of the run gives it
+    configs = [config]
+    for _, address, data in sorted(writes):
+        if address in MARK_ADDRESSES:
+            config = dict(config)
+            config[MARK_ADDRESSES[address]] = mark_register_value(MARK_ADDRESSES[address], data)
+            configs.append(config)
+    expect = []
+    for cls in range(NUM_CLASSES):
+        outcomes_of_class = {mark_expectation(c, cls, cells_per_input) for c in configs}
+        expect.append(outcomes_of_class.pop() if len(outcomes_of_class) == 1 else 2)
+
+    # Limits and slopes first and the enable last, with a seed load after the seed
+    regs = [(mark_address(key), given[key]) for key in MARK_KEYS[2:] if key in given]
+    if 'mark_seed' in given:
+        regs.append((ADDR_MARK_SEED, given['mark_seed']))
+        regs.append((ADDR_CONTROL, 1))
+    if 'mark_enable' in given:
+        regs.append((ADDR_MARK_ENABLE, given['mark_enable']))
+
+    # Cells at each input: the packing of section 4.2 at least, or the tighter
+    # packing of a source that honours XOFF, and at most one more cell per
+    # beat for timeout closes and one error end cell per truncated packet
+    least = np.array(layout['cells'], np.int64)
+    most = np.array(layout['cells'], np.int64)
+    packed = {}
+    for packet, (fate, _, size, error, _) in zip(packets, outcomes):
+        if fate == 'drop':
+            continue
+        p, cls = packet['port'], packet['cls']
+        most[p, cls] += -(-size // BEAT_BYTES) + error
+        key = (p, packet['mcast'], packet['dest'], cls)
+        total, ends = packed.get(key, (0, 0))
+        packed[key] = (total + size, ends + 1)
+    honour = parse_int(args.honour_xoff) if args.honour_xoff else 0
+    for p in range(ports):
+        if (honour >> p) & 1:
+            least[p] = 0
+    for (p, _, _, cls), (total, ends) in packed.items():
+        if (honour >> p) & 1:
+            least[p, cls] += max(-(-total // PAYLOAD_BYTES), -(-ends // MAX_ENDS))
+    sure = [cls for cls in range(NUM_CLASSES) if expect[cls] == 1]
+    possible = [cls for cls in range(NUM_CLASSES) if expect[cls]]
+    received = []
+    for p in range(ports):
+        low = 0 if loose[p] else int(least[p, sure].sum())
+        received.append((low, int(most[p, possible].sum())))
+
+    # Packets at each output, counted at the first beat of every copy sent
+    sent_low = [0] * ports
+    sent_high = [0] * ports
+    for out, cls, _, _, _, _, _, maybe, cut in expected:
+        if expect[cls]:
+            sent_high[out] += 1
+            sent_low[out] += expect[cls] == 1 and not maybe and not cut
+    counters = [(received[p], (sent_low[p], sent_high[p])) for p in range(ports)]
+    return {'expect': expect, 'regs': regs, 'counters': counters, 'first': layout['first'],
+            'configs': configs}
 
 
 def write_top_vectors(args, ports, packets, expected, counters, disabled, groups, writes, out,
@@ -1975,13 +2269,20 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, groups
                     | (packet['idle'] << 40) | (packet['error_beat'] << 48))
     write('stim.hex', stim)
 
+    marking = args.marking
     expect = []
+    first_cells = []
     for out_port, cls, source, mcast, n, size, error, maybe, cut in sorted(
             expected, key=lambda e: (e[0], (e[3] << 8) | (e[1] << 6) | e[2], e[4])):
         tid = source | (cls << 6) | (mcast << 8)
-        expect.append(size | (error << 16) | (maybe << 17) | (cut << 18) | (out_port << 24)
+        expect.append(size | (error << 16) | (maybe << 17) | (cut << 18)
+                      | (marking['expect'][cls] << 19) | (out_port << 24)
                       | (tid << 32) | (n << 48))
+        first_cells.append((source << 32) | marking['first'][(source, n)])
     write('expect.hex', expect)
+    write('mark_cells.hex', first_cells)
+    write('mark_counters.hex', [low | (high << 32) for row in marking['counters']
+                                for low, high in row])
 
     words = []
     for p in range(ports):
@@ -2001,6 +2302,7 @@ def write_top_vectors(args, ports, packets, expected, counters, disabled, groups
             if value:
                 regs.append((ADDR_GROUP + 8 * group + 4 * half) | (value << 32))
     regs.extend(address | (data << 32) for address, data in args.pfc['regs'])
+    regs.extend(address | (data << 32) for address, data in marking['regs'])
     write('regs.hex', regs)
 
     # Writes at a cycle counted from the start of traffic
@@ -2228,9 +2530,39 @@ def write_pfc_vectors(pfc, ports, write):
 # Command line
 # =============================================================================
 
+MARK_HELP = """\
+congestion marking:
+  The marking registers of --mark-enable, --mark-queue, --mark-class and
+  --mark-seed hold from slot 0 in the scheduler modes, where the LFSRs start
+  from the seed as after a SEED_LOAD; --event can change them as
+  mark_enable, mark_seed, mark_queue_limitsC, mark_queue_slopeC,
+  mark_class_limitsC and mark_class_slopeC (register words in hex). In the
+  top mode they are written through regs.hex before traffic: limits and
+  slopes, then MARK_SEED followed by CONTROL.SEED_LOAD, then MARK_ENABLE.
+  MIN and MAX take 0 to 2047 and SLOPE 0 to 65535, in decimal or 0x hex.
+
+  expect.hex [20:19]   mark of the packet on tuser[1]: 0 must be 0, 1 must
+                       be 1, 2 either. 0 for a class not enabled, 1 where a
+                       trigger of the class has MAX <= 1, 0 where neither
+                       trigger can fire at a depth up to NUM_CELLS (MAX above
+                       NUM_CELLS, and MIN above it or (NUM_CELLS - MIN) x S
+                       at most 1), otherwise 2. A class whose
+                       registers are written under traffic (--write) takes 2
+                       unless every register state gives one outcome.
+  mark_cells.hex       one word per line of expect.hex, in its order:
+                       [63:32] input, [31:0] index of the cell that holds the
+                       packet's first byte among the cells of that input, by
+                       the packing rules without timeout closes
+  mark_counters.hex    two words per port p: RX_MARKED_CELLS[p], then
+                       TX_MARKED_PACKETS[p], each [31:0] least and [63:32]
+                       most
+"""
+
 
 def build_parser():
-    parser = argparse.ArgumentParser(description='Mariposite-IQS reference model')
+    parser = argparse.ArgumentParser(description='Mariposite-IQS reference model',
+                                     epilog=MARK_HELP,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument('--ports', type=int, default=16, choices=sorted(STAGE_LENGTHS))
     parser.add_argument('--traffic', default='uniform',
                         choices=['uniform', 'diagonal', 'incast', 'single', 'permutation',
@@ -2283,6 +2615,14 @@ def build_parser():
     parser.add_argument('--xon-threshold', action='append', metavar='CLASS:CELLS')
     parser.add_argument('--watchdog', type=int, default=0, metavar='SLOTS')
     parser.add_argument('--honour-xoff', default='', metavar='HEX')
+    parser.add_argument('--mark-enable', default='', metavar='HEX',
+                        help='MARK_ENABLE, bit c enables marking of class c')
+    parser.add_argument('--mark-queue', action='append', metavar='C:MIN:MAX:SLOPE',
+                        help='MARK_QUEUE_LIMITS[c] and MARK_QUEUE_SLOPE[c]')
+    parser.add_argument('--mark-class', action='append', metavar='C:MIN:MAX:SLOPE',
+                        help='MARK_CLASS_LIMITS[c] and MARK_CLASS_SLOPE[c]')
+    parser.add_argument('--mark-seed', default='', metavar='HEX',
+                        help='MARK_SEED, loaded into the marking LFSRs before traffic')
     return parser
 
 

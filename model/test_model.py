@@ -2017,6 +2017,443 @@ def test_top_null_cells_from_pause_rises_and_class_limit():
             # Output 7 is paused without its enable
             assert nulls == (0, 0), (p, nulls)
 
+
+# =============================================================================
+# Congestion marking
+# =============================================================================
+
+
+def _mark_config(enable=0xF, queue=(16, 64, 0x555), held=(64, 256, 0x155), cls=0):
+    config = dict(model.RESET_CONFIG)
+    config['mark_enable'] = enable
+    config[f'mark_queue_limits{cls}'] = queue[0] | (queue[1] << 16)
+    config[f'mark_queue_slope{cls}'] = queue[2]
+    config[f'mark_class_limits{cls}'] = held[0] | (held[1] << 16)
+    config[f'mark_class_slope{cls}'] = held[2]
+    return config
+
+
+def test_mark_lfsr_step_period_and_sixteen_steps():
+    # f = s[15] ^ s[14] ^ s[12] ^ s[3] = 1 ^ 0 ^ 0 ^ 0 for 0xACE1
+    lfsr = model.Lfsr(16, 0xACE1)
+    lfsr.step()
+    assert lfsr.state == 0x59C3
+    lfsr = model.Lfsr(16, 1)
+    period = 0
+    while True:
+        lfsr.step()
+        period += 1
+        if lfsr.state == 1 or period > 1 << 16:
+            break
+    assert period == 65535, period
+
+    # Sixteen single steps per slot, and every nonzero state once per period
+    low, high = model.MARK_STEP_LOW.tolist(), model.MARK_STEP_HIGH.tolist()
+    for start in (1, 0xACE1, 0x8000, 0xFFFF, 0x1234):
+        single = model.Lfsr(16, start)
+        single.step(16)
+        lfsrs = model.MarkLfsrs(1, 0)
+        lfsrs.state[:] = start
+        lfsrs.advance()
+        assert int(lfsrs.state[0]) == single.state == low[start & 0xFF] ^ high[start >> 8]
+    state, seen = 1, set()
+    for _ in range(65535):
+        state = low[state & 0xFF] ^ high[state >> 8]
+        seen.add(state)
+    assert state == 1 and len(seen) == 65535 and 0 not in seen
+    print(f'    marking LFSR period {period}, 16-step period {len(seen)}')
+
+
+def test_mark_seed_rule_and_zero_seed():
+    assert model.mark_seed_state(0xACE1, 0) == 0xACE1 ^ 0x9E37 == 0x32D6
+    assert model.mark_seed_state(0xACE1, 3) == 0xACE1 ^ ((0x9E37 * 4) & 0xFFFF)
+    # u = 0 sets bit 0: MARK_SEED equal to the input's multiple of 0x9E37
+    assert model.mark_seed_state(0x9E37, 0) == 1
+    assert model.mark_seed_state((0x9E37 * 2) & 0xFFFF, 1) == 1
+    assert model.mark_seed_state(0x9E37, 1) == 0x9E37 ^ 0x3C6E
+    # Only bits [15:0] of MARK_SEED count
+    assert model.mark_seed_state(0x5ACE1, 2) == model.mark_seed_state(0xACE1, 2)
+
+
+def test_mark_draws_of_a_run_follow_reset_seed_and_seed_load():
+    # r(i, 0) is the seed state of the reset MARK_SEED; a SEED_LOAD in slot 60
+    # loads the MARK_SEED written in slot 50 at the end of slot 60
+    run = _scheduler_records(['--mode', 'sched', '--ports', '4', '--traffic', 'uniform',
+                              '--load', '0.9', '--slots', '120', '--seed', '3',
+                              '--event', '50:2:mark_seed=9e37', '--event', '60:7:seed_load=1'])
+    low, high = model.MARK_STEP_LOW.tolist(), model.MARK_STEP_HIGH.tolist()
+    expected = {}
+    for i in range(4):
+        state = model.mark_seed_state(0xACE1, i)
+        for slot in range(120):
+            expected[(slot, i)] = state
+            state = model.mark_seed_state(0x9E37, i) if slot == 60 \
+                else low[state & 0xFF] ^ high[state >> 8]
+    marks = run['marks']
+    assert len(marks) > 300 and {d.slot for d in marks} >= {0 + 1, 61, 62}
+    for decision in marks:
+        assert decision.r == expected[(decision.slot, decision.input)], decision
+    assert expected[(61, 0)] == 1 and all(d.r != 0 for d in marks)
+
+
+def test_mark_rule_ends_with_free_values():
+    rng = random.Random(14)
+    counts = {'disabled': 0, 'below': 0, 'at_max': 0, 'inverted': 0, 'step': 0, 'wide': 0}
+    for _ in range(20000):
+        queue = (rng.choice([0, 1, 2, rng.randrange(2048)]), rng.choice([0, 1, rng.randrange(2048)]),
+                 rng.choice([0, 1, 0xFFFF, rng.randrange(1 << 16)]))
+        held = (rng.randrange(2048), rng.randrange(2048), rng.randrange(1 << 16))
+        if rng.random() < 0.2:
+            queue = (queue[0], queue[0], queue[2])
+        enable = rng.choice([0, 0xF, 0x4, 0xB])
+        enabled = (enable >> 2) & 1
+        config = _mark_config(enable, queue, held, cls=2)
+        q, n = rng.randrange(2048), rng.randrange(2048)
+        if rng.random() < 0.5:
+            q = min(2047, max(0, queue[rng.randrange(2)] + rng.randrange(-2, 3)))
+        r = rng.randrange(1, 1 << 16)
+        mark, by_queue, by_class = model.mark_decision(config, 2, q, n, r)
+        if not enabled:
+            assert not mark
+            counts['disabled'] += 1
+        if q < min(queue[:2]) and n < min(held[:2]):
+            assert not mark and not by_queue and not by_class
+            counts['below'] += 1
+        if enabled and (q >= queue[1] or n >= held[1]):
+            assert mark
+            counts['at_max'] += 1
+        if queue[1] < queue[0]:
+            # The ramp never decides: the trigger is the step at MAX alone
+            assert by_queue == (q >= queue[1])
+            counts['inverted'] += 1
+        if queue[0] == queue[1]:
+            assert by_queue == (q >= queue[1])
+            counts['step'] += 1
+        if queue[0] <= q < queue[1] and (q - queue[0]) * queue[2] >= 1 << 16:
+            assert by_queue
+            counts['wide'] += 1
+        if queue[2] == 0:
+            assert by_queue == (q >= queue[1])
+    assert min(counts.values()) > 50, counts
+
+    # The review's case: MIN 8, MAX 4, q 5 marks when enabled and never when not
+    config = _mark_config(0x1, (8, 4, 0x1000), (2047, 2047, 0))
+    assert model.mark_decision(config, 0, 5, 1, 0xFFFF) == (True, True, False)
+    config['mark_enable'] = 0
+    assert model.mark_decision(config, 0, 5, 1, 1)[0] is False
+    # Register fields: MIN [10:0], MAX [26:16], S [15:0], enable [3:0]
+    assert model.mark_register_value('mark_queue_limits1', 0xFFFFFFFF) == 0x07FF07FF
+    assert model.mark_register_value('mark_class_slope3', 0xFFFFFFFF) == 0xFFFF
+    assert model.mark_register_value('mark_enable', 0xFFFFFFFF) == 0xF
+    assert model.mark_limits(model.RESET_CONFIG, 2) == [(16, 64, 0x555), (64, 256, 0x155)]
+    print(f'    rule cases {counts}')
+
+
+def test_mark_outcome_classes_hold_for_every_depth():
+    # 'always' must mark at the largest r and 'never' must not mark at the
+    # smallest, which is 1, for every depth from 1 to NUM_CELLS
+    rng = random.Random(5)
+    cells = 512
+    depths = np.arange(1, cells + 1)
+    seen = set()
+    cases = [(0, 0, 0), (5, 1, 0), (0, 1, 9), (513, 600, 7), (600, 513, 1), (3, 513, 0),
+             (3, 512, 0), (0, 2, 0xFFFF), (512, 513, 0xFFFF), (511, 513, 1), (510, 513, 1)]
+    cases += [(rng.randrange(2048), rng.randrange(2048), rng.randrange(1 << 16))
+              for _ in range(200)]
+    for low, high, slope in cases:
+        outcome = model.trigger_outcome(low, high, slope, cells)
+        seen.add(outcome)
+        fires_late = [model.mark_trigger(int(d), low, high, slope, 0xFFFF) for d in depths]
+        fires_early = [model.mark_trigger(int(d), low, high, slope, 1) for d in depths]
+        if outcome == 'always':
+            assert all(fires_late), (low, high, slope)
+        elif outcome == 'never':
+            assert not any(fires_early), (low, high, slope)
+        else:
+            assert any(fires_early) and not all(fires_late), (low, high, slope)
+    assert seen == {'always', 'never', 'maybe'}
+    config = _mark_config(0x5, (2047, 1, 0), (2047, 2047, 0), cls=0)
+    config = dict(config, mark_class_limits2=600 | (513 << 16), mark_queue_limits2=700 | (700 << 16))
+    assert [model.mark_expectation(config, c, cells) for c in range(4)] == [1, 0, 0, 0]
+    config['mark_queue_slope2'] = 0
+    config['mark_queue_limits2'] = 3 | (513 << 16)
+    assert model.mark_expectation(config, 2, cells) == 0
+    config['mark_queue_slope2'] = 1
+    assert model.mark_expectation(config, 2, cells) == 2
+
+
+def test_mark_consecutive_cells_at_a_fixed_depth():
+    # Ramp MIN 10, S 1024, depth 14: a cell is marked when r < 4,096. One cell
+    # per slot over a full period sees every nonzero r once.
+    config = _mark_config(0x1, (10, 2047, 1024), (2047, 2047, 0))
+    low, high = model.MARK_STEP_LOW.tolist(), model.MARK_STEP_HIGH.tolist()
+    results = {}
+    for name, steps in (('16 steps', 16), ('1 step', 1)):
+        state = model.mark_seed_state(0xACE1, 0)
+        marks = []
+        for _ in range(65535):
+            marks.append(model.mark_decision(config, 0, 14, 1, state)[0])
+            if steps == 16:
+                state = low[state & 0xFF] ^ high[state >> 8]
+            else:
+                lfsr = model.Lfsr(16, state)
+                lfsr.step()
+                state = lfsr.state
+        marked = sum(marks)
+        after = sum(1 for a, b in zip(marks, marks[1:] + marks[:1]) if a and b)
+        results[name] = (marked / len(marks), after / marked)
+        print(f'    {name} per slot: marked {marked / len(marks):.4f}, '
+              f'marked after a marked cell {after / marked:.4f}')
+    probability = 4095 / 65535
+    assert results['16 steps'][0] == probability == results['1 step'][0]
+    assert abs(results['16 steps'][1] - probability) < 0.02
+    # One step per slot: r < 4,096 is followed by r < 4,096 when r < 2,048
+    assert results['1 step'][1] == 2047 / 4095
+
+
+def _mark_run(argv):
+    args = model.build_parser().parse_args(argv)
+    return model.run_scheduler(args, args.ports, args.slots, np.random.default_rng(args.seed))
+
+
+def test_mark_depths_are_the_queues_after_the_slot_update():
+    # Without flushes the queue after the update of slot s is the decided
+    # cell and every cell of the queue enqueued after it up to slot s, and the
+    # class count is the cells taken less those that left by slot s
+    ports, slots = 4, 300
+    run = _mark_run(['--mode', 'sched', '--ports', '4', '--traffic', 'uniform', '--load', '0.95',
+                     '--slots', str(slots), '--seed', '8', '--stall-prob', '0.35',
+                     '--mcast-rate', '0.2', '--mcast-cells', '3', '--groups', '1=6,2=f,3=9',
+                     '--mark-enable', 'f', '--mark-queue', '1:2:9:6000',
+                     '--mark-class', '2:8:40:3000'])
+    records = run['records']
+    taken = {}
+    departed = {}
+    for s, record in enumerate(records):
+        for i in range(ports):
+            cell = record['arrivals'][i]
+            if cell is None:
+                continue
+            if isinstance(cell, dict):
+                taken.setdefault((i, 'm', cell['cls']), []).append(s)
+            else:
+                taken.setdefault((i, cell[0], cell[1]), []).append(s)
+    for s, record in enumerate(records):
+        for i in range(ports):
+            pick = record['picks'][i]
+            if pick is not None and pick[1] is not None and s + 1 < slots:
+                departed.setdefault((i, pick[1]), []).append(s + 1)
+            kind = record['grant_kind'][i]
+            if kind == model.GRANT_RELEASE or (kind == model.GRANT_MULTICAST
+                                               and record['grant_free'][i]):
+                departed.setdefault((i, record['grant_class'][i]), []).append(s)
+    unicast = multicast = marked = 0
+    decided = set()
+    heads = {}
+    for d in run['marks']:
+        queue = (d.input, 'm', d.cls) if d.kind == model.MULTICAST else (d.input, d.output, d.cls)
+        assert d.q == sum(1 for t in taken[queue] if d.enqueued <= t <= d.slot), d
+        held = sum(1 for key, times in taken.items() if key[0] == d.input and key[2] == d.cls
+                   for t in times if t <= d.slot)
+        held -= sum(1 for t in departed.get((d.input, d.cls), []) if t <= d.slot)
+        assert d.n == held, (d, held)
+        assert (queue, d.enqueued) not in decided, d
+        decided.add((queue, d.enqueued))
+        assert d.mark == (d.by_queue or d.by_class)
+        if d.kind == model.MULTICAST:
+            heads.setdefault(queue, []).append(d.enqueued)
+        unicast += d.kind == model.UNICAST
+        multicast += d.kind == model.MULTICAST
+        marked += d.mark
+    # Multicast cells are decided once each, in queue order, as they become heads
+    for queue, enqueued in heads.items():
+        assert enqueued == taken[queue][:len(enqueued)], queue
+    assert list(run['marked_cells']) == [sum(d.mark for d in run['marks'] if d.input == i)
+                                         for i in range(ports)]
+    assert unicast > 400 and multicast > 60 and marked > 30
+    print(f'    {unicast} unicast and {multicast} multicast decisions, {marked} marked')
+
+
+def test_mark_cell_enqueued_in_the_slot_of_its_grant_counts_in_q():
+    # P joins in slot 0 and its grant, from computation 0, is presented in
+    # slot 1, the slot in which X joins the same queue. With a step at two
+    # cells P is marked only because q counts X.
+    run = _mark_run(['--mode', 'sched', '--ports', '4', '--traffic', 'flows', '--slots', '12',
+                     '--seed', '1', '--cell-flow', '0:1:0:1.0:0:1', '--cell-flow', '0:1:0:1.0:1:2',
+                     '--mark-enable', '1', '--mark-queue', '0:2:2:0',
+                     '--mark-class', '0:2047:2047:0'])
+    first, second = run['marks']
+    assert (first.slot, first.input, first.output, first.enqueued) == (1, 0, 1, 0)
+    assert (first.q, first.n, first.mark, first.by_queue) == (2, 2, True, True)
+    assert (second.enqueued, second.q, second.mark) == (1, 1, False)
+    assert second.slot > 1
+
+    # X joins class 0 in slot 1 and is itself picked by the grant that the
+    # class-1 cell Y of slot 0 brought: the pick sees X, and q counts it
+    run = _mark_run(['--mode', 'sched', '--ports', '4', '--traffic', 'flows', '--slots', '12',
+                     '--seed', '1', '--cell-flow', '0:1:1:1.0:0:1', '--cell-flow', '0:1:0:1.0:1:2',
+                     '--mark-enable', '3', '--mark-queue', '0:1:1:0'])
+    first, second = run['marks']
+    assert (first.slot, first.cls, first.enqueued, first.q, first.n) == (1, 0, 1, 1, 1)
+    assert first.mark and not second.mark
+    assert (second.slot, second.cls, second.enqueued, second.q, second.n) == (2, 1, 0, 1, 1)
+    print(f'    {first}')
+
+
+def _trigger_split(decisions):
+    marked = [d for d in decisions if d.mark]
+    return (len(decisions), len(marked), sum(d.by_queue for d in marked),
+            sum(d.by_class for d in marked), max((d.q for d in decisions), default=0),
+            max((d.n for d in decisions), default=0))
+
+
+def test_mark_spread_traffic_marks_by_class_depth():
+    # Every input sends class 0 to every output and the sinks take half the
+    # slots. The class count grows past its ramp while no VOQ reaches the step.
+    run = _mark_run(['--mode', 'sched', '--ports', '16', '--traffic', 'uniform', '--load', '0.9',
+                     '--slots', '400', '--seed', '21', '--classes', '0', '--stall-prob', '0.5',
+                     '--searchers', '0', '--greedy', '0', '--mark-enable', '1',
+                     '--mark-queue', '0:24:24:0', '--mark-class', '0:32:128:512'])
+    total, marked, by_queue, by_class, deepest, held = _trigger_split(run['marks'])
+    print(f'    spread: {total} decisions, {marked} marked, {by_queue} by the queue '
+          f'trigger, {by_class} by the class trigger, deepest VOQ {deepest}, class count {held}')
+    assert by_queue == 0 and deepest < 24 and held > 64
+    assert by_class == marked > 200
+
+
+def test_mark_victim_output_marked_by_class_depth_only():
+    # Input 0 sends half its cells to output 1, which inputs 1 and 2 also
+    # load, and half to output 2, which nobody else uses. Output 2's queue
+    # stays short, so its cells are marked by input 0's class count alone.
+    run = _mark_run(['--mode', 'sched', '--ports', '4', '--traffic', 'flows', '--slots', '600',
+                     '--seed', '22', '--cell-flow', '0:1:0:0.45', '--cell-flow', '0:2:0:0.45',
+                     '--cell-flow', '1:1:0:0.6', '--cell-flow', '2:1:0:0.6',
+                     '--searchers', '0', '--greedy', '0', '--mark-enable', '1',
+                     '--mark-queue', '0:8:24:2048', '--mark-class', '0:16:64:1024'])
+    idle = [d for d in run['marks'] if d.input == 0 and d.output == 2]
+    congested = [d for d in run['marks'] if d.input == 0 and d.output == 1]
+    total, marked, by_queue, by_class, deepest, held = _trigger_split(idle)
+    print(f'    idle output: {total} decisions, {marked} marked, {by_queue} by the queue '
+          f'trigger, {by_class} by the class trigger, deepest VOQ {deepest}, class count {held}')
+    busy = _trigger_split(congested)
+    print(f'    congested output: {busy[0]} decisions, {busy[1]} marked, {busy[2]} by the '
+          f'queue trigger, deepest VOQ {busy[4]}')
+    assert by_queue == 0 and deepest < 8 and marked == by_class and marked > 0.5 * total
+    assert busy[2] > 0.5 * busy[0] and busy[4] > 100
+
+
+def _expect_fields(word):
+    tid = (word >> 32) & 0x1FF
+    return {'out': (word >> 24) & 0xFF, 'cls': (tid >> 6) & 3, 'source': tid & 0x3F,
+            'maybe': (word >> 17) & 1, 'cut': (word >> 18) & 1, 'mark': (word >> 19) & 3,
+            'n': word >> 48}
+
+
+TOP_MARK_BASE = ['--mode', 'top', '--ports', '16', '--traffic', 'uniform', '--load', '0.6',
+                 '--slots', '300', '--seed', '33', '--lengths', 'imix', '--mcast-rate', '0.1',
+                 '--mcast-groups', '0,1', '--group', '0:0x00ff', '--group', '1:0x8421',
+                 '--format-error-rate', '0.03']
+
+
+def test_top_marks_off_leave_files_unmarked():
+    folder = _run(TOP_MARK_BASE)
+    expect = _words(folder, 'expect.hex')
+    assert all(_expect_fields(w)['mark'] == 0 for w in expect)
+    assert len(_words(folder, 'mark_cells.hex')) == len(expect) > 500
+    assert _words(folder, 'mark_counters.hex') == [0] * 32
+    assert not any((w & 0xFFFF) in model.MARK_ADDRESSES or w & 0xFFFF == model.ADDR_CONTROL
+                   for w in _words(folder, 'regs.hex'))
+
+
+def test_top_mark_expectation_per_class_and_registers():
+    folder = _run(TOP_MARK_BASE + ['--mark-enable', '7', '--mark-queue', '0:5:1:0',
+                                   '--mark-queue', '1:513:600:0', '--mark-class', '1:600:513:9',
+                                   '--mark-class', '2:40:200:300', '--mark-seed', 'beef'])
+    fields = [_expect_fields(w) for w in _words(folder, 'expect.hex')]
+    assert {f['cls']: f['mark'] for f in fields} == {0: 1, 1: 0, 2: 2, 3: 0}
+    regs = _words(folder, 'regs.hex')
+    assert [(w & MASK, w >> 32) for w in regs[-11:]] == [
+        (0xC0, 5 | (1 << 16)), (0xC4, 0), (0xD0, 513 | (600 << 16)), (0xD4, 0),
+        (0xD8, 600 | (513 << 16)), (0xDC, 9), (0xE8, 40 | (200 << 16)), (0xEC, 300),
+        (0xA4, 0xBEEF), (0x08, 1), (0xA0, 7)]
+    counters = _words(folder, 'mark_counters.hex')
+    for out in range(16):
+        sent = [f for f in fields if f['out'] == out]
+        sure = sum(1 for f in sent if f['mark'] == 1 and not f['maybe'] and not f['cut'])
+        possible = sum(1 for f in sent if f['mark'])
+        assert counters[2 * out + 1] == sure | (possible << 32), out
+    assert all(counters[2 * p] & MASK <= counters[2 * p] >> 32 for p in range(16))
+    assert sum(counters[2 * p] & MASK for p in range(16)) > 100
+
+
+def test_top_certain_marks_match_cell_and_packet_counters():
+    folder = _run(TOP_MARK_BASE + ['--mark-enable', 'f']
+                  + [f'--mark-class={c}:0:1:0' for c in range(4)])
+    counters = _counters(folder, 16)
+    marks = _words(folder, 'mark_counters.hex')
+    copies = [0] * 16
+    for word in _words(folder, 'expect.hex'):
+        fields = _expect_fields(word)
+        assert fields['mark'] == 1
+        copies[fields['out']] += 1
+    for p in range(16):
+        assert (marks[2 * p] & MASK, marks[2 * p] >> 32) == counters[p]['RX_CELLS'], p
+        sure = counters[p]['TX_PACKETS'][0] + counters[p]['TX_ERRORS'][0]
+        assert (marks[2 * p + 1] & MASK, marks[2 * p + 1] >> 32) == (sure, copies[p]), p
+
+
+def test_top_first_byte_cells():
+    # 100-byte packets of one flow: packet n starts at payload byte 100 n of
+    # the flow, and no cell reaches four ends
+    folder = _run(['--mode', 'top', '--ports', '16', '--traffic', 'flows', '--slots', '100',
+                   '--seed', '4', '--lengths', 'fixed:100', '--cell-flow', '3:9:2:0.5'])
+    expect = _words(folder, 'expect.hex')
+    cells = _words(folder, 'mark_cells.hex')
+    assert len(expect) > 50
+    for word, cell in zip(expect, cells):
+        n = word >> 48
+        assert cell == (3 << 32) | (100 * n // 240), (n, cell)
+
+    # Copies of one multicast packet name one cell; one input's packets name
+    # cells in order
+    folder = _run(TOP_MARK_BASE)
+    first = {}
+    for word, cell in zip(_words(folder, 'expect.hex'), _words(folder, 'mark_cells.hex')):
+        fields = _expect_fields(word)
+        assert cell >> 32 == fields['source']
+        assert first.setdefault((fields['source'], fields['n']), cell) == cell
+    shared = 0
+    for source in range(16):
+        order = [first[key] for key in sorted(first) if key[0] == source]
+        assert order == sorted(order)
+        shared += len(order) - len(set(order))
+    assert shared > 10
+
+
+def test_top_mark_writes_under_traffic():
+    base = TOP_MARK_BASE + ['--mark-enable', '3', '--mark-queue', '0:0:1:0',
+                            '--mark-queue', '1:700:700:0', '--mark-class', '1:700:700:0']
+    folder = _run(base + ['--write', '900:0x00C4:0x1234', '--write', '1200:0x00D8:0x00010001'])
+    marks = {_expect_fields(w)['cls']: _expect_fields(w)['mark']
+             for w in _words(folder, 'expect.hex')}
+    # Class 0 stays certain, class 1 goes from never to certain
+    assert marks == {0: 1, 1: 2, 2: 0, 3: 0}
+    folder = _run(base + ['--write', '900:0x00A0:0x2'])
+    marks = {_expect_fields(w)['cls']: _expect_fields(w)['mark']
+             for w in _words(folder, 'expect.hex')}
+    assert marks == {0: 2, 1: 0, 2: 0, 3: 0}
+
+
+def test_mark_arguments_refuse_bad_values():
+    for argv in (['--mark-queue', '4:1:2:3'], ['--mark-class', '0:2048:1:1'],
+                 ['--mark-queue', '0:1:2:65536'], ['--mark-class', '0:1:2']):
+        try:
+            model.mark_arguments(model.build_parser().parse_args(argv))
+        except SystemExit:
+            continue
+        raise AssertionError(argv)
+
+
 if __name__ == '__main__':
     failures = 0
     for name, function in sorted(globals().items()):
