@@ -16,3 +16,4 @@ rtl/sched/mps_srch_chk.sv
 rtl/sched/mps_grd_chk.sv
 rtl/top/mps_top_chk.sv
 rtl/csr/mps_csr_pfc_chk.sv
+rtl/vbm/mps_vbm_mark_chk.sv
