@@ -153,6 +153,7 @@ FORMAL_JOBS    ?= dv/formal/fill/fill.sby \
                   dv/formal/ing/mps_ing.sby \
                   dv/formal/sel/sel.sby \
                   dv/formal/vbm/vbm_list.sby \
+                  dv/formal/mark/mark.sby \
                   dv/formal/egr/egr.sby
 
 define formal_task
