@@ -76,13 +76,26 @@ module tb_vbm_env
     logic [NUM_PORTS-1:0] fanout;
     int unsigned          stamp;
     int unsigned          tag;
+    bit                   mark;
+    int                   copies;
   } ref_head_t;
 
   typedef struct {
     bit          valid;
     bit          is_null;
+    bit          mark;
     ref_cell_t   entry;
   } lane_expect_t;
+
+  // Marking decision of the slot, evaluated with the registers of phase 7
+  typedef struct {
+    bit          head;
+    int          cls;
+    int          queue_depth;
+    int          class_depth;
+    int          lane_slot;
+    bit          enqueued_here;
+  } decision_t;
 
   ref_cell_t    queues [NUM_PORTS][NUM_CLASSES][$];
   ref_cell_t    mc_queues [NUM_CLASSES][$];
@@ -201,6 +214,41 @@ module tb_vbm_env
   logic [NUM_PORTS-1:0][ELIG_W-1:0] elig_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_before;
 
+  // Congestion marking
+  logic [15:0]  random_state;
+  bit           seed_pending;
+  decision_t    decisions [$];
+  int           marks_due;
+  int           pulses_seen;
+  int           mark_write_percent;
+  bit           mark_write_near;
+  int           seed_load_percent;
+  int           seed_write_percent;
+  int           same_slot_percent;
+  int           reset_period;
+  int           mark_decisions;
+  int           marks;
+  int           mc_decisions;
+  int           mc_marks;
+  int           class_decisions [NUM_CLASSES];
+  int           class_marks [NUM_CLASSES];
+  int           ramp_marks;
+  int           ramp_decisions;
+  int           queue_only_marks;
+  int           class_only_marks;
+  int           inverted_marks;
+  int           enqueue_dependent;
+  int           same_slot_grants;
+  int           marked_copies;
+  int           repeated_marked_heads;
+  int           seed_loads;
+  int           mark_writes_near;
+  int           resets;
+  int           marks_after_reset;
+  int           dropped_by_reset;
+  int           band_decisions [4];
+  int           band_marks [4];
+
   // --------------------------------------------------------------------------
   // Cell content
   // --------------------------------------------------------------------------
@@ -318,7 +366,10 @@ module tb_vbm_env
         heads[c].stamp      = front.stamp;
         heads[c].tag        = front.tag;
         heads[c].fanout     = front.cont ? last_fanout[c] : cfg.group_mask[front.group];
+        heads[c].mark       = 1'b0;
+        heads[c].copies     = 0;
         last_fanout[c]      = heads[c].fanout;
+        add_head_decision(c);
         head_changes++;
         opened++;
         if (front.cont && (heads[c].fanout != cfg.group_mask[front.group])) inherited_stale++;
@@ -330,6 +381,129 @@ module tb_vbm_env
   function automatic void clear_heads();
     for (int c = 0; c < NUM_CLASSES; c++) heads[c].valid = 1'b0;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Marking reference
+  // --------------------------------------------------------------------------
+  // The LFSR is stepped one bit at a time with the taps of the polynomial
+  // x^16 + x^15 + x^13 + x^4 + 1.
+  function automatic logic [15:0] lfsr_step(logic [15:0] state);
+    logic feedback;
+    feedback = state[15] ^ state[14] ^ state[12] ^ state[3];
+    return {state[14:0], feedback};
+  endfunction
+
+  function automatic logic [15:0] mark_seed_state(int unsigned seed);
+    int unsigned value;
+    value = (seed ^ ((32'h9E37 * (int'(port_id) + 1)) & 32'hFFFF)) & 32'hFFFF;
+    if (value == 0) value = 1;
+    return 16'(value);
+  endfunction
+
+  function automatic bit depth_trigger(int depth, int low, int high, int slope, int r);
+    if (depth >= high) return 1'b1;
+    if (depth < low) return 1'b0;
+    return longint'(r) < longint'(depth - low) * longint'(slope);
+  endfunction
+
+  function automatic bit mark_rule(int c, int queue_depth, int class_depth, int r);
+    return cfg.mark_enable[c]
+           && (depth_trigger(queue_depth, int'(cfg.mark_queue_min[c]), int'(cfg.mark_queue_max[c]),
+                             int'(cfg.mark_queue_slope[c]), r)
+               || depth_trigger(class_depth, int'(cfg.mark_class_min[c]),
+                                int'(cfg.mark_class_max[c]), int'(cfg.mark_class_slope[c]), r));
+  endfunction
+
+  function automatic void add_head_decision(int c);
+    decision_t decision;
+    decision.head          = 1'b1;
+    decision.cls           = c;
+    decision.queue_depth   = mc_queues[c].size();
+    decision.class_depth   = 0;
+    decision.lane_slot     = -1;
+    decision.enqueued_here = 1'b0;
+    decisions.push_back(decision);
+  endfunction
+
+  // Phase 7: every decision of the slot with the registers and r of this
+  // cycle, then the LFSR step or seed load at the end of the slot
+  task automatic decide_slot();
+    int r;
+    int made;
+    r    = int'(random_state);
+    made = 0;
+    foreach (decisions[k]) begin
+      decision_t d;
+      bit        mark;
+      bit        queue_trigger;
+      bit        class_trigger;
+      int        c;
+      d    = decisions[k];
+      c    = d.cls;
+      mark = mark_rule(c, d.queue_depth, d.class_depth, r);
+      queue_trigger = depth_trigger(d.queue_depth, int'(cfg.mark_queue_min[c]),
+                                    int'(cfg.mark_queue_max[c]), int'(cfg.mark_queue_slope[c]), r);
+      class_trigger = depth_trigger(d.class_depth, int'(cfg.mark_class_min[c]),
+                                    int'(cfg.mark_class_max[c]), int'(cfg.mark_class_slope[c]), r);
+      mark_decisions++;
+      class_decisions[c]++;
+      if (cfg.mark_enable[c]) begin
+        int band;
+        band = (d.queue_depth < int'(cfg.mark_queue_min[c])) ? 0
+             : (d.queue_depth < int'(cfg.mark_queue_max[c])) ? 1 : 2;
+        if ((band == 1) && (int'(cfg.mark_queue_max[c]) - int'(cfg.mark_queue_min[c]) >= 4)
+            && (d.queue_depth >= (int'(cfg.mark_queue_min[c]) + int'(cfg.mark_queue_max[c])) / 2)) begin
+          band = 3;
+        end
+        band_decisions[band]++;
+        if (mark) band_marks[band]++;
+      end
+      if (mark) begin
+        made++;
+        marks++;
+        class_marks[c]++;
+        if (resets != 0) marks_after_reset++;
+        if (queue_trigger && !class_trigger) queue_only_marks++;
+        if (!queue_trigger && class_trigger) class_only_marks++;
+        if ((int'(cfg.mark_queue_max[c]) < int'(cfg.mark_queue_min[c]))
+            && (d.queue_depth < int'(cfg.mark_queue_min[c]))) begin
+          inverted_marks++;
+        end
+      end
+      if ((d.queue_depth < int'(cfg.mark_queue_max[c])) && (d.class_depth < int'(cfg.mark_class_max[c]))
+          && ((d.queue_depth >= int'(cfg.mark_queue_min[c]))
+              || (d.class_depth >= int'(cfg.mark_class_min[c])))
+          && cfg.mark_enable[c]) begin
+        ramp_decisions++;
+        if (mark) ramp_marks++;
+      end
+      if (d.enqueued_here && (mark != mark_rule(c, d.queue_depth - 1, d.class_depth - 1, r))) begin
+        enqueue_dependent++;
+      end
+      if (d.head) begin
+        heads[c].mark   = mark;
+        heads[c].copies = 0;
+        mc_decisions++;
+        if (mark) mc_marks++;
+      end else begin
+        lane_plan[d.lane_slot].mark = mark;
+      end
+    end
+    decisions.delete();
+
+    check(pulses_seen == marks_due,
+          $sformatf("%0d marked-cell pulses in the slot, expected %0d", pulses_seen, marks_due));
+    marks_due   = made;
+    pulses_seen = 0;
+
+    if (seed_pending || cfg.seed_load) begin
+      random_state = mark_seed_state(int'(cfg.mark_seed));
+      seed_loads++;
+    end else begin
+      for (int step = 0; step < 16; step++) random_state = lfsr_step(random_state);
+    end
+    seed_pending = 1'b0;
+  endtask
 
   function automatic int valid_heads();
     int count;
@@ -591,6 +765,8 @@ module tb_vbm_env
 
   // Observe cycle outputs, then advance the reference
   task automatic observe();
+    if (stat.cell_marked) pulses_seen++;
+
     // XOFF level and its slot pulse
     check(pfc.xoff == xoff_expected,
           $sformatf("xoff %0b, expected %0b", pfc.xoff, xoff_expected));
@@ -779,8 +955,14 @@ module tb_vbm_env
           lane_expect_t plan;
           plan.valid   = 1'b1;
           plan.is_null = !live;
+          plan.mark    = live && heads[c].mark;
           plan.entry   = head_cell;
           lane_plan[slot_index + LANE_DELAY] = plan;
+          if (live) begin
+            heads[c].copies++;
+            if (heads[c].mark) marked_copies++;
+            if (heads[c].mark && (heads[c].copies == 2)) repeated_marked_heads++;
+          end
           mc_reads++;
           if (!live) null_mc_grants++;
         end
@@ -805,6 +987,7 @@ module tb_vbm_env
       // Class counts after the update: a multicast head that left is gone,
       // a unicast cell granted in this slot counts until its dequeue event
       for (int c = 0; c < NUM_CLASSES; c++) xoff_cells[c] = class_cells(c);
+      foreach (decisions[k]) decisions[k].class_depth = xoff_cells[decisions[k].cls];
 
       deq_expected = (grant.kind == GRANT_UNICAST);
       if (deq_expected) begin
@@ -817,7 +1000,17 @@ module tb_vbm_env
         deq_expected_null   = (c < 0);
         plan.valid   = 1'b1;
         plan.is_null = (c < 0);
+        plan.mark    = 1'b0;
         if (c >= 0) begin
+          decision_t decision;
+          decision.head          = 1'b0;
+          decision.cls           = c;
+          decision.queue_depth   = queues[j][c].size();
+          decision.class_depth   = xoff_cells[c];
+          decision.lane_slot     = slot_index + LANE_DELAY;
+          decision.enqueued_here = (last_enq_slot == slot_index) && (last_enq_output == j)
+                                   && (last_enq_class == c);
+          decisions.push_back(decision);
           last_deq_slot   = slot_index;
           last_deq_output = j;
           last_deq_class  = c;
@@ -844,7 +1037,19 @@ module tb_vbm_env
       if (plan.is_null) begin
         check(lane.data == '0, $sformatf("null cell beat %0d not zero", phase));
       end else begin
-        check(lane.data == beat_data(plan.entry, phase),
+        logic [BEAT_W-1:0] expected;
+        cell_header_t      header;
+        expected = beat_data(plan.entry, phase);
+        if (phase == 0) begin
+          header    = cell_header_t'(expected[HEADER_W-1:0]);
+          header.ce = plan.mark;
+          expected[HEADER_W-1:0] = header;
+          header = cell_header_t'(lane.data[HEADER_W-1:0]);
+          check(header.ce == plan.mark,
+                $sformatf("ce %0b of cell tag %0d, expected %0b", header.ce, plan.entry.tag,
+                          plan.mark));
+        end
+        check(lane.data == expected,
               $sformatf("lane beat %0d of cell tag %0d (multicast %0b dest %0d group %0d class %0d) differs",
                         phase, plan.entry.tag, plan.entry.multicast, plan.entry.dest,
                         plan.entry.group, plan.entry.cls));
@@ -865,6 +1070,13 @@ module tb_vbm_env
     if (input_active()) begin
       input_seen_slot = -1;
       term_sent       = 1'b0;
+    end
+
+    // Marking decisions of the slot and the LFSR
+    if (phase == 7) begin
+      decide_slot();
+    end else if (cfg.seed_load) begin
+      seed_pending = 1'b1;
     end
 
     // XOFF of the next cycle: the rule at the end of phase 7, low after any
@@ -995,6 +1207,22 @@ module tb_vbm_env
       group_writes++;
     end
 
+    // Marking registers rewritten in any cycle, or only in the cycles whose
+    // value is or is just not seen by the decisions of phase 7
+    if ((mark_write_percent != 0) && chance(mark_write_percent)
+        && (!mark_write_near || (next_phase inside {6, 7, 0}))) begin
+      write_mark_register();
+      if (next_phase inside {7, 0}) mark_writes_near++;
+    end
+    cfg.seed_load <= (seed_load_percent != 0) && !cfg.seed_load && chance(seed_load_percent);
+    if ((seed_write_percent != 0) && chance(seed_write_percent)) begin
+      if (chance(10)) begin
+        cfg.mark_seed <= 16'((32'h9E37 * (int'(port_id) + 1)) & 32'hFFFF);
+      end else begin
+        cfg.mark_seed <= 16'($urandom);
+      end
+    end
+
     grant.kind        <= GRANT_NONE;
     grant.output_port <= PORT_W'($urandom_range(NUM_PORTS - 1));
     grant.free        <= 1'($urandom_range(1));
@@ -1025,6 +1253,12 @@ module tb_vbm_env
           j = $urandom_range(NUM_PORTS - 1);
         end
 
+        // Grant to the queue of the cell enqueued in this slot
+        if (enq_expected && chance(same_slot_percent)) begin
+          j = enq_expected_output;
+          same_slot_grants++;
+        end
+
         // Grants in flight to a port being disabled
         if (chance(doomed_grant_percent)) begin
           int doomed [$];
@@ -1046,6 +1280,145 @@ module tb_vbm_env
       end
     end else if (chance(5)) begin
       grant.kind <= grant_kind_e'($urandom_range(3));
+    end
+  endtask
+
+  // Base values of the marking registers, from the run's settings
+  int mark_mask;
+  int base_queue_min;
+  int base_queue_max;
+  int base_queue_slope;
+  int base_class_min;
+  int base_class_max;
+  int base_class_slope;
+
+  function automatic void write_mark_register();
+    int c;
+    c = $urandom_range(NUM_CLASSES - 1);
+    case ($urandom_range(6))
+      0: cfg.mark_enable[c] <= !cfg.mark_enable[c];
+      1: cfg.mark_queue_min[c] <= MARK_DEPTH_W'($urandom_range(2 * base_queue_min + 2));
+      2: cfg.mark_queue_max[c] <= MARK_DEPTH_W'($urandom_range(2 * base_queue_max + 2));
+      3: cfg.mark_queue_slope[c] <= chance(50) ? MARK_SLOPE_W'(base_queue_slope)
+                                                : MARK_SLOPE_W'($urandom);
+      4: cfg.mark_class_min[c] <= MARK_DEPTH_W'($urandom_range(2 * base_class_min + 2));
+      5: cfg.mark_class_max[c] <= MARK_DEPTH_W'($urandom_range(2 * base_class_max + 2));
+      default: cfg.mark_class_slope[c] <= chance(50) ? MARK_SLOPE_W'(base_class_slope)
+                                                      : MARK_SLOPE_W'($urandom);
+    endcase
+  endfunction
+
+  // Reset in mid-traffic: the unit and the reference start again from slot 0,
+  // and every queued cell is lost
+  int next_reset;
+
+  task automatic reset_unit();
+    dropped_by_reset += queued_cells();
+    resets++;
+    rst_n = 1'b0;
+    cfg.seed_load <= 1'b0;
+    grant.kind <= GRANT_NONE;
+    cell_bus.valid <= 1'b0;
+    slot_bus.phase <= '0;
+    slot_bus.slot  <= '0;
+    repeat (3) @(negedge clk);
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) queues[j][c].delete();
+      rr_pointer[j]       = 0;
+      rr_count[j]         = 0;
+      owed[j]             = 1'b0;
+      flush_done[j]       = 1'b0;
+      output_gone_prev[j] = 1'b0;
+      output_seen_slot[j] = -1;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      mc_queues[c].delete();
+      heads[c]       = '{valid: 1'b0, fanout: '0, stamp: 0, tag: 0, mark: 1'b0, copies: 0};
+      last_fanout[c] = '0;
+      xoff_cells[c]  = 0;
+    end
+    lane_plan.delete();
+    return_slots.delete();
+    decisions.delete();
+    held             = 0;
+    deq_expected     = 1'b0;
+    enq_expected     = 1'b0;
+    accepted_slot    = 1'b0;
+    transferring     = 1'b0;
+    xoff_expected    = '0;
+    elig_q           = '0;
+    event_fields_q   = '0;
+    input_seen_slot  = -1;
+    term_sent        = 1'b0;
+    term_due         = 1'b0;
+    flush_expected   = 1'b0;
+    random_state     = mark_seed_state(int'(MARK_SEED_RESET));
+    seed_pending     = 1'b0;
+    marks_due        = 0;
+    pulses_seen      = 0;
+    last_enq_slot    = -10;
+    last_deq_slot    = -10;
+    last_splice_slot = -10;
+    now              = 0;
+    phase            = 0;
+    slot_index++;
+    rst_n = 1'b1;
+  endtask
+
+  // Run requirements and figures of the marking runs
+  task automatic check_marking();
+    if ($test$plusargs("expect_marks")) begin
+      check((marks != 0) && (marks < mark_decisions),
+            $sformatf("%0d of %0d decisions marked, expected some but not all", marks,
+                      mark_decisions));
+    end
+    if ($test$plusargs("expect_ramp")) begin
+      check((ramp_marks != 0) && (ramp_marks < ramp_decisions),
+            $sformatf("%0d of %0d ramp decisions marked", ramp_marks, ramp_decisions));
+    end
+    if ($test$plusargs("expect_queue_only")) begin
+      check(queue_only_marks != 0, "no mark by the queue depth alone");
+    end
+    if ($test$plusargs("expect_class_only")) begin
+      check(class_only_marks != 0, "no mark by the class depth alone");
+    end
+    if ($test$plusargs("expect_inverted")) begin
+      check(inverted_marks != 0, "no mark between MAX and MIN with MAX below MIN");
+    end
+    if ($test$plusargs("expect_same_slot")) begin
+      check(enqueue_dependent != 0, "no decision that depends on the cell enqueued in its slot");
+    end
+    if ($test$plusargs("expect_mc_marks")) begin
+      check((mc_marks != 0) && (mc_marks < mc_decisions) && (repeated_marked_heads != 0),
+            $sformatf("%0d of %0d multicast decisions marked, %0d marked heads sent twice or more",
+                      mc_marks, mc_decisions, repeated_marked_heads));
+    end
+    if ($test$plusargs("expect_disabled")) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (!mark_mask[c]) begin
+          check((class_marks[c] == 0) && (class_decisions[c] != 0),
+                $sformatf("disabled class %0d: %0d of %0d decisions marked", c, class_marks[c],
+                          class_decisions[c]));
+        end else begin
+          check(class_marks[c] != 0, $sformatf("enabled class %0d never marked", c));
+        end
+      end
+    end
+    if (seed_load_percent != 0) check(seed_loads != 0, "no marking LFSR seed load");
+    if (mark_write_near) check(mark_writes_near != 0, "no marking register write near phase 7");
+    if (reset_period != 0) begin
+      check(resets != 0, "no reset in a reset run");
+      if (mark_mask != 0) check(marks_after_reset != 0, "no mark after a reset");
+    end
+    if ((mark_mask != 0) || (mark_write_percent != 0)) begin
+      $display("[%0dx%0d] marking: %0d decisions, %0d marked (%0d multicast of %0d, %0d copies), ramp %0d of %0d, queue only %0d, class only %0d, MAX below MIN %0d, enqueue dependent %0d of %0d same-slot grants, %0d seed loads, %0d writes near phase 7, %0d resets",
+               NUM_PORTS, NUM_CELLS, mark_decisions, marks, mc_marks, mc_decisions, marked_copies,
+               ramp_marks, ramp_decisions, queue_only_marks, class_only_marks, inverted_marks,
+               enqueue_dependent, same_slot_grants, seed_loads, mark_writes_near, resets);
+      $display("[%0dx%0d] marking by queue depth: below MIN %0d of %0d, lower ramp %0d of %0d, upper ramp %0d of %0d, at MAX %0d of %0d",
+               NUM_PORTS, NUM_CELLS, band_marks[0], band_decisions[0], band_marks[1],
+               band_decisions[1], band_marks[3], band_decisions[3], band_marks[2],
+               band_decisions[2]);
     end
   endtask
 
@@ -1148,6 +1521,32 @@ module tb_vbm_env
     end else begin
       xoff_base = NUM_CELLS / 4;
     end
+    if (!$value$plusargs("mark_enable=%h", mark_mask)) mark_mask = 0;
+    if (!$value$plusargs("queue_min=%d", base_queue_min)) base_queue_min = 16;
+    if (!$value$plusargs("queue_max=%d", base_queue_max)) base_queue_max = 64;
+    if (!$value$plusargs("queue_slope=%d", base_queue_slope)) base_queue_slope = 16'h0555;
+    if (!$value$plusargs("class_min=%d", base_class_min)) base_class_min = 64;
+    if (!$value$plusargs("class_max=%d", base_class_max)) base_class_max = 256;
+    if (!$value$plusargs("class_slope=%d", base_class_slope)) base_class_slope = 16'h0155;
+    if (!$value$plusargs("mark_write_pct=%d", mark_write_percent)) mark_write_percent = 0;
+    mark_write_near = $test$plusargs("mark_write_near");
+    if (!$value$plusargs("seed_load_pct=%d", seed_load_percent)) seed_load_percent = 0;
+    if (!$value$plusargs("seed_write_pct=%d", seed_write_percent)) seed_write_percent = 0;
+    if (!$value$plusargs("same_slot_pct=%d", same_slot_percent)) same_slot_percent = 0;
+    if (!$value$plusargs("reset_slots=%d", reset_period)) reset_period = 0;
+    cfg.mark_enable = NUM_CLASSES'(mark_mask);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg.mark_queue_min[c]   = MARK_DEPTH_W'(base_queue_min);
+      cfg.mark_queue_max[c]   = MARK_DEPTH_W'(base_queue_max);
+      cfg.mark_queue_slope[c] = MARK_SLOPE_W'(base_queue_slope);
+      cfg.mark_class_min[c]   = MARK_DEPTH_W'(base_class_min);
+      cfg.mark_class_max[c]   = MARK_DEPTH_W'(base_class_max);
+      cfg.mark_class_slope[c] = MARK_SLOPE_W'(base_class_slope);
+    end
+    marks_due    = 0;
+    pulses_seen  = 0;
+    seed_pending = 1'b0;
+
     xoff_expected = '0;
     elig_q        = '0;
     input_seen_slot  = -1;
@@ -1171,10 +1570,12 @@ module tb_vbm_env
       last_fanout[c] = '0;
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      heads[c] = '{valid: 1'b0, fanout: '0, stamp: 0, tag: 0};
+      heads[c] = '{valid: 1'b0, fanout: '0, stamp: 0, tag: 0, mark: 1'b0, copies: 0};
     end
     accepted_slot = 1'b0;
     port_id = PORT_W'($urandom_range(NUM_PORTS - 1));
+    random_state = mark_seed_state(int'(MARK_SEED_RESET));
+    next_reset   = 8 * reset_period + $urandom_range(7);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       cfg.class_weight[c] = CLASS_WEIGHT_W'($urandom_range(15));
     end
@@ -1225,10 +1626,17 @@ module tb_vbm_env
         $fatal(1, "TEST FAILED [%0dx%0d]: watchdog after %0d cycles", NUM_PORTS, NUM_CELLS, cycles);
       end
       @(negedge clk);
+      if ((reset_period != 0) && !stopping && (cycles == next_reset)) begin
+        reset_unit();
+        next_reset = cycles + 8 * reset_period + $urandom_range(7);
+      end
     end
 
-    check(enqueued == dequeued + flushed,
-          $sformatf("%0d cells in, %0d out, %0d flushed", enqueued, dequeued, flushed));
+    check(enqueued == dequeued + flushed + dropped_by_reset,
+          $sformatf("%0d cells in, %0d out, %0d flushed, %0d lost to resets", enqueued, dequeued,
+                    flushed, dropped_by_reset));
+    check((marks_due == 0) && (pulses_seen == 0), "marked-cell pulses left after the last slot");
+    check_marking();
     if (output_disable_permille != 0) begin
       check(flush_events != 0, "no flush event in a run with output disables");
     end
