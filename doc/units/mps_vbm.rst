@@ -11,7 +11,7 @@ when the scheduler grants an edge. Everything runs on the slot of eight
 cycles, and every step has a fixed phase, so an enqueue and a dequeue can be
 taken in every slot without arbitration.
 
-The unit is split into six modules.
+The unit is split into seven modules.
 
 ======================= ===========================================================
 Module                  Function
@@ -23,6 +23,7 @@ Module                  Function
 ``mps_vbm_oldest``      Oldest head stamp of one edge (two instances)
 ``mps_vbm_store``       Even and odd cell banks, lane driver
 ``mps_vbm_pfc``         Eligible counts, class cell counts and XOFF
+``mps_vbm_mark``        Marking LFSR, register sample, decision pipeline, marks
 ======================= ===========================================================
 
 1.1 Parameters and sizes
@@ -51,6 +52,7 @@ Multicast heads (flops)   4 x (N + 17)             4 x 33       4 x 81
 Capped lengths (flops)    4N x 2                   64 x 2       256 x 2
 Class cell counts (flops) 4 x (log2(cells)+1)      4 x 10       4 x 11
 XOFF (flops)              4 + 1                    5            5
+Marking (flops)           section 2.10             480          480
 ========================= ======================== ============ ============
 
 The link word of a cell holds the pointer, enqueue stamp, group and cont bit
@@ -81,7 +83,9 @@ Port        Interface                  Use
 ``lane``    ``mps_lane_if.src``        Cell beats toward the crossbar
 =========== ========================== =========================================
 
-``cfg`` also supplies the class weights and the XOFF and XON thresholds.
+``cfg`` also supplies the class weights, the XOFF and XON thresholds, the
+marking registers and ``seed_load``. ``stat.cell_marked`` is the marked-cell
+pulse of section 2.10.
 
 Because ``cell`` is a keyword of SystemVerilog configurations, the port is
 declared as the escaped identifier ``\cell`` and connected as ``.\cell (...)``.
@@ -327,6 +331,85 @@ output that blocks its class holds only the cells of its own class queue,
 and the heads of the other classes keep leaving, so a pause raises XOFF
 only of its own class at this input.
 
+2.10 Congestion marking
+-----------------------
+
+Every cell that leaves a queue is decided once, by the rule of the interface
+specification, and a marked cell leaves with ce set in its header. A unicast
+cell is decided in the slot of its grant. A multicast cell is decided in the
+slot at whose update it becomes the head of its class, either by promotion
+after a leaving grant or by opening an empty class with the enqueue of the
+slot. An input takes one grant per slot, so a slot holds at most two
+decisions: the decision of the grant (a unicast cell or a promoted head) and
+the decision of an opened head. Both use the random value r of the slot.
+
+The decision of slot s takes its inputs as they are in phase 7 of slot s.
+The marking registers of all four classes and r are sampled into flops at the
+end of phase 7, because the class of a unicast cell is known only from the
+pick registered at that edge. The depths are read in phases 0 and 1 of slot
+s + 1 instead, which gives their phase-7 values, because the queue lengths
+change only at the ends of phases 2 and 5, the class counts at the ends of
+phases 2 and 6 and the multicast lengths at the ends of phases 1 and 6. A
+bound checker asserts that all three hold through phases 0 and 1. The two
+decisions then share one operand stage, one pair of multipliers and one
+compare stage, one cycle apart, as the following table shows.
+
+===== ===== ========================================= =========================================
+Slot  Phase Decision of the grant                     Decision of an opened head
+===== ===== ========================================= =========================================
+s     6     New heads registered, a multicast grant
+            takes the mark of its head
+s     7     Class pick, registers and r sampled,
+            LFSR stepped or loaded
+s + 1 0     Depths selected, compared with MIN and
+            MAX, d - MIN formed and registered
+s + 1 1     Products registered                       Depths selected, compared, registered
+s + 1 2     r compared, mark registered               Products registered
+s + 1 3     ``stat.cell_marked`` pulse                r compared, head mark registered
+s + 1 4                                               ``stat.cell_marked`` pulse
+===== ===== ========================================= =========================================
+
+The depth q of a unicast decision is the length of the picked queue, taken
+from the list's length flops at the registered pick. For a multicast decision
+it is the class length of the multicast window after the update, which no
+longer counts a head that left and counts the new head. n is the class count
+of section 2.9. Each depth is extended to 11 bits. The operand stage forms
+d >= MAX and, when d >= MIN, the excess d - MIN in 11 bits, and zero
+otherwise. The product stage forms both products (excess x S) to their full
+27 bits, each from registers into a register, so a multiplier has a whole
+cycle. The compare stage extends r to 27 bits, so a trigger is d >= MAX or
+r below its product, and a cell is marked when its class is enabled and
+either depth triggers. The unit holds about 480 flops of marking state:
+308 for the sampled registers, 32 for the LFSR and the sampled r, 122 for the
+operand and product stages and the rest for the marks and new-head flags.
+
+The LFSR advances 16 steps at the end of every phase 7 through one XOR
+matrix, or loads its seed state when ``seed_load`` was high in any cycle of
+the slot. A request seen before phase 7 is held in a pending flag until the
+end of the slot. The seed state is formed from ``mark_seed`` and ``port_id``,
+and reset loads that of the reset value of MARK_SEED.
+
+A unicast mark is held in one flop until the read stream takes it in phase 5
+of slot s + 1. A multicast mark is held in one flop per class, beside the
+head, and a multicast grant takes the mark of its class in phase 6 with the
+head cell. Every copy of a head therefore carries the mark of its decision,
+and a head that stays after a grant without free keeps its mark. The read
+stream registers the mark with the cell in phase 5, cleared for a null read,
+and the select is decoded one cycle ahead like the zero select of a null
+cell. The mark is ORed into ce (header bit 5) as beat 0 is loaded into the
+lane register at the edge that ends phase 7 of slot g + 1, g being the slot
+of the grant, and beat 0 with its ce is on the lane in phase 0 of slot
+g + 2. Nothing is stored per cell and the banks keep ce = 0.
+
+``stat.cell_marked`` pulses once per decision that marks, in phase 3 or 4 of
+slot s + 1. A head that is flushed after its decision is still counted.
+
+Reset clears the sampled registers, the decision stages, the marks and the
+pending seed flag, and loads the LFSR. A flush and a port disable change no
+marking state. While the input is inactive its heads are cleared at the
+update, so no multicast decision is made, but a unicast grant in flight is
+still decided.
+
 3. RAM Access Plan
 ==================
 
@@ -334,7 +417,9 @@ Every RAM is single-port. The tables below give the access of each RAM in
 each phase. A cell is counted in the slot in which its step is taken, and an
 access is made only when its step has work. No RAM has more than one access
 in a cycle, so none has more than eight in a slot. The eligible counts and the
-class cell counts read the queue lengths in flops and add no RAM access.
+class cell counts read the queue lengths in flops and add no RAM access, and
+so does marking, which reads only flops and ORs its bit into the lane
+register.
 
 The unit registers the slot phase and the slot counter from the broadcast and
 advances both by one cycle, so its copies equal the broadcast in every cycle
@@ -653,6 +738,52 @@ Task         Queues  Cells   Depth   Purpose
                                      and peek reached
 ============ ======= ======= ======= ====================================
 
+The marking decision ``mps_vbm_mark`` is proved alone at 1,024 cells, so the
+depths span all 11 bits, in a harness that runs the phase and drives every
+register field, ``seed_load``, ``mark_seed``, the depths and the decision
+requests freely in every cycle. The depths are only held through phases 0
+and 1, as the unit guarantees. The harness samples the registers in phase 7
+and forms, for each decision, the two ends of the rule: no mark when the
+class is disabled or both depths are below the smaller of MIN and MAX of
+their trigger, and a mark when the class is enabled and either depth is at
+or above its MAX. It checks them against the mark and the pulse when the
+decision completes, and checks that no pulse comes without a decision. The
+ends do not depend on r, and r is free in any case, because a seed load
+with a free seed reaches every nonzero state within one slot and the
+induction step starts from any LFSR state. The proof is unbounded, by
+k-induction at depth 20 (``ends_kind``), and takes under a minute of
+processor time.
+
+The checker ``mps_vbm_mark_chk`` samples the registers and r in phase 7 and
+forms its own decision from the depths with the rule of the interface
+specification in integer arithmetic. It holds the following assertions and
+cover points.
+
+================= ================================================================
+Assertion         Property
+================= ================================================================
+a_mark_off        No mark and no pulse when the class is disabled or both depths
+                  are below the smaller of MIN and MAX of their trigger
+a_mark_on         A mark and a pulse when the class is enabled and either depth
+                  is at or above its MAX
+a_mark_rule       The mark and the pulse of every decision equal the rule
+a_marked_pulse    No pulse without a decision
+a_mark_stable     The marks change only at the ends of phases 2 and 3
+a_depth_stable    Queue lengths, multicast lengths and class counts hold through
+                  phases 0 and 1
+a_open_arrival    A class opens only with a multicast enqueue of that class
+a_one_promote     At most one class promotes per update
+a_grant_exclusive A unicast decision and a promoted head never share a slot
+a_lfsr_*          The LFSR is never zero, loads the reset seed state, steps or
+                  loads only at the end of phase 7, as the rule gives
+a_null_unmarked   ce is never set in a null cell on the lane
+cov_queue_only    A decision in which only the queue depth triggers
+cov_class_only    A decision in which only the class depth triggers
+cov_both          A decision in which both depths trigger
+cov_ramp_mark     A mark with both depths below their MAX, decided by r
+cov_mc_mark       A multicast head marked
+================= ================================================================
+
 6.3 Testbench
 -------------
 
@@ -739,3 +870,35 @@ Run                      Traffic
 A blocking run fails unless some grant finds only blocked classes and some
 e is reduced by blocking. An XOFF run fails unless XOFF both rises and
 falls.
+
+For marking, the reference keeps the LFSR of every slot, stepped one bit at
+a time, and the seed rule with SEED_LOAD. It records each decision at the
+update of phase 6, with q and n on its own queues, and decides it in phase 7
+with the registers and r of that cycle. It checks ce in beat 0 of every cell
+on the lane, including every copy of a multicast head, and counts the
+``stat.cell_marked`` pulses of each slot against the marks of the slot
+before. Marking registers can be rewritten at random cycles, or only in
+phases 6, 7 and 0, and a reset run resets the unit at a random cycle every
+700 slots, after which the reference starts again from slot 0 with the
+reset seed state. The runs below exercise marking. Each fails unless it
+marks some cells and leaves others unmarked, and unless its own case
+occurs, as the table gives.
+
+========================= ======================================================================
+Run                       Traffic and required case
+========================= ======================================================================
+``mark_queue_ramp_s30``   Queue ramp from 4 to 40, class trigger off, ramp decisions both ways
+``mark_class_ramp_s31``   Class ramp from 40 to 300, queue trigger off, class marks alone
+``mark_step_s32``         MIN = MAX on both depths, marks by each depth alone
+``mark_disabled_s33``     Classes 0 and 2 enabled, 1 and 3 never marked though decided
+``mark_inverted_s34``     Queue MAX 8 below MIN 30, marks between the two
+``mark_same_slot_s35``    Grants to the queue of the cell enqueued in the slot, some marks that
+                          the enqueued cell decides
+``mark_mc_s36``           Multicast heads of every class, copies of marked heads
+``mark_seed_load_s37``    SEED_LOAD pulses and seed writes, including a seed state of zero
+``mark_write_s38``        Marking registers rewritten in phases 6, 7 and 0
+``mark_reset_s39``        Reset in mid-traffic with marking on, marks after a reset
+``mark_mixed_s40``        Blocked classes, XOFF, multicast, writes, seed loads and same-slot
+                          grants, class 2 disabled
+``large_mark_mixed_s41``  The mixed case at 64 ports and 1,024 cells
+========================= ======================================================================
