@@ -15,6 +15,8 @@ module tb_egr;
     logic [KEEP_W-1:0] keep;
     bit                last;
     bit                error;
+    bit                mark;
+    bit                first;
   } beat_t;
 
   typedef byte byte_array_t[];
@@ -115,6 +117,9 @@ module tb_egr;
   int          limit_pct  = 0;
   int          pdis_pct   = 0;
   int          walk_pct   = 0;
+  int          ce_pct     = 0;
+  int          mark_directed = 0;
+  int          reset_pct  = 0;
 
   // Pause episodes
   bit pause_hold     = 1'b0;
@@ -157,6 +162,17 @@ module tb_egr;
   int          exp_nulls   = 0;
   int          exp_terms   = 0;
 
+  // Congestion mark of the packet open in each context, and whether that
+  // packet has sent a beat (section 14.5)
+  bit          ref_mark [int];
+  bit          ref_started [int];
+  int          exp_marked      = 0;
+  int          exp_unmarked    = 0;
+  int          exp_mark_terms  = 0;
+  int          exp_mark_ends   = 0;
+  int          exp_ce_differs  = 0;
+  int          exp_mark_starts = 0;
+
   // Without pause, disables and terminations the beats leave in the order of
   // their cells' arrival
   bit          global_order = 1'b0;
@@ -166,7 +182,9 @@ module tb_egr;
     return int'({c.cell_type[1], c.cls, c.source});
   endfunction
 
-  function automatic void emit(int tid, byte bytes[$], bit last, bit error);
+  // Every beat carries the mark of its packet, and the first beat of a
+  // marked packet counts once
+  function automatic void emit(int key, int tid, byte bytes[$], bit last, bit error);
     beat_t b;
     b.data = '0;
     b.keep = '0;
@@ -176,15 +194,53 @@ module tb_egr;
     end
     b.last  = last;
     b.error = error;
+    b.mark  = ref_mark[key];
+    b.first = !ref_started[key];
+    ref_started[key] = !last;
     expected[tid].push_back(b);
     global_tids.push_back(tid);
     exp_beats++;
     exp_bytes += bytes.size();
+    if (b.first) begin
+      if (b.mark) exp_marked++;
+      else        exp_unmarked++;
+    end
     if (last) begin
       if (error) exp_errors++;
       else       exp_packets++;
       if (tid[TID_W-1]) exp_mcast++;
+      if (b.mark) exp_mark_ends++;
     end
+  endfunction
+
+  // Beats expected and not yet taken are lost at a reset, with their counts
+  function automatic void ref_reset();
+    foreach (expected[t]) begin
+      foreach (expected[t][i]) begin
+        beat_t b;
+        b = expected[t][i];
+        exp_beats--;
+        exp_bytes -= $countones(b.keep);
+        if (b.first) begin
+          if (b.mark) exp_marked--;
+          else        exp_unmarked--;
+        end
+        if (b.last) begin
+          if (b.error) exp_errors--;
+          else         exp_packets--;
+          if (t[TID_W-1]) exp_mcast--;
+          if (b.mark) exp_mark_ends--;
+        end
+      end
+    end
+    expected.delete();
+    global_tids.delete();
+    ref_inpkt.delete();
+    ref_residue.delete();
+    ref_mark.delete();
+    ref_started.delete();
+    popped.delete();
+    must_pop.delete();
   endfunction
 
   // Section 9.3 applied byte by byte
@@ -194,6 +250,7 @@ module tb_egr;
     int   tid;
     int   start;
     int   e;
+    int   starts;
     byte  res[$];
 
     if (h.cell_type == CELL_NULL) begin
@@ -208,20 +265,24 @@ module tb_egr;
     if (!ref_inpkt.exists(key)) begin
       ref_inpkt[key] = 1'b0;
       ref_residue[key] = {};
+      ref_mark[key] = 1'b0;
+      ref_started[key] = 1'b0;
     end
     res = ref_residue[key];
 
     if (!h.cont && ref_inpkt[key]) begin
-      emit(tid, res, 1'b1, 1'b1);
+      if (ref_mark[key]) exp_mark_terms++;
+      emit(key, tid, res, 1'b1, 1'b1);
       res = {};
       ref_inpkt[key] = 1'b0;
     end
+    if (h.cont && ref_inpkt[key] && (h.ce != ref_mark[key])) exp_ce_differs++;
 
     // An end with no bytes closes the open packet with its residue, and finds
     // nothing to close in an idle context
     if (h.cont && (h.byte_count == 0) && (h.end_count == 1)) begin
       if (ref_inpkt[key]) begin
-        emit(tid, res, 1'b1, h.end_error[0]);
+        emit(key, tid, res, 1'b1, h.end_error[0]);
         res = {};
         ref_inpkt[key] = 1'b0;
       end
@@ -240,19 +301,26 @@ module tb_egr;
       e     = 1;
     end
 
+    starts = 0;
     for (int k = start; k < int'(h.byte_count); k++) begin
+      if (!ref_inpkt[key]) begin
+        ref_mark[key]    = h.ce;
+        ref_started[key] = 1'b0;
+        starts++;
+      end
       res.push_back(payload[k]);
       ref_inpkt[key] = 1'b1;
       if ((e < int'(h.end_count)) && (int'(h.end_offset[e]) == k)) begin
-        emit(tid, res, 1'b1, h.end_error[e]);
+        emit(key, tid, res, 1'b1, h.end_error[e]);
         res = {};
         ref_inpkt[key] = 1'b0;
         e++;
       end else if (res.size() == BEAT_BYTES) begin
-        emit(tid, res, 1'b0, 1'b0);
+        emit(key, tid, res, 1'b0, 1'b0);
         res = {};
       end
     end
+    if (h.ce && (starts > 1)) exp_mark_starts++;
     ref_residue[key] = res;
   endfunction
 
@@ -269,7 +337,8 @@ module tb_egr;
     int tid;
     tid = key_tid(key);
     if (ref_inpkt.exists(key) && ref_inpkt[key]) begin
-      emit(tid, ref_residue[key], 1'b1, 1'b1);
+      if (ref_mark[key]) exp_mark_terms++;
+      emit(key, tid, ref_residue[key], 1'b1, 1'b1);
       ref_residue[key] = {};
       ref_inpkt[key] = 1'b0;
       exp_terms++;
@@ -322,6 +391,7 @@ module tb_egr;
     h.end_count     = 3'd1;
     h.end_error     = 4'b0001;
     h.end_offset[0] = 8'd0;
+    if (ce_pct != 0) h.ce = pct(ce_pct);
   endfunction
 
   // Cell of one context without packet ends
@@ -335,6 +405,7 @@ module tb_egr;
     h.source     = c.source;
     h.cont       = cont;
     h.byte_count = 8'(bc);
+    if (ce_pct != 0) h.ce = pct(ce_pct);
   endfunction
 
   function automatic void make_cell(output cell_header_t h, output byte payload[]);
@@ -392,6 +463,7 @@ module tb_egr;
     end
 
     for (int i = 0; i < bc; i++) payload[i] = 8'(draw());
+    if (ce_pct != 0) h.ce = pct(ce_pct);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -501,6 +573,88 @@ module tb_egr;
     end
   endfunction
 
+  // Cell of one context with the given ce bit and packet ends
+  function automatic void make_shaped(input ctx_t c, input bit cont, input bit ce, input int bc,
+                                      input int ends[$], output cell_header_t h,
+                                      output byte payload[]);
+    h = '0;
+    payload = new[PAYLOAD_BYTES];
+    foreach (payload[i]) payload[i] = (i < bc) ? 8'(draw()) : 8'h00;
+    h.cell_type  = cell_type_e'(c.cell_type);
+    h.cls        = c.cls;
+    h.source     = c.source;
+    h.cont       = cont;
+    h.ce         = ce;
+    h.byte_count = 8'(bc);
+    h.end_count  = 3'(ends.size());
+    foreach (ends[i]) h.end_offset[i] = 8'(ends[i]);
+  endfunction
+
+  // Marks of packets that start at byte 0 and in mid-cell, several in one
+  // cell, continuing across cells of another ce, orphans, error ends,
+  // terminations by a packet start, null cells, and contexts met back to back
+  // and with other contexts between
+  function automatic void build_mark_directed();
+    int           no_ends[$];
+    cell_header_t h;
+    byte          payload[];
+    ctx_t         a;
+    ctx_t         b;
+    ctx_t         c;
+    byte          empty[];
+    if (mark_directed == 0) return;
+    empty = new[PAYLOAD_BYTES];
+    a.cell_type = 2'd1;
+    a.cls       = 2'd2;
+    a.source    = 8'(1 % NUM_PORTS);
+    b           = a;
+    b.cell_type = 2'd2;
+    c.cell_type = 2'd1;
+    c.cls       = 2'd0;
+    c.source    = 8'(2 % NUM_PORTS);
+
+    make_shaped(a, 1'b0, 1'b1, 100, no_ends, h, payload);
+    push_directed(h, payload);
+    make_shaped(a, 1'b1, 1'b0, PAYLOAD_BYTES, no_ends, h, payload);
+    push_directed(h, payload);
+    make_shaped(a, 1'b1, 1'b0, 200, {10, 50, 120}, h, payload);
+    push_directed(h, payload);
+    push_directed('0, empty);
+    make_shaped(a, 1'b1, 1'b1, 100, {99}, h, payload);
+    push_directed(h, payload);
+    make_shaped(a, 1'b1, 1'b1, 50, no_ends, h, payload);
+    push_directed(h, payload);
+    make_shaped(a, 1'b1, 1'b1, 120, {20, 100}, h, payload);
+    push_directed(h, payload);
+    make_shaped(b, 1'b0, 1'b0, PAYLOAD_BYTES, no_ends, h, payload);
+    push_directed(h, payload);
+    make_shaped(a, 1'b0, 1'b0, 60, no_ends, h, payload);
+    push_directed(h, payload);
+    make_shaped(b, 1'b1, 1'b1, 30, {29}, h, payload);
+    push_directed(h, payload);
+    make_shaped(a, 1'b0, 1'b1, 10, no_ends, h, payload);
+    push_directed(h, payload);
+    push_directed('0, empty);
+    make_shaped(a, 1'b0, 1'b0, PAYLOAD_BYTES, {239}, h, payload);
+    push_directed(h, payload);
+    make_shaped(c, 1'b0, 1'b1, PAYLOAD_BYTES, {0, 1, 2}, h, payload);
+    push_directed(h, payload);
+    make_shaped(c, 1'b1, 1'b0, 16, {15}, h, payload);
+    push_directed(h, payload);
+    make_error_end(a, h, payload);
+    h.ce = 1'b1;
+    push_directed(h, payload);
+    make_shaped(a, 1'b0, 1'b1, PAYLOAD_BYTES, no_ends, h, payload);
+    push_directed(h, payload);
+    make_error_end(a, h, payload);
+    h.ce = 1'b0;
+    push_directed(h, payload);
+    make_shaped(c, 1'b0, 1'b1, 40, no_ends, h, payload);
+    push_directed(h, payload);
+    make_shaped(b, 1'b0, 1'b1, 200, {3}, h, payload);
+    push_directed(h, payload);
+  endfunction
+
   initial begin
     cell_header_t h;
     byte          payload[];
@@ -531,6 +685,9 @@ module tb_egr;
     void'($value$plusargs("limit_test=%d", limit_pct));
     void'($value$plusargs("pdis=%d", pdis_pct));
     void'($value$plusargs("walk=%d", walk_pct));
+    void'($value$plusargs("ce=%d", ce_pct));
+    void'($value$plusargs("markdir=%d", mark_directed));
+    void'($value$plusargs("resets=%d", reset_pct));
     cfg.output_enable  = '1;
     cfg.pause_enable   = '0;
     cfg.pause_enable[OUTPUT_ID] = (pause_en != 0);
@@ -558,6 +715,7 @@ module tb_egr;
       end
     end
     build_directed();
+    build_mark_directed();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -585,6 +743,9 @@ module tb_egr;
       end
       if ((directed.size() == 0) && pct(walk_pct)) begin
         walk_episode();
+      end
+      if ((reset_pct != 0) && (directed.size() == 0) && pct(reset_pct)) begin
+        reset_episode();
       end
       if (directed.size() != 0) begin
         h       = directed.pop_front();
@@ -1244,6 +1405,13 @@ module tb_egr;
     pause_hold     = 1'b0;
   endtask
 
+  // Reset in mid-traffic
+  bit mid_reset      = 1'b0;
+  int reset_episodes = 0;
+  int reset_lost     = 0;
+  int reset_marked   = 0;
+  int sent_before    = 0;
+
   // Pause status, blocked classes, paused slots and the watchdog, checked
   // each cycle against the pause driven one cycle before
   logic [NUM_CLASSES-1:0] pause_last = '0;
@@ -1437,13 +1605,32 @@ module tb_egr;
     request_last = port_state.egr_quiet ? '0 : term_request;
   endfunction
 
-  function automatic void check_beat();
-    beat_t b;
-    int    tid;
+  // The statistics events follow their beat by one cycle, so they are also
+  // counted at the edge that a reset in mid-traffic samples. tx_marked must
+  // follow exactly the accepted first beats of marked packets.
+  int got_marked  = 0;
+  bit marked_due  = 1'b0;
+
+  function automatic void count_stats();
     if (stat.tx_packet) got_packets++;
     if (stat.tx_error)  got_errors++;
     if (stat.tx_multicast) got_mcast++;
     got_bytes += longint'(stat.tx_bytes);
+    if (stat.tx_marked) got_marked++;
+    if (stat.tx_marked !== marked_due) begin
+      $error("tx_marked %0b, expected %0b", stat.tx_marked, marked_due);
+      errors++;
+    end
+    marked_due = 1'b0;
+  endfunction
+
+  function automatic void check_beat();
+    beat_t b;
+    int    tid;
+    if (!m_axis_tvalid && (m_axis_tuser[TUSER_MARK_BIT] !== 1'b0)) begin
+      $error("tuser[1] %0b without tvalid", m_axis_tuser[TUSER_MARK_BIT]);
+      errors++;
+    end
     if (!output_on && m_axis_tvalid && (pending_beats() == 0)) begin
       $error("tvalid high after the terminations of an inactive output");
       errors++;
@@ -1462,8 +1649,8 @@ module tb_egr;
         end
       end
       if (!expected.exists(tid) || (expected[tid].size() == 0)) begin
-        $error("unexpected beat on tid %03h: keep %08h last %0b user %0b", tid, m_axis_tkeep,
-               m_axis_tlast, m_axis_tuser[0]);
+        $error("unexpected beat on tid %03h: keep %08h last %0b user %02b", tid, m_axis_tkeep,
+               m_axis_tlast, m_axis_tuser);
         errors++;
       end else begin
         b = expected[tid].pop_front();
@@ -1473,6 +1660,12 @@ module tb_egr;
                  tid, m_axis_tkeep, m_axis_tlast, m_axis_tuser[0], b.keep, b.last, b.error);
           errors++;
         end
+        if (m_axis_tuser[TUSER_MARK_BIT] !== b.mark) begin
+          $error("tid %03h beat: mark %0b, expected %0b (first beat %0b, last %0b)", tid,
+                 m_axis_tuser[TUSER_MARK_BIT], b.mark, b.first, b.last);
+          errors++;
+        end
+        marked_due = b.first && b.mark;
         for (int i = 0; i < KEEP_W; i++) begin
           if (b.keep[i] && (m_axis_tdata[8*i +: 8] !== b.data[8*i +: 8])) begin
             $error("tid %03h byte %0d: %02h, expected %02h", tid, i,
@@ -1500,6 +1693,7 @@ module tb_egr;
   endfunction
 
   always @(posedge clk) begin
+    if (rst_n || mid_reset) count_stats();
     if (rst_n) begin
       check_status();
       check_beat();
@@ -1512,6 +1706,80 @@ module tb_egr;
     foreach (expected[t]) total += expected[t].size();
     return total;
   endfunction
+
+  // Reset in mid-traffic. Cells are sent, with the sink stalled in half of
+  // the episodes, and the reset comes between cells while beats, cells and
+  // open packets are held. The beats not yet taken are lost, every context
+  // is idle after the reset, and a cell is driven in the first cycle after
+  // it. That cell goes to a context that was in a marked packet when one
+  // was, as a continuation in half of the cases, so a context mark left
+  // over from before the reset would show.
+  task automatic reset_episode();
+    int           no_ends[$];
+    cell_header_t h;
+    byte          payload[];
+    ctx_t         target;
+    bit           found;
+    int           count;
+
+    release_pauses();
+    while ((port_state.term_pending != '0) || (term_request != '0)) begin
+      @(negedge clk);
+      idle_lane();
+    end
+    hold_low = pct(50);
+    count    = 1 + int'(draw() % 6);
+    for (int k = 0; k < count; k++) begin
+      make_cell(h, payload);
+      send_cell(h, payload, 1'b1);
+    end
+    repeat (int'(draw() % 24)) begin
+      @(negedge clk);
+      idle_lane();
+    end
+
+    found  = 1'b0;
+    target = pool[draw() % pool.size()];
+    foreach (ref_inpkt[key]) begin
+      if (!found && ref_inpkt[key] && ref_mark[key]) begin
+        target.cell_type = (key >> 10) & 1 ? 2'd2 : 2'd1;
+        target.cls       = 2'((key >> 8) & 3);
+        target.source    = 8'(key & 255);
+        found            = 1'b1;
+      end
+    end
+    if (found) reset_marked++;
+
+    @(negedge clk);
+    idle_lane();
+    mid_reset = 1'b1;
+    rst_n     = 1'b0;
+    reset_lost += pending_beats();
+    ref_reset();
+    repeat (1 + int'(draw() % 4)) @(negedge clk);
+    credits  = EGR_FIFO_CELLS;
+    sent_before += sent;
+    sent     = 0;
+    took     = 0;
+    sops     = 0;
+    complete = 0;
+    hold_low = 1'b0;
+    rst_n    = 1'b1;
+    mid_reset = 1'b0;
+    reset_episodes++;
+
+    // First cycle after the reset
+    if (pct(50)) begin
+      make_shaped(target, 1'b1, 1'b0, 1 + int'(draw() % PAYLOAD_BYTES), {0}, h, payload);
+    end else begin
+      make_shaped(target, 1'b0, 1'b0, 1 + int'(draw() % PAYLOAD_BYTES), no_ends, h, payload);
+    end
+    ref_cell(h, payload);
+    credits--;
+    sent++;
+    drive_cell(h, payload);
+    pause_hold = 1'b0;
+  endtask
 
   // --------------------------------------------------------------------------
   // End of test
@@ -1614,6 +1882,29 @@ module tb_egr;
       $error("beats %0d, expected %0d", got_beats, exp_beats);
       errors++;
     end
+    if (got_marked != exp_marked) begin
+      $error("tx_marked pulses %0d, expected %0d marked packets", got_marked, exp_marked);
+      errors++;
+    end
+    if (ce_pct != 0 || mark_directed != 0 || reset_pct != 0) begin
+      $display("tb_egr: %0d marked and %0d unmarked packets begun, %0d marked packets ended, %0d of them by termination",
+               exp_marked, exp_unmarked, exp_mark_ends, exp_mark_terms);
+      $display("tb_egr: %0d continuations with another ce, %0d marked cells starting several packets",
+               exp_ce_differs, exp_mark_starts);
+      if (exp_marked == 0 || exp_unmarked == 0 || exp_mark_terms == 0 || exp_ce_differs == 0 ||
+          (ends_pct != 0 && exp_mark_starts == 0)) begin
+        $error("mark cases not all reached");
+        errors++;
+      end
+    end
+    if (reset_pct != 0) begin
+      $display("tb_egr: %0d resets in mid-traffic, %0d beats lost, %0d with a marked packet open",
+               reset_episodes, reset_lost, reset_marked);
+      if (reset_episodes == 0 || reset_lost == 0 || reset_marked == 0) begin
+        $error("reset cases not all reached");
+        errors++;
+      end
+    end
     if (got_mcast != exp_mcast || got_bytes != exp_bytes || got_nulls != exp_nulls) begin
       $error("stat: %0d multicast packets, %0d bytes, %0d null cells, expected %0d, %0d and %0d",
              got_mcast, got_bytes, got_nulls, exp_mcast, exp_bytes, exp_nulls);
@@ -1624,7 +1915,7 @@ module tb_egr;
       errors++;
     end
     $display("tb_egr: %0d cells, %0d beats, %0d packets, %0d error packets, %0d cycles, lowest credit %0d",
-             sent, got_beats, got_packets, got_errors, cycle, lowest);
+             sent_before + sent, got_beats, got_packets, got_errors, cycle, lowest);
     $display("tb_egr: %0d multicast packets, %0d bytes, %0d null cells, highest fifo_level %0d",
              got_mcast, got_bytes, got_nulls, level_max);
     $display("tb_egr: %0d cycles with several credit returns pending", backlog_cycles);
