@@ -53,7 +53,7 @@ Port                Type                         Use
                                                  and ``watchdog[4]`` out
 ``term_request``    [N-1:0]                      One pulse per source from its buffer manager
 ``m_axis_*``        flat                         Output stream (tvalid, tready, tdata[255:0],
-                                                 tkeep[31:0], tlast, tid[8:0], tuser[0:0])
+                                                 tkeep[31:0], tlast, tid[8:0], tuser[1:0])
 =================== ============================ ================================================
 
 1.3 Pipeline
@@ -199,11 +199,12 @@ cell can be fetched before the rest of the cell has been loaded.
 
 The contexts are indexed by {cell type is multicast, class, source}, 128 of
 them for 16 ports and 512 for 64 ports. The in-packet flags are held in a flop
-array that reset clears, so no RAM sweep is needed after reset. The residue of
-a context (a 5-bit length and 31 bytes) is held in a single-port RAM of 253
-bits per word behind ``mps_ram_sp``. Its contents are read only for a context
-whose in-packet flag is set, and every such context has been written since
-reset.
+array that reset clears, so no RAM sweep is needed after reset. The rest of a
+context is held in a single-port RAM of 255 bits per word behind
+``mps_ram_sp``: the residue (a 5-bit length and 31 bytes), the congestion mark
+of the open packet and a flag that the packet has sent a beat (section 9.1).
+Its contents are used only for a context whose in-packet flag is set, and
+every such context has been written since reset.
 
 3.2 Access plan
 ---------------
@@ -333,6 +334,7 @@ Event                Source
                      included
 ``tx_multicast``     Accepted last beat whose tid has bit 8 set, with or without error
 ``tx_bytes``         Number of tkeep ones of every accepted beat, 0 to 32
+``tx_marked``        Accepted first beat of a packet with ``m_axis_tuser[1]`` set
 ``null_cell``        Null cell removed at its sop
 ``fifo_level``       The fill counter, cells from their first beat until their last
                      word is read or they are discarded (0 to 64)
@@ -477,8 +479,70 @@ pulse comes once per unbroken pause. A value of 0 turns the watchdog off.
 ``stat.paused_slot`` is high in a phase-0 cycle in which any bit of
 ``pfc.paused`` is set.
 
-9. Throughput
-=============
+9. Congestion Mark
+==================
+
+9.1 Context mark
+----------------
+
+The mark of a packet is the ce bit (header bit 5) of the cell that holds its
+first byte, by the rules of the Interface Specification (section 14.5). Each
+context keeps, in its RAM word, the mark of its open packet and a started
+flag that is set once the packet has issued a beat. The last operation of a
+cell writes both for the packet left open, and writes 0 for both when the
+cell leaves the context idle, as does a termination. The prefetch reads them
+with the residue length and clears them unless the in-packet flag is set, so
+the reset of the flags clears every mark without a RAM sweep, and a context
+word that was never written is never used. The bypass of section 3.3 carries
+both beside the flag and the residue length.
+
+9.2 Sequencer
+-------------
+
+At the start of a cell the sequencer registers the ce bit of the cell, the
+mark and started flag of its context, and a new-packet flag that is set
+unless the cell continues an open packet (cont set, context in a packet). The
+mark of every operation follows from these, as the following table shows.
+
+========================= ==========================================================
+Operation                 Mark
+========================= ==========================================================
+Termination beat          Mark of the context
+Beat of a continued       Mark of the context, up to and including the first end
+packet
+Beat of a packet that     ce bit of the cell
+began in the cell
+========================= ==========================================================
+
+The new-packet flag is set by every end beat, so a packet that starts after an
+end takes the cell's ce bit, and so does the packet that follows the bytes that
+an orphan cell discards. An orphan with no end writes its context idle and
+changes no mark. Every operation also carries a first flag, set while the
+packet has issued no beat, and the started flag is cleared by every last beat.
+The termination scan takes the mark and the started flag from the RAM word
+that it reads for the residue, so the termination beats of an output disable
+and of a source termination carry the mark of the packet that they end.
+
+The mark reaches the context state through the same three-way choice as the
+residue length (prefetch, saved writer or finishing cell), not through the
+in-packet decision, and the in-packet flag feeds only the new-packet flag.
+The cell start path of section 4.1 thus keeps its depth.
+
+9.3 Output
+----------
+
+The realigner passes the mark and the first flag with each beat, and every
+output queue entry holds both. ``m_axis_tuser[1]`` is the mark of the head
+entry, gated by ``m_axis_tvalid`` like ``m_axis_tuser[0]``, so it is 0 while
+tvalid is 0 and constant over the beats of a packet. ``stat.tx_marked`` is
+registered from an accepted beat whose first flag and mark are set, so it
+pulses in the cycle after the handshake of the first beat of a marked packet,
+whether the packet then ends normally, in error or by a termination. A
+termination beat that is the only beat of its packet (every byte held in the
+residue) is that first beat.
+
+10. Throughput
+==============
 
 A full cell of 240 payload bytes gives seven or eight beats, so one cell per slot
 is sent at the arrival rate. The loader keeps pace with one cell per slot
@@ -486,11 +550,11 @@ is sent at the arrival rate. The loader keeps pace with one cell per slot
 termination beat, can need more than eight cycles, and the FIFO then takes up
 the difference and the credits stop the scheduler.
 
-10. Verification
+11. Verification
 ================
 
-10.1 Assertions
---------------
+11.1 Assertions
+---------------
 
 The checker ``mps_egr_chk`` is bound into every instance. The following table
 lists its assertions.
@@ -499,9 +563,13 @@ lists its assertions.
 Assertion            Property
 ==================== ============================================================================
 a_stall_stable       A beat that is not accepted stays on the output unchanged
-a_keep_inner         Beats without tlast have tkeep all ones and tuser clear
+a_keep_inner         Beats without tlast have tkeep all ones and the error flag clear
 a_keep_last          Last beats have tkeep of the form 2^m - 1, zero only with tuser set
 a_valid_known        tvalid is never unknown, and the other controls are known with tvalid
+a_idle_low           tlast and tuser are 0 while tvalid is 0
+a_mark_constant      Every beat of a packet of one tid has the mark of its first beat
+a_tx_marked          ``tx_marked`` pulses exactly in the cycle after an accepted first beat
+                     with the mark set
 a_no_overflow        A cell never starts while 64 cells are in the FIFO
 a_credit_pulse       A credit is returned only for a cell received and not yet returned
 a_credit_bound       Cells received without a credit returned never exceed 64
@@ -529,7 +597,7 @@ a_watchdog_paused    A watchdog pulse follows a cycle in which its class was pau
 a_watchdog_once      A watchdog pulse lasts one cycle
 ==================== ============================================================================
 
-10.2 Unit test
+11.2 Unit test
 --------------
 
 ``tb_egr`` drives cells directly on the lane, at most one per slot, within the
@@ -590,6 +658,9 @@ Plusarg         Meaning                                                         
 ``+limit_test`` Percentage of cells preceded by a class limit episode            0
 ``+pdis``       Percentage of cells preceded by an output disable with a paused  0
                 class holding cells
+``+ce``         Percentage of non-null cells with the ce bit set                 0
+``+markdir``    Directed mark sequence before the random cells                   0
+``+resets``     Percentage of cells preceded by a reset in mid-traffic           0
 =============== ================================================================ =========
 
 The rate runs send full cells without packet ends in every slot with tready
@@ -665,3 +736,36 @@ twelve cells follow, of class c in most cases and many of them orphans, and no
 beat of class c may leave until c resumes 100 to 500 cycles later. The random
 toggling of the other classes goes on throughout. The runs fail unless such
 episodes occurred, cells were removed and orphans were sent.
+
+The reference keeps a mark and a started flag per context by the rules of the
+Interface Specification (section 14.5), independently of the sequencer: a
+packet takes the ce bit of the cell in which its first byte is appended, and
+its termination beat carries its mark. Every beat must carry the mark of its
+packet on ``m_axis_tuser[1]``, ``m_axis_tuser[1]`` must be 0 in every cycle
+without tvalid, and ``tx_marked`` must pulse exactly in the cycle after the
+acceptance of a beat that the reference gives as the first beat of a marked
+packet. The pulses are counted against the marked packets at the end. Without
+``+ce`` every ce bit is 0 and the runs draw the same stimulus as before. With
+``+ce`` the ce bit of each cell is drawn after its other fields, and the runs
+fail unless marked and unmarked packets, marked packets ended by a
+termination, continuations whose ce differs from the mark of their packet and
+(with packet ends) marked cells that start several packets all occurred.
+
+The directed sequence (``+markdir``) sends, on two contexts of one source and
+class and one of another source, a marked packet continued by unmarked cells
+and ended in one of them, unmarked packets started in mid-cell, an orphan with
+no end and one with two ends whose later packets are marked, terminations of
+marked and unmarked packets by a packet start, a marked packet whose bytes all
+lie in the residue when it is terminated (its termination beat is its first
+beat), a marked cell with four packet ends, error end cells into an idle
+context and into a marked packet, and null cells between them.
+
+A reset episode (``+resets``) sends one to six cells, with the sink stalled in
+half of the episodes, and asserts reset between cells for one to four cycles
+while beats, cells and open packets are held. The reference drops every beat
+not yet taken, with its counts, and every context state. In the first cycle
+after the reset a cell goes to a context that held a marked packet, when one
+did, as a cell that starts a packet or as an orphan with an end at byte 0,
+both with ce clear, so a mark kept across the reset would show. The runs fail
+unless resets occurred, beats were lost and a marked packet was open at a
+reset.
