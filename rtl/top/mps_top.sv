@@ -88,6 +88,8 @@ module mps_top
   mps_mchead_if #(.NUM_PORTS(NUM_PORTS)) mchead[NUM_PORTS] ();
   mps_port_if #(.NUM_PORTS(NUM_PORTS)) port_state[NUM_PORTS] ();
   logic [NUM_PORTS-1:0] term_request;
+  logic [NUM_PORTS-1:0] cell_marked;
+  logic [NUM_PORTS-1:0] tx_marked;
   mps_lane_if lane_in[NUM_PORTS] ();
   mps_lane_if lane_out[NUM_PORTS] ();
   mps_credit_if credit[NUM_PORTS] ();
@@ -259,6 +261,10 @@ module mps_top
     );
 
     assign term_request[port] = port_state[port].term_request;
+
+    // Marking pulses, gathered for the boundary checker
+    assign cell_marked[port]  = stat[port].cell_marked;
+    assign tx_marked[port]    = stat[port].tx_marked;
   end
 
   // --------------------------------------------------------------------------

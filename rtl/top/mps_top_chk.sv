@@ -1,5 +1,5 @@
 // ============================================================================
-// mps_top_chk.sv : priority flow control boundary assertions
+// mps_top_chk.sv : flow control and marking boundary assertions
 // ============================================================================
 
 module mps_top_chk
@@ -15,7 +15,13 @@ module mps_top_chk
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] xoff_level,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pfc_xoff,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_level,
-  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] block_copy_q [NUM_PORTS+1]
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] block_copy_q [NUM_PORTS+1],
+
+  input logic [NUM_CLASSES-1:0]                  mark_enable,
+  input logic [  NUM_PORTS-1:0]                  cell_marked,
+  input logic [  NUM_PORTS-1:0]                  tx_marked,
+  input logic [  NUM_PORTS-1:0]                  m_axis_tvalid,
+  input logic [  NUM_PORTS-1:0][TUSER_OUT_W-1:0] m_axis_tuser
 );
 
   // The phase-4 value is two cycles old in phase 6, so the value check
@@ -65,7 +71,35 @@ module mps_top_chk
     else $error("blocked copy %0d differs from the egress values of phase 4", consumer);
   end
 
+  // --------------------------------------------------------------------------
+  // Congestion marks
+  // --------------------------------------------------------------------------
+  // While no class has been enabled since reset, no cell and no packet is
+  // marked, so every run without marking behaves as before
+  logic marking_used_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marking_used_q <= 1'b0;
+    end else if (mark_enable != '0) begin
+      marking_used_q <= 1'b1;
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_mark
+    a_no_mark_unless_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n) !marking_used_q && mark_enable == '0
+      |-> !cell_marked[port] && !tx_marked[port] && !m_axis_tuser[port][TUSER_MARK_BIT])
+    else $error("port %0d marked with marking never enabled", port);
+
+    a_tuser_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tvalid[port]
+      |-> m_axis_tuser[port] == '0)
+    else $error("output %0d tuser set while tvalid is low", port);
+  end
+
 endmodule
+
 
 bind mps_top mps_top_chk #(
   .NUM_PORTS(NUM_PORTS)
@@ -78,5 +112,10 @@ bind mps_top mps_top_chk #(
   .xoff_level   (xoff_level),
   .pfc_xoff     (pfc_xoff),
   .blocked_level(blocked_level),
-  .block_copy_q (block_copy_q)
+  .block_copy_q (block_copy_q),
+  .mark_enable  (cfg.mark_enable),
+  .cell_marked  (cell_marked),
+  .tx_marked    (tx_marked),
+  .m_axis_tvalid(m_axis_tvalid),
+  .m_axis_tuser (m_axis_tuser)
 );
