@@ -40,6 +40,15 @@
 #define MPS_XOFF_THRESHOLD_OFFSET(c) (0x0080u + 0x8u * (unsigned)(c))
 #define MPS_XON_THRESHOLD_OFFSET(c)  (0x0084u + 0x8u * (unsigned)(c))
 
+/* Congestion marking, four registers per class c; 0x00A8 to 0x00BC are
+ * unmapped */
+#define MPS_MARK_ENABLE_OFFSET       0x00A0u
+#define MPS_MARK_SEED_OFFSET         0x00A4u
+#define MPS_MARK_QUEUE_LIMITS_OFFSET(c) (0x00C0u + 0x10u * (unsigned)(c))
+#define MPS_MARK_QUEUE_SLOPE_OFFSET(c)  (0x00C4u + 0x10u * (unsigned)(c))
+#define MPS_MARK_CLASS_LIMITS_OFFSET(c) (0x00C8u + 0x10u * (unsigned)(c))
+#define MPS_MARK_CLASS_SLOPE_OFFSET(c)  (0x00CCu + 0x10u * (unsigned)(c))
+
 /* Flow control status, one word for each group of eight ports; words at and
  * above MPS_PFC_STATUS_WORDS(n) are unmapped in a build of n ports */
 #define MPS_PFC_STATUS_WORDS(n)      (((unsigned)(n) + 7u) / 8u)
@@ -113,6 +122,15 @@
 #define MPS_TX_PAUSED_SLOTS_OFFSET(p) (MPS_PFC_STATS_BASE + MPS_PFC_STATS_STRIDE * (unsigned)(p) + 0x0u)
 #define MPS_RX_XOFF_SLOTS_OFFSET(p)  (MPS_PFC_STATS_BASE + MPS_PFC_STATS_STRIDE * (unsigned)(p) + 0x4u)
 
+/* Marking statistics, 8 bytes per port; offsets from MPS_PFC_STATS_END(n) to
+ * 0x23FC and at and above MPS_MARK_STATS_END(n) are unmapped in a build of n
+ * ports */
+#define MPS_MARK_STATS_BASE          0x2400u
+#define MPS_MARK_STATS_STRIDE        0x0008u
+#define MPS_MARK_STATS_END(n)        (MPS_MARK_STATS_BASE + MPS_MARK_STATS_STRIDE * (unsigned)(n))
+#define MPS_RX_MARKED_CELLS_OFFSET(p)   (MPS_MARK_STATS_BASE + MPS_MARK_STATS_STRIDE * (unsigned)(p) + 0x0u)
+#define MPS_TX_MARKED_PACKETS_OFFSET(p) (MPS_MARK_STATS_BASE + MPS_MARK_STATS_STRIDE * (unsigned)(p) + 0x4u)
+
 /* ----------------------------------------------------------------------------
  * Reset values (small build where they depend on the build)
  * ------------------------------------------------------------------------- */
@@ -142,6 +160,13 @@
 #define MPS_XON_THRESHOLD_RESET_LARGE  0x00000040u
 #define MPS_PFC_STATUS_RESET         0x00000000u
 #define MPS_PFC_STATS_RESET          0x00000000u
+#define MPS_MARK_ENABLE_RESET        0x00000000u
+#define MPS_MARK_SEED_RESET          0x0000ACE1u
+#define MPS_MARK_QUEUE_LIMITS_RESET  0x00400010u
+#define MPS_MARK_QUEUE_SLOPE_RESET   0x00000555u
+#define MPS_MARK_CLASS_LIMITS_RESET  0x01000040u
+#define MPS_MARK_CLASS_SLOPE_RESET   0x00000155u
+#define MPS_MARK_STATS_RESET         0x00000000u
 
 /* Enable and ACTIVE bits of existing ports reset to one, the others read
  * zero. DONE bits reset to zero. */
@@ -238,6 +263,26 @@
 #define MPS_PFC_STATUS_WORD(p)       ((unsigned)(p) / 8u)
 #define MPS_PFC_STATUS_SHIFT(p, c)   (4u * ((unsigned)(p) % 8u) + (unsigned)(c))
 #define MPS_PFC_STATUS_MASK(p, c)    (1u << MPS_PFC_STATUS_SHIFT(p, c))
+
+/* Marking of class c in MARK_ENABLE, reset 0, so nothing is marked until a
+ * class is enabled. A decision in phase 7 of a slot takes the registers as
+ * they are then, so clear the class enable before changing MIN, MAX and S of
+ * the class in several writes. */
+#define MPS_MARK_ENABLE_SHIFT(c)     ((unsigned)(c))
+#define MPS_MARK_ENABLE_MASK(c)      (1u << MPS_MARK_ENABLE_SHIFT(c))
+#define MPS_MARK_SEED_SHIFT          0u
+#define MPS_MARK_SEED_MASK           0x0000FFFFu
+
+/* MIN and MAX in cells of the queue depth (QUEUE_LIMITS) or of the class
+ * depth at the input (CLASS_LIMITS), read back as written with no clamp. A
+ * depth triggers at MAX and above, and from MIN with probability
+ * (depth - MIN) x S / 65536. */
+#define MPS_MARK_MIN_SHIFT           0u
+#define MPS_MARK_MIN_MASK            0x000007FFu
+#define MPS_MARK_MAX_SHIFT           16u
+#define MPS_MARK_MAX_MASK            0x07FF0000u
+#define MPS_MARK_SLOPE_SHIFT         0u
+#define MPS_MARK_SLOPE_MASK          0x0000FFFFu
 
 /* Level registers: BUF_CELLS and BUF_HWM hold up to the cells per input,
  * EGR_FIFO_HWM up to the 64 cells of the egress FIFO */
