@@ -41,6 +41,8 @@ module mps_syn_csr
   input  logic [           NUM_PORTS-1:0][FIFO_COUNT_W-1:0] stat_fifo_level,
   input  logic [           NUM_PORTS-1:0]                   stat_paused_slot,
   input  logic [           NUM_PORTS-1:0]                   stat_xoff_slot,
+  input  logic [           NUM_PORTS-1:0]                   stat_cell_marked,
+  input  logic [           NUM_PORTS-1:0]                   stat_tx_marked,
   input  logic [           NUM_PORTS-1:0][ NUM_CLASSES-1:0] pfc_paused,
   input  logic [           NUM_PORTS-1:0][ NUM_CLASSES-1:0] pfc_watchdog,
   input  logic [           NUM_PORTS-1:0][ NUM_CLASSES-1:0] pfc_xoff,
@@ -82,7 +84,15 @@ module mps_syn_csr
     cfg.class_limit,
     cfg.xoff_threshold,
     cfg.xon_threshold,
-    cfg.watchdog_slots
+    cfg.watchdog_slots,
+    cfg.mark_enable,
+    cfg.mark_seed,
+    cfg.mark_queue_min,
+    cfg.mark_queue_max,
+    cfg.mark_queue_slope,
+    cfg.mark_class_min,
+    cfg.mark_class_max,
+    cfg.mark_class_slope
   };
 
   for (genvar port_index = 0; port_index < NUM_PORTS; port_index++) begin : g_port
@@ -104,6 +114,8 @@ module mps_syn_csr
     assign stat[port_index].fifo_level      = stat_fifo_level[port_index];
     assign stat[port_index].paused_slot     = stat_paused_slot[port_index];
     assign stat[port_index].xoff_slot       = stat_xoff_slot[port_index];
+    assign stat[port_index].cell_marked     = stat_cell_marked[port_index];
+    assign stat[port_index].tx_marked       = stat_tx_marked[port_index];
     assign port[port_index].ing_quiet       = ing_quiet[port_index];
     assign port[port_index].vbm_flushed     = vbm_flushed[port_index];
     assign port[port_index].term_request    = term_request[port_index];
