@@ -20,7 +20,7 @@ module mps_top_pfc_checker #(
   input logic [NUM_PORTS-1:0][31:0]  m_axis_tkeep,
   input logic [NUM_PORTS-1:0]        m_axis_tlast,
   input logic [NUM_PORTS-1:0][8:0]   m_axis_tid,
-  input logic [NUM_PORTS-1:0][0:0]   m_axis_tuser,
+  input logic [NUM_PORTS-1:0][1:0]   m_axis_tuser,
   input logic                        psel,
   input logic                        penable,
   input logic                        pwrite,

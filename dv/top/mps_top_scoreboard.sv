@@ -15,7 +15,7 @@ module mps_top_scoreboard
   input logic [NUM_PORTS-1:0][31:0]  tkeep,
   input logic [NUM_PORTS-1:0]        tlast,
   input logic [NUM_PORTS-1:0][8:0]   tid,
-  input logic [NUM_PORTS-1:0][0:0]   tuser
+  input logic [NUM_PORTS-1:0][1:0]   tuser
 );
 
   localparam int NUM_TIDS     = 512;
@@ -23,12 +23,20 @@ module mps_top_scoreboard
   localparam int FATAL_LIMIT  = 200;
   localparam int STOP_BEATS   = 12;
 
+  // Mark of a packet as the vectors give it
+  localparam int MARK_CLEAR  = 0;
+  localparam int MARK_SET    = 1;
+  localparam int MARK_EITHER = 2;
+
   typedef struct {
     int unsigned bytes;
     bit          error;
     bit          optional;
     bit          cut;
     int unsigned index;
+    int unsigned mark_rule;
+    logic [63:0] mark_cell;
+    int          mark_anchor;
   } expected_t;
 
   // --------------------------------------------------------------------------
@@ -42,6 +50,39 @@ module mps_top_scoreboard
   int unsigned beat_index[NUM_PORTS][NUM_TIDS];
   bit          started_valid[NUM_PORTS][NUM_TIDS];
   int unsigned started_index[NUM_PORTS][NUM_TIDS];
+  logic        mark_of[NUM_PORTS][NUM_TIDS];
+
+  // Marks: the mark of every multicast packet, the first mark seen for
+  // every first cell, by input and cell identifier, and the packets of each
+  // input that start before the marking registers are written again after
+  // a reset, which may carry either mark.
+  //
+  // The cell identifiers follow the packing rules without timeout closes,
+  // so two packets are held to one mark only when both first beats came
+  // within PACK_TIMEOUT - 2 cycles of the first beat of the anchor packet,
+  // at or before which their cell opened. The testbench names the anchor,
+  // or -1 where drops, errors, reordering or a disable leave the cells open.
+  bit          mark_cells_known;
+  longint      mark_timeout;
+  logic        cell_mark[string];
+  logic        copy_mark[string];
+  bit          marked_cell[string];
+  int unsigned cell_index[string];
+  longint      first_accept[NUM_PORTS][int unsigned];
+  bit          cells_unknown[NUM_PORTS];
+  longint      cell_checks;
+  longint      copy_checks;
+  int unsigned mark_free_before[NUM_PORTS];
+  longint      port_marked_packets[NUM_PORTS];
+  longint      source_packets[NUM_PORTS];
+  longint      source_marked[NUM_PORTS];
+  longint      source_marked_cells[NUM_PORTS];
+  longint      flow_packets[NUM_PORTS][NUM_PORTS];
+  longint      flow_marked[NUM_PORTS][NUM_PORTS];
+  longint      marked_mcast_copies;
+  longint      marked_cut_packets;
+  longint      unmarked_packets;
+  longint      either_packets;
 
   // Port disables: an output that counts its beats from stop_cycle and may
   // start a packet only within the first STOP_BEATS of them, an output or a
@@ -92,6 +133,8 @@ module mps_top_scoreboard
   initial begin
     errors       = 0;
     index_offset = 0;
+    mark_cells_known = 1'b0;
+    mark_timeout     = 64;
     cycle        = 0;
     window_start = 0;
     window_end   = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -116,6 +159,15 @@ module mps_top_scoreboard
       window_port_bytes[o]  = 0;
       port_cut_packets[o]   = 0;
       port_cut_whole[o]     = 0;
+      port_marked_packets[o] = 0;
+      source_packets[o]      = 0;
+      source_marked[o]       = 0;
+      source_marked_cells[o] = 0;
+      mark_free_before[o]    = 0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        flow_packets[o][i] = 0;
+        flow_marked[o][i]  = 0;
+      end
       port_cut_absent[o]    = 0;
       source_cut_packets[o] = 0;
       stop_cycle[o]         = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -127,6 +179,20 @@ module mps_top_scoreboard
     last_end_cycle          = -1;
     last_end_index          = 0;
     optional_outputs.delete();
+    cell_mark.delete();
+    copy_mark.delete();
+    marked_cell.delete();
+    cell_index.delete();
+    cell_checks             = 0;
+    copy_checks             = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      first_accept[p].delete();
+      cells_unknown[p] = 1'b0;
+    end
+    marked_mcast_copies     = 0;
+    marked_cut_packets      = 0;
+    unmarked_packets        = 0;
+    either_packets          = 0;
     mcast_bytes             = 0;
     unicast_bytes           = 0;
     first_beat_cycle        = -1;
@@ -143,13 +209,18 @@ module mps_top_scoreboard
 
   task automatic add(input int unsigned port, input int unsigned stream_id,
                      input int unsigned bytes, input bit error, input int unsigned index,
-                     input bit optional = 1'b0, input bit cut = 1'b0);
+                     input bit optional = 1'b0, input bit cut = 1'b0,
+                     input int unsigned mark_rule = MARK_CLEAR,
+                     input logic [63:0] mark_cell = '0, input int mark_anchor = -1);
     expected_t item;
-    item.bytes    = bytes;
-    item.error    = error;
-    item.optional = optional;
-    item.cut      = cut;
-    item.index    = index;
+    item.bytes     = bytes;
+    item.error     = error;
+    item.optional  = optional;
+    item.cut       = cut;
+    item.index     = index;
+    item.mark_rule = mark_rule;
+    item.mark_cell   = mark_cell;
+    item.mark_anchor = mark_anchor;
     expected[port][stream_id].push_back(item);
     if (!optional && !cut) begin
       outstanding++;
@@ -264,7 +335,7 @@ module mps_top_scoreboard
   // --------------------------------------------------------------------------
   task automatic check_beat(input int unsigned o, input logic [255:0] data,
                             input logic [31:0] keep, input logic last,
-                            input logic [8:0] stream_id, input logic user);
+                            input logic [8:0] stream_id, input logic [1:0] user);
     int unsigned source;
     int unsigned beats;
     int unsigned b;
@@ -298,7 +369,7 @@ module mps_top_scoreboard
         late_start = 1'b1;
       end
       if (expected[o][t].size() == 0) begin
-        fail($sformatf("out %0d tid %03h: unexpected packet (keep %h last %0b user %0b)", o, t,
+        fail($sformatf("out %0d tid %03h: unexpected packet (keep %h last %0b user %02b)", o, t,
                        keep, last, user));
         discard[o][t] = !last;
         return;
@@ -329,6 +400,13 @@ module mps_top_scoreboard
       data_reported[o][t] = 1'b0;
       started_valid[o][t] = 1'b1;
       started_index[o][t] = current[o][t].index;
+      start_mark(o, t, source, current[o][t], user[1]);
+    end
+
+    // The mark holds over every beat of the packet, its termination beat included
+    if (user[1] !== mark_of[o][t]) begin
+      fail($sformatf("out %0d tid %03h n %0d beat %0d: tuser[1] %b, the packet began with %b", o,
+                     t, current[o][t].index, beat_index[o][t], user[1], mark_of[o][t]));
     end
 
     item  = current[o][t];
@@ -345,7 +423,7 @@ module mps_top_scoreboard
 
     // A packet cut by a disable ends early with a termination beat: bytes
     // under a contiguous or empty tkeep, tlast and the error flag
-    if (item.cut && last && user === 1'b1 && (b < beats - 1 || keep !== last_keep(item.bytes)) &&
+    if (item.cut && last && user[0] === 1'b1 && (b < beats - 1 || keep !== last_keep(item.bytes)) &&
         !(b == beats - 1 && item.error && !empty_end)) begin
       if (keep != 0 && !keep_is_contiguous(keep)) begin
         fail($sformatf("out %0d tid %03h n %0d beat %0d: termination tkeep %h", o, t, item.index,
@@ -378,6 +456,7 @@ module mps_top_scoreboard
       port_error_packets[o]++;
       port_cut_packets[o]++;
       source_cut_packets[source]++;
+      if (mark_of[o][t]) marked_cut_packets++;
       port_bytes[o] += 32 * b + keep_bytes(keep);
       if (t[8]) begin
         port_mcast_packets[o]++;
@@ -396,7 +475,7 @@ module mps_top_scoreboard
     if (late_start) begin
       fail($sformatf("out %0d tid %03h n %0d: packet starts at cycle %0d on beat %0d taken since the output became inactive, after the %0d beats of the cell in progress (ACTIVE low from %0d, keep %h last %0b user %0b)",
                      o, t, item.index, cycle, stop_beats[o], STOP_BEATS, stop_cycle[o] - 1, keep,
-                     last, user));
+                     last, user[0]));
     end
 
     // Form of the beat
@@ -411,9 +490,9 @@ module mps_top_scoreboard
       fail($sformatf("out %0d tid %03h n %0d beat %0d: tkeep %h, expected %h (%0d bytes)", o, t,
                      item.index, b, keep, keep_expected, item.bytes));
     end
-    if (user !== user_expected) begin
-      fail($sformatf("out %0d tid %03h n %0d beat %0d: tuser %0b, expected %0b", o, t,
-                     item.index, b, user, user_expected));
+    if (user[0] !== user_expected) begin
+      fail($sformatf("out %0d tid %03h n %0d beat %0d: tuser[0] %0b, expected %0b", o, t,
+                     item.index, b, user[0], user_expected));
     end
 
     // Bytes under tkeep
@@ -470,12 +549,107 @@ module mps_top_scoreboard
     end
   endtask
 
+  // --------------------------------------------------------------------------
+  // Marks
+  // --------------------------------------------------------------------------
+  // The first beat fixes the mark of the packet: it must agree with the
+  // vectors, and with every other packet or copy whose first byte lies in
+  // the same cell
+  task automatic start_mark(input int unsigned o, input int unsigned t, input int unsigned source,
+                            input expected_t item, input logic mark);
+    int unsigned rule;
+    string       key;
+    mark_of[o][t] = mark;
+    rule = item.mark_rule;
+    if (item.index < mark_free_before[source]) rule = MARK_EITHER;
+    if (rule == MARK_EITHER) either_packets++;
+    if ($isunknown(mark)) begin
+      fail($sformatf("out %0d tid %03h n %0d: tuser[1] unknown on the first beat", o, t,
+                     item.index));
+    end else if (rule == MARK_CLEAR && mark !== 1'b0) begin
+      fail($sformatf("out %0d tid %03h n %0d: packet marked, the vectors expect no mark", o, t,
+                     item.index));
+    end else if (rule == MARK_SET && mark !== 1'b1) begin
+      fail($sformatf("out %0d tid %03h n %0d: packet not marked, the vectors expect a mark", o, t,
+                     item.index));
+    end
+    source_packets[source]++;
+    flow_packets[source][o]++;
+    if (mark === 1'b1) begin
+      port_marked_packets[o]++;
+      source_marked[source]++;
+      flow_marked[source][o]++;
+      if (t >= 256) marked_mcast_copies++;
+    end else begin
+      unmarked_packets++;
+    end
+    // Every copy of a multicast packet carries one mark
+    if (t >= 256) begin
+      key = $sformatf("%0d:%0d", t, item.index);
+      if (!copy_mark.exists(key)) begin
+        copy_mark[key] = mark;
+      end else begin
+        copy_checks++;
+        if (copy_mark[key] !== mark)
+          fail($sformatf("out %0d tid %03h n %0d: tuser[1] %b, another copy of the packet had %b",
+                         o, t, item.index, mark, copy_mark[key]));
+      end
+    end
+
+    // Packets whose first bytes share a cell carry its mark
+    if (!mark_cells_known) return;
+    key = $sformatf("%0d:%0h", source, item.mark_cell);
+    if (mark === 1'b1 && !marked_cell.exists(key)) begin
+      marked_cell[key] = 1'b1;
+      source_marked_cells[source]++;
+    end
+    if (!in_known_cell(source, item)) return;
+    if (!cell_mark.exists(key)) begin
+      cell_mark[key]  = mark;
+      cell_index[key] = item.index;
+    end else begin
+      if (cell_index[key] != item.index) cell_checks++;
+      if (cell_mark[key] !== mark)
+        fail($sformatf("out %0d tid %03h n %0d: tuser[1] %b, another packet that starts in cell %0h of input %0d had %b",
+                       o, t, item.index, mark, item.mark_cell, source, cell_mark[key]));
+    end
+  endtask
+
+  // The first beat of the packet came early enough after that of its anchor
+  // that no timeout can have closed the cell in between
+  function automatic bit in_known_cell(input int unsigned source, input expected_t item);
+    int unsigned anchor;
+    if (item.mark_anchor < 0 || cells_unknown[source]) return 1'b0;
+    anchor = item.mark_anchor;
+    if (!first_accept[source].exists(item.index) || !first_accept[source].exists(anchor))
+      return 1'b0;
+    return first_accept[source][item.index] - first_accept[source][anchor] + 2 < mark_timeout;
+  endfunction
+
+  function automatic void note_first_beat(input int unsigned source, input int unsigned index,
+                                          input longint when);
+    first_accept[source][index] = when;
+  endfunction
+
   function automatic int unsigned keep_bytes(input logic [31:0] keep);
     int unsigned count;
     count = 0;
     for (int lane = 0; lane < 32; lane++) count += keep[lane];
     return count;
   endfunction
+
+  // tuser[1] is 0 while tvalid is 0
+  logic rst_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && rst_q) begin
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (tvalid[o] === 1'b0 && tuser[o][1] !== 1'b0)
+          fail($sformatf("out %0d: tuser[1] %b while tvalid is 0", o, tuser[o][1]));
+      end
+    end
+    rst_q <= rst_n;
+  end
 
   always @(posedge clk) begin
     cycle++;

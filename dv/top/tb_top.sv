@@ -45,6 +45,13 @@ module tb_top
   localparam logic [15:0] ADDR_WATCHDOG_SLOTS   = 16'h007C;
   localparam logic [15:0] ADDR_XOFF_THRESHOLD   = 16'h0080;
   localparam logic [15:0] ADDR_XON_THRESHOLD    = 16'h0084;
+  localparam logic [15:0] ADDR_MARK_ENABLE      = 16'h00A0;
+  localparam logic [15:0] ADDR_MARK_SEED        = 16'h00A4;
+  localparam logic [15:0] ADDR_MARK_QUEUE_LIMITS = 16'h00C0;
+  localparam logic [15:0] ADDR_MARK_QUEUE_SLOPE  = 16'h00C4;
+  localparam logic [15:0] ADDR_MARK_CLASS_LIMITS = 16'h00C8;
+  localparam logic [15:0] ADDR_MARK_CLASS_SLOPE  = 16'h00CC;
+  localparam logic [15:0] ADDR_MARK_STATISTICS   = 16'h2400;
   localparam logic [15:0] ADDR_PAUSE_STATUS     = 16'h0600;
   localparam logic [15:0] ADDR_XOFF_STATUS      = 16'h0620;
   localparam logic [15:0] ADDR_WATCHDOG_STATUS  = 16'h0640;
@@ -88,6 +95,16 @@ module tb_top
   localparam int CLASS_LIMIT_SLACK    = 3;
   localparam int XOFF_THRESHOLD_RESET = NUM_CELLS / 8;
   localparam int XON_THRESHOLD_RESET  = NUM_CELLS / 16;
+
+  // Congestion marking registers of section 14: reset values and fields
+  localparam logic [31:0] MARK_SEED_RESET         = 32'h0000_ACE1;
+  localparam logic [31:0] MARK_QUEUE_LIMITS_RESET = 32'h0040_0010;
+  localparam logic [31:0] MARK_QUEUE_SLOPE_RESET  = 32'h0000_0555;
+  localparam logic [31:0] MARK_CLASS_LIMITS_RESET = 32'h0100_0040;
+  localparam logic [31:0] MARK_CLASS_SLOPE_RESET  = 32'h0000_0155;
+  localparam logic [31:0] MARK_LIMITS_MASK        = 32'h07FF_07FF;
+  localparam int          RX_MARKED_CELLS         = 0;
+  localparam int          TX_MARKED_PACKETS       = 1;
 
   // Port disable sequences
   localparam int ENABLE_AFTER_DONE = 16'hFFFF;
@@ -135,7 +152,7 @@ module tb_top
   logic [NUM_PORTS-1:0][31:0]  m_axis_tkeep;
   logic [NUM_PORTS-1:0]        m_axis_tlast;
   logic [NUM_PORTS-1:0][8:0]   m_axis_tid;
-  logic [NUM_PORTS-1:0][0:0]   m_axis_tuser;
+  logic [NUM_PORTS-1:0][1:0]   m_axis_tuser;
   logic [NUM_PORTS-1:0][3:0]   pfc_pause;
   logic [NUM_PORTS-1:0][3:0]   pfc_xoff;
   logic                        psel;
@@ -232,6 +249,11 @@ module tb_top
   int          reset_dest;
   bit          strict_cuts;
 
+  // Congestion marking
+  bit          mark_run;
+  logic [31:0] mark_low[$];
+  logic [31:0] mark_high[$];
+
   // Priority flow control
   bit          pfc_registers;
   logic [31:0] int_enable_mask;
@@ -263,6 +285,9 @@ module tb_top
   int unsigned  expect_index[$];
   bit           expect_optional[$];
   bit           expect_cut[$];
+  int unsigned  expect_mark[$];
+  logic [63:0]  expect_cell[$];
+  int           expect_anchor[$];
   int unsigned  disable_at[$];
   int unsigned  disable_port[$];
   bit           disable_output[$];
@@ -391,7 +416,7 @@ module tb_top
       .NAME                ("out"),
       .PORT                (p),
       .ID_W                (9),
-      .USER_W              (1),
+      .USER_W              (2),
       .CHECK_VALID_IN_RESET(1'b1),
       .CHECK_KEEP          (1'b1),
       .ALLOW_EMPTY_LAST    (1'b1)
@@ -453,6 +478,13 @@ module tb_top
           end
         end
       end
+    end
+
+    // A first beat offered now is taken at the next edge
+    always @(negedge clk) begin
+      if (rst_n && s_axis_tvalid[p] && s_axis_tready[p] && !u_driver.in_packet &&
+          u_driver.packet.index >= u_scoreboard.index_offset)
+        u_scoreboard.note_first_beat(p, u_driver.packet.index - u_scoreboard.index_offset, cycle);
     end
 
     always @(negedge clk) begin
@@ -551,6 +583,7 @@ module tb_top
     .m_axis_tready(m_axis_tready),
     .m_axis_tlast (m_axis_tlast),
     .m_axis_tid   (m_axis_tid),
+    .m_axis_tuser (m_axis_tuser),
     .psel         (psel),
     .penable      (penable),
     .pwrite       (pwrite),
@@ -705,14 +738,17 @@ module tb_top
     // Expected output packets
     read_words({vec_dir, "/expect.hex"}, words);
     foreach (words[i]) begin
-      if (words[i][23:19] != 0 || words[i][47:41] != 0 || words[i][31:24] >= NUM_PORTS ||
-          words[i][37:32] >= NUM_PORTS) begin
+      if (words[i][23:21] != 0 || words[i][20:19] == 2'd3 || words[i][47:41] != 0 ||
+          words[i][31:24] >= NUM_PORTS || words[i][37:32] >= NUM_PORTS) begin
         $fatal(1, "TEST FAILED expect.hex entry %0d malformed: %h", i, words[i]);
       end
       expect_bytes.push_back(words[i][15:0]);
       expect_error.push_back(words[i][16]);
       expect_optional.push_back(words[i][17]);
       expect_cut.push_back(words[i][18]);
+      expect_mark.push_back(words[i][20:19]);
+      expect_cell.push_back('0);
+      expect_anchor.push_back(-1);
       expect_port.push_back(words[i][31:24]);
       expect_tid.push_back(words[i][40:32]);
       expect_index.push_back(words[i][63:48]);
@@ -736,6 +772,7 @@ module tb_top
     end
 
     if (timeout_source >= 0) add_timeout_counters();
+    load_mark_vectors();
 
     $display("vectors %s: %0d packets in, %0d out, %0d writes and %0d disables under traffic, INT_STATUS must %06b may %06b",
              vec_dir, stim.size(), expect_bytes.size(), event_address.size(), disable_at.size(),
@@ -744,6 +781,102 @@ module tb_top
 
   function automatic logic [63:0] build_mask();
     return 64'(PORT_MASK) | (64'(PORT_MASK_HI) << 32);
+  endfunction
+
+  function automatic bit file_exists(input string path);
+    int fd;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // First cells of the expected packets and the ranges of the marking
+  // counters. A set that writes MARK_ENABLE must be run with +mark, so that
+  // both files are read and the counters checked.
+  task automatic load_mark_vectors();
+    logic [63:0] words[$];
+    bit          enables;
+    enables = 1'b0;
+    foreach (setup_address[i]) if (setup_address[i] == ADDR_MARK_ENABLE && setup_data[i][3:0] != 0) enables = 1'b1;
+    foreach (event_address[i]) if (event_address[i] == ADDR_MARK_ENABLE && event_data[i][3:0] != 0) enables = 1'b1;
+    if (enables && !mark_run) $fatal(1, "TEST FAILED the vectors enable marking, so the run needs +mark");
+    if (!mark_run && !file_exists({vec_dir, "/mark_cells.hex"})) return;
+
+    read_words({vec_dir, "/mark_cells.hex"}, words);
+    if (words.size() != expect_bytes.size())
+      $fatal(1, "TEST FAILED mark_cells.hex holds %0d entries, expect.hex %0d", words.size(),
+             expect_bytes.size());
+    foreach (words[i]) begin
+      if (words[i][63:32] != expect_tid[i] % 64)
+        $fatal(1, "TEST FAILED mark_cells.hex entry %0d names input %0d, expect.hex input %0d", i,
+               words[i][63:32], expect_tid[i] % 64);
+      expect_cell[i] = words[i];
+    end
+    find_anchors();
+    u_scoreboard.mark_cells_known = 1'b1;
+    if (!mark_run) return;
+
+    read_words({vec_dir, "/mark_counters.hex"}, words);
+    if (words.size() != 2 * NUM_PORTS)
+      $fatal(1, "TEST FAILED mark_counters.hex holds %0d entries, expected %0d", words.size(),
+             2 * NUM_PORTS);
+    foreach (words[i]) begin
+      if (words[i][31:0] > words[i][63:32])
+        $fatal(1, "TEST FAILED mark_counters.hex entry %0d has its low bound above its high", i);
+      mark_low.push_back(words[i][31:0]);
+      mark_high.push_back(words[i][63:32]);
+    end
+    $display("vectors: marking, %0d packets must be marked, %0d may be, %0d must not",
+             count_rule(1), count_rule(2), count_rule(0));
+  endtask
+
+  // A packet placed whole in its cell: no format error, and a destination or
+  // group that takes it before and during traffic
+  function automatic bit packet_placed(input axis_packet_t packet);
+    logic [5:0] group;
+    group = packet.user[5:0];
+    if (packet.error_beat != NO_ERROR && packet.error_beat < int'(beat_count(packet.length)))
+      return 1'b0;
+    if (packet.user[8])
+      return (group_before[group] & build_mask()) != 0 && group_before[group] == group_after[group];
+    return packet.user[5:0] < NUM_PORTS && output_enabled[packet.user[5:0]];
+  endfunction
+
+  // The anchor of a packet is the packet before the first one that starts
+  // in its cell, so the cell opened no earlier than the anchor's first beat.
+  // Every packet from the anchor on must be placed whole, and the source
+  // must keep file order.
+  task automatic find_anchors();
+    int          first_in_cell[string];
+    int          stim_at[NUM_PORTS][$];
+    string       key;
+    int          source;
+    int          anchor;
+    bit          placed;
+    foreach (stim[i]) stim_at[stim_port[i]].push_back(i);
+    foreach (expect_cell[i]) begin
+      key = $sformatf("%0h", expect_cell[i]);
+      if (!first_in_cell.exists(key) || first_in_cell[key] > int'(expect_index[i]))
+        first_in_cell[key] = expect_index[i];
+    end
+    foreach (expect_cell[i]) begin
+      source = expect_tid[i] % 64;
+      if (honour_xoff[source]) continue;
+      anchor = first_in_cell[$sformatf("%0h", expect_cell[i])];
+      if (anchor > 0) anchor--;
+      placed = 1'b1;
+      for (int j = anchor; j <= int'(expect_index[i]); j++)
+        if (j >= stim_at[source].size() || !packet_placed(stim[stim_at[source][j]])) placed = 1'b0;
+      if (placed) expect_anchor[i] = anchor;
+    end
+  endtask
+
+  function automatic int unsigned count_rule(input int unsigned rule);
+    int unsigned count;
+    count = 0;
+    foreach (expect_mark[i]) count += (expect_mark[i] == rule);
+    return count;
   endfunction
 
   // Group entries and output enables of a register write
@@ -771,7 +904,8 @@ module tb_top
     u_scoreboard.index_offset = shift;
     foreach (expect_bytes[i]) begin
       u_scoreboard.add(expect_port[i], expect_tid[i], expect_bytes[i], expect_error[i],
-                       expect_index[i], expect_optional[i], expect_cut[i]);
+                       expect_index[i], expect_optional[i], expect_cut[i], expect_mark[i],
+                       expect_cell[i], expect_anchor[i]);
     end
     feed_items.delete();
     feed_ports.delete();
@@ -893,6 +1027,24 @@ module tb_top
         registers.push_back(r);
       end
     end
+    if (mark_run) begin
+      r = '{ADDR_MARK_ENABLE,      32'h0,            32'hF,         "MARK_ENABLE"};         registers.push_back(r);
+      r = '{ADDR_MARK_SEED,        MARK_SEED_RESET,  32'hFFFF,      "MARK_SEED"};           registers.push_back(r);
+      for (int c = 0; c < 4; c++) begin
+        r = '{mark_address(ADDR_MARK_QUEUE_LIMITS, c), MARK_QUEUE_LIMITS_RESET, MARK_LIMITS_MASK,
+              $sformatf("MARK_QUEUE_LIMITS[%0d]", c)};
+        registers.push_back(r);
+        r = '{mark_address(ADDR_MARK_QUEUE_SLOPE, c), MARK_QUEUE_SLOPE_RESET, 32'hFFFF,
+              $sformatf("MARK_QUEUE_SLOPE[%0d]", c)};
+        registers.push_back(r);
+        r = '{mark_address(ADDR_MARK_CLASS_LIMITS, c), MARK_CLASS_LIMITS_RESET, MARK_LIMITS_MASK,
+              $sformatf("MARK_CLASS_LIMITS[%0d]", c)};
+        registers.push_back(r);
+        r = '{mark_address(ADDR_MARK_CLASS_SLOPE, c), MARK_CLASS_SLOPE_RESET, 32'hFFFF,
+              $sformatf("MARK_CLASS_SLOPE[%0d]", c)};
+        registers.push_back(r);
+      end
+    end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       r = '{ADDR_GROUP + 16'(8 * g), 32'h0, PORT_MASK, $sformatf("GROUP_LO[%0d]", g)};
       registers.push_back(r);
@@ -900,6 +1052,18 @@ module tb_top
       registers.push_back(r);
     end
   endtask
+
+  function automatic logic [15:0] mark_address(input logic [15:0] base, input int cls);
+    return base + 16'(16 * cls);
+  endfunction
+
+  function automatic logic [15:0] mark_counter_address(input int port, input int which);
+    return ADDR_MARK_STATISTICS + 16'(8 * port + 4 * which);
+  endfunction
+
+  function automatic string mark_counter_name(input int which);
+    return which == RX_MARKED_CELLS ? "RX_MARKED_CELLS" : "TX_MARKED_PACKETS";
+  endfunction
 
   task automatic check_all_registers(input logic [31:0] values[$], input string when);
     foreach (registers[i]) begin
@@ -922,6 +1086,11 @@ module tb_top
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int w = 0; w < NUM_COUNTERS; w++) begin
         reg_expect(counter_address(p, w), 32'h0, $sformatf("%s[%0d] after reset", counter_name(w), p));
+      end
+      if (mark_run) begin
+        for (int w = 0; w < 2; w++)
+          reg_expect(mark_counter_address(p, w), 32'h0,
+                     $sformatf("%s[%0d] after reset", mark_counter_name(w), p));
       end
     end
 
@@ -974,13 +1143,14 @@ module tb_top
 
     // Unmapped addresses, aliases of mapped ones included
     $display("register test: unmapped addresses");
-    unmapped = '{16'h002C, 16'h0038, 16'h003C, 16'h00A0, 16'h00FC, 16'h0210, 16'h07FC,
+    unmapped = '{16'h002C, 16'h0038, 16'h003C, 16'h00A8, 16'h00BC, 16'h0210, 16'h07FC,
                  16'h0A00, 16'h0A04, 16'h0FFC, 16'h8000, 16'h8034, 16'hFFFC,
                  ADDR_STATISTICS + 16'(16 * NUM_PORTS), ADDR_STATISTICS + 16'(16 * NUM_PORTS + 12),
                  ADDR_EXTENDED + 16'(64 * NUM_PORTS), ADDR_EXTENDED + 16'(64 * NUM_PORTS + 4),
                  ADDR_EXTENDED + 16'(64 * NUM_PORTS + 60), 16'h1FFC,
                  ADDR_PFC_STATISTICS + 16'(8 * NUM_PORTS), ADDR_PFC_STATISTICS + 16'(8 * NUM_PORTS + 4),
-                 16'h05FC, 16'h0660};
+                 16'h05FC, 16'h0660, 16'h23FC, mark_counter_address(NUM_PORTS, 0),
+                 mark_counter_address(NUM_PORTS, 1)};
     // Status words past the build's ports
     if (NUM_PORTS < 64) begin
       unmapped.push_back(ADDR_PAUSE_STATUS + 16'(4 * ((NUM_PORTS + 7) / 8)));
@@ -1015,6 +1185,14 @@ module tb_top
         check(!error, $sformatf("write of %s[%0d] ended with pslverr", counter_name(w), p));
         reg_expect(counter_address(p, w), 32'h0, $sformatf("%s[%0d] after a write of ones",
                                                            counter_name(w), p));
+      end
+      if (mark_run) begin
+        for (int w = 0; w < 2; w++) begin
+          u_apb.write(mark_counter_address(p, w), 32'hFFFF_FFFF, error);
+          check(!error, $sformatf("write of %s[%0d] ended with pslverr", mark_counter_name(w), p));
+          reg_expect(mark_counter_address(p, w), 32'h0,
+                     $sformatf("%s[%0d] after a write of ones", mark_counter_name(w), p));
+        end
       end
     end
   endtask
@@ -1246,6 +1424,7 @@ module tb_top
     end else begin
       input_off_since[port] = written + 2;
       input_off[port]       = 1'b1;
+      u_scoreboard.cells_unknown[port] = 1'b1;
     end
     if (strict_cuts) u_scoreboard.demote(is_output ? -1 : port, is_output ? port : -1);
     $display("disable: %s at cycle %0d, %0d packets delivered", name, written,
@@ -1518,6 +1697,75 @@ module tb_top
     return count;
   endfunction
 
+  // Marking counters: TX_MARKED_PACKETS is the marked packets that started
+  // at the output, and RX_MARKED_CELLS at least the marked first cells of
+  // the input, both within the model's range
+  task automatic check_mark_counters();
+    logic [31:0] value[2];
+    logic [31:0] again;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int w = 0; w < 2; w++) reg_read(mark_counter_address(p, w), value[w]);
+      for (int w = 0; w < 2; w++) begin
+        reg_read(mark_counter_address(p, w), again);
+        check(again === value[w], $sformatf("%s[%0d] changed on read", mark_counter_name(w), p));
+        check(!$isunknown(value[w]) && value[w] >= mark_low[2 * p + w] &&
+              value[w] <= mark_high[2 * p + w],
+              $sformatf("%s[%0d] reads %0d, expected %0d to %0d", mark_counter_name(w), p, value[w],
+                        mark_low[2 * p + w], mark_high[2 * p + w]));
+      end
+      check(value[TX_MARKED_PACKETS] == 32'(u_scoreboard.port_marked_packets[p]),
+            $sformatf("TX_MARKED_PACKETS[%0d] %0d, %0d marked packets seen", p,
+                      value[TX_MARKED_PACKETS], u_scoreboard.port_marked_packets[p]));
+      check(longint'(value[RX_MARKED_CELLS]) >= u_scoreboard.source_marked_cells[p],
+            $sformatf("RX_MARKED_CELLS[%0d] %0d, below the %0d marked first cells seen", p,
+                      value[RX_MARKED_CELLS], u_scoreboard.source_marked_cells[p]));
+      if (value[RX_MARKED_CELLS] != 0 || value[TX_MARKED_PACKETS] != 0)
+        $display("mark: port %2d RX_MARKED_CELLS %0d (%0d marked first cells seen), TX_MARKED_PACKETS %0d",
+                 p, value[RX_MARKED_CELLS], u_scoreboard.source_marked_cells[p],
+                 value[TX_MARKED_PACKETS]);
+    end
+  endtask
+
+  // Marked fraction of the packets of every input, and of every flow
+  task automatic report_marks();
+    longint marked;
+    longint total;
+    longint least;
+    marked = 0;
+    total  = 0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      marked += u_scoreboard.source_marked[i];
+      total  += u_scoreboard.source_packets[i];
+      if (u_scoreboard.source_packets[i] != 0)
+        $display("mark: input %2d: %0d of %0d packets marked (%.3f), %0d marked first cells",
+                 i, u_scoreboard.source_marked[i], u_scoreboard.source_packets[i],
+                 real'(u_scoreboard.source_marked[i]) / real'(u_scoreboard.source_packets[i]),
+                 u_scoreboard.source_marked_cells[i]);
+      if (!$test$plusargs("mark_flows")) continue;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (u_scoreboard.flow_packets[i][o] != 0)
+          $display("mark: flow %2d to %2d: %0d of %0d packets marked (%.3f)", i, o,
+                   u_scoreboard.flow_marked[i][o], u_scoreboard.flow_packets[i][o],
+                   real'(u_scoreboard.flow_marked[i][o]) / real'(u_scoreboard.flow_packets[i][o]));
+      end
+    end
+    $display("mark: %0d of %0d packets marked, %0d marked multicast copies, %0d marked packets cut by a termination, %0d packets free to take either mark",
+             marked, total, u_scoreboard.marked_mcast_copies, u_scoreboard.marked_cut_packets,
+             u_scoreboard.either_packets);
+    $display("mark: %0d packets compared with an earlier packet of their first cell, %0d multicast copies with an earlier copy",
+             u_scoreboard.cell_checks, u_scoreboard.copy_checks);
+
+    // Runs that aim at packets sharing a cell or at cut packets require them
+    if ($value$plusargs("mark_cells_min=%d", least))
+      check(u_scoreboard.cell_checks >= least,
+            $sformatf("mark: %0d packets compared within a first cell, the run requires %0d",
+                      u_scoreboard.cell_checks, least));
+    if ($value$plusargs("mark_cuts_min=%d", least))
+      check(u_scoreboard.marked_cut_packets >= least,
+            $sformatf("mark: %0d marked packets cut by a termination, the run requires %0d",
+                      u_scoreboard.marked_cut_packets, least));
+  endtask
+
   task automatic check_counters();
     logic [31:0] value[NUM_COUNTERS];
     int          held_high;
@@ -1664,6 +1912,17 @@ module tb_top
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int w = 0; w < NUM_COUNTERS; w++) begin
         reg_expect(counter_address(p, w), 32'h0, $sformatf("%s[%0d] after clear", counter_name(w), p));
+      end
+    end
+    if (mark_run) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int w = 0; w < 2; w++) begin
+          u_apb.access(1'b1, mark_counter_address(p, w), 32'(p * 2 + w + 1), 4'((p + w) % 15 + 1),
+                       data, error);
+          check(!error, $sformatf("write of %s[%0d] ended with pslverr", mark_counter_name(w), p));
+          reg_expect(mark_counter_address(p, w), 32'h0,
+                     $sformatf("%s[%0d] after clear", mark_counter_name(w), p));
+        end
       end
     end
   endtask
@@ -1818,11 +2077,16 @@ module tb_top
         @(negedge clk);
         offered = s_axis_tvalid;
       end
-      u_apb.read(pfc_registers ? ADDR_CLASS_LIMIT : ADDR_ID, data, error);
+      u_apb.read(mark_run ? ADDR_MARK_QUEUE_LIMITS : pfc_registers ? ADDR_CLASS_LIMIT : ADDR_ID,
+                 data, error);
     join
     check(offered === loaded, $sformatf("beats offered after reset %h, expected %h", offered,
                                         loaded));
-    if (pfc_registers)
+    if (mark_run)
+      check(!error && data === MARK_QUEUE_LIMITS_RESET,
+            $sformatf("MARK_QUEUE_LIMITS[0] read from the first cycle after reset returned %h (pslverr %0b)",
+                      data, error));
+    else if (pfc_registers)
       check(!error && data === CLASS_LIMIT_RESET,
             $sformatf("CLASS_LIMIT read from the first cycle after reset returned %h (pslverr %0b)",
                       data, error));
@@ -1830,6 +2094,38 @@ module tb_top
       check(!error && data === ID_VALUE,
             $sformatf("ID read from the first cycle after reset returned %h (pslverr %0b)", data,
                       error));
+  endtask
+
+  // Every marking register and counter reads its reset value after the
+  // reset, and the writes of the vectors are then made again. Packets whose
+  // first beat was taken before they completed may carry either mark,
+  // because their cells can be decided with marking still off.
+  task automatic mark_after_reset(input int unsigned packets_before[NUM_PORTS]);
+    int unsigned free_before;
+    reg_expect(ADDR_MARK_ENABLE, 32'h0, "MARK_ENABLE after reset");
+    reg_expect(ADDR_MARK_SEED, MARK_SEED_RESET, "MARK_SEED after reset");
+    for (int c = 0; c < 4; c++) begin
+      reg_expect(mark_address(ADDR_MARK_QUEUE_LIMITS, c), MARK_QUEUE_LIMITS_RESET,
+                 $sformatf("MARK_QUEUE_LIMITS[%0d] after reset", c));
+      reg_expect(mark_address(ADDR_MARK_QUEUE_SLOPE, c), MARK_QUEUE_SLOPE_RESET,
+                 $sformatf("MARK_QUEUE_SLOPE[%0d] after reset", c));
+      reg_expect(mark_address(ADDR_MARK_CLASS_LIMITS, c), MARK_CLASS_LIMITS_RESET,
+                 $sformatf("MARK_CLASS_LIMITS[%0d] after reset", c));
+      reg_expect(mark_address(ADDR_MARK_CLASS_SLOPE, c), MARK_CLASS_SLOPE_RESET,
+                 $sformatf("MARK_CLASS_SLOPE[%0d] after reset", c));
+    end
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int w = 0; w < 2; w++)
+        reg_expect(mark_counter_address(p, w), 32'h0,
+                   $sformatf("%s[%0d] after reset", mark_counter_name(w), p));
+    foreach (setup_address[i]) reg_write(setup_address[i], setup_data[i]);
+    @(negedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      free_before = driver_packets[p] - packets_before[p] + (driver_in_packet[p] ? 1 : 0);
+      u_scoreboard.mark_free_before[p] = free_before;
+    end
+    $display("reset: marking registers read their reset values and were written again at cycle %0d",
+             cycle);
   endtask
 
   // Planned start of the first multicast packet of any input, with the first
@@ -1864,6 +2160,7 @@ module tb_top
     string       text;
     int          pause_outputs[$];
     int          pause_classes[$];
+    int unsigned packets_before_reset[NUM_PORTS];
 
     if (reset_case == "mcast") begin
       mcast_start = first_multicast_start();
@@ -1887,6 +2184,7 @@ module tb_top
         write_enable(1'b0, reset_input, 1'b0);
         input_off_since[reset_input] = cycle + 2;
         input_off[reset_input]       = 1'b1;
+        u_scoreboard.cells_unknown[reset_input] = 1'b1;
         u_scoreboard.demote(reset_input, -1);
         write_enable(1'b1, reset_output, 1'b0);
         u_scoreboard.stop_output(reset_output, cycle + 2);
@@ -1950,17 +2248,20 @@ module tb_top
              u_scoreboard.packets_delivered, u_scoreboard.outstanding);
     apply_reset(8);
     u_scoreboard.clear();
+    u_scoreboard.mark_timeout = 64;
     out_hold            = '0;
     input_off           = '0;
     outputs_off         = '0;
     input_enable_shadow  = build_mask();
     output_enable_shadow = build_mask();
     start_traffic(0, 1'b1);
+    for (int p = 0; p < NUM_PORTS; p++) packets_before_reset[p] = driver_packets[p];
     release_reset();
     released = cycle;
 
     // Enables and thresholds are lost with the reset
     pfc_setup();
+    if (mark_run) mark_after_reset(packets_before_reset);
 
     // The group table is lost with the reset, so it is written again before
     // the first multicast packet can start
@@ -2906,6 +3207,7 @@ module tb_top
     void'($value$plusargs("reset_dest=%d", reset_dest));
     strict_cuts      = $test$plusargs("strict_cuts");
     pfc_registers    = $test$plusargs("pfc");
+    mark_run         = $test$plusargs("mark");
     int_enable_mask  = pfc_registers ? 32'h7F : 32'h3F;
     honour_xoff   = '0;
     // One cycle inside the latest first beat that the specification allows
@@ -2987,8 +3289,9 @@ module tb_top
     if (test_name == "regs") register_test();
     foreach (setup_address[i]) reg_write(setup_address[i], setup_data[i]);
     if (pack_timeout != 0) reg_write(ADDR_PACK_TIMEOUT, pack_timeout);
+    u_scoreboard.mark_timeout = (pack_timeout != 0) ? pack_timeout : 64;
     pfc_setup();
-    if (reset_at != 0 && setup_address.size() != 0 && reset_case != "mcast")
+    if (reset_at != 0 && setup_address.size() != 0 && reset_case != "mcast" && !mark_run)
       $fatal(1, "TEST FAILED the reset run takes vectors without register writes");
 
     // Traffic cut by a reset, then the whole set again
@@ -3069,6 +3372,10 @@ module tb_top
 
     if (measure || envelope) report_rates();
     check_counters();
+    if (mark_run) begin
+      report_marks();
+      check_mark_counters();
+    end
     check_pause_results();
     check_xoff();
     check_interrupt_status();
