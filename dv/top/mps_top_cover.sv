@@ -16,6 +16,7 @@ module mps_top_cover #(
   input logic [NUM_PORTS-1:0]        m_axis_tready,
   input logic [NUM_PORTS-1:0]        m_axis_tlast,
   input logic [NUM_PORTS-1:0][8:0]   m_axis_tid,
+  input logic [NUM_PORTS-1:0][1:0]   m_axis_tuser,
   input logic [NUM_PORTS-1:0][3:0]   pfc_pause,
   input logic [NUM_PORTS-1:0][3:0]   pfc_xoff,
   input logic                        psel,
@@ -142,6 +143,15 @@ module mps_top_cover #(
   logic   ev_reset_disable;
   logic   ev_reset_partial_cell;
   logic   ev_reset_mcast_split;
+  logic   ev_mark_packet;
+  logic   ev_mark_mcast;
+  logic   ev_mark_cut;
+  logic   ev_mark_both;
+
+  // Mark values seen at first beats over the whole run, resets included
+  logic   marked_seen = 1'b0;
+  logic   unmarked_seen = 1'b0;
+  logic   both_seen = 1'b0;
 
   function automatic logic format_error(input logic [31:0] keep, input logic last);
     if (!last) return keep != 32'hFFFF_FFFF;
@@ -244,6 +254,10 @@ module mps_top_cover #(
     ev_incast                = 1'b0;
     ev_mcast_diagonal        = 1'b0;
     ev_long_hold             = 1'b0;
+    ev_mark_packet           = 1'b0;
+    ev_mark_mcast            = 1'b0;
+    ev_mark_cut              = 1'b0;
+    ev_mark_both             = 1'b0;
     input_disable_in_packet  = 1'b0;
     output_disable_in_packet = 1'b0;
     input_done_seen          = 1'b0;
@@ -460,7 +474,23 @@ module mps_top_cover #(
           incast_sent[o]    = '0;
         end
         if (m_axis_tvalid[o] && m_axis_tready[o]) begin
+          // A marked packet that ends with the error flag while a disable of
+          // its output or input runs was cut by a termination beat
+          if (m_axis_tuser[o][1] === 1'b1 && m_axis_tlast[o] && m_axis_tuser[o][0] === 1'b1 &&
+              (output_running[o] || input_running[m_axis_tid[o][5:0]]))
+            ev_mark_cut = 1'b1;
           if (!out_open[m_axis_tid[o]][o]) begin
+            if (m_axis_tuser[o][1] === 1'b1) begin
+              ev_mark_packet = 1'b1;
+              marked_seen    = 1'b1;
+              if (m_axis_tid[o][8]) ev_mark_mcast = 1'b1;
+            end else begin
+              unmarked_seen = 1'b1;
+            end
+            if (marked_seen && unmarked_seen && !both_seen) begin
+              ev_mark_both = 1'b1;
+              both_seen    = 1'b1;
+            end
             if (m_axis_tid[o][8]) mcast_starts[o][m_axis_tid[o][7:0]]++;
             if (!m_axis_tlast[o]) out_open_count[o]++;
           end else if (m_axis_tlast[o]) begin
@@ -612,11 +642,15 @@ module mps_top_cover #(
   cov_pfc_watchdog:             cover property (@(posedge clk) started && ev_pfc_watchdog);
   cov_pfc_xoff:                 cover property (@(posedge clk) started && ev_pfc_xoff != '0);
   cov_pfc_pause_after_reset:    cover property (@(posedge clk) started && ev_pfc_after_reset);
+  cov_mark_packet:              cover property (@(posedge clk) started && ev_mark_packet);
+  cov_mark_mcast_copy:          cover property (@(posedge clk) started && ev_mark_mcast);
+  cov_mark_cut:                 cover property (@(posedge clk) started && ev_mark_cut);
+  cov_mark_both_values:         cover property (@(posedge clk) started && ev_mark_both);
 
   // --------------------------------------------------------------------------
   // Hits, printed at the end of the run
   // --------------------------------------------------------------------------
-  int unsigned hits[32];
+  int unsigned hits[36];
 
   always @(negedge clk) begin
     if (started) begin
@@ -649,13 +683,17 @@ module mps_top_cover #(
       hits[29] += ev_pfc_watchdog;
       hits[30] += ev_pfc_xoff != '0;
       hits[31] += ev_pfc_after_reset;
+      hits[32] += ev_mark_packet;
+      hits[33] += ev_mark_mcast;
+      hits[34] += ev_mark_cut;
+      hits[35] += ev_mark_both;
     end
   end
 
   initial foreach (hits[i]) hits[i] = 0;
 
   final begin
-    static string names[32] = '{
+    static string names[36] = '{
       "input_disable_in_flight", "output_disable_in_flight", "input_disable_done",
       "output_disable_done", "incast_backpressure", "mcast_all_diagonal", "output_long_hold",
       "reset_mid_packet", "reset_output_mid_packet", "reset_during_disable",
@@ -664,7 +702,7 @@ module mps_top_cover #(
       "error_disabled_output", "error_disabled_input", "error_format_first",
       "error_format_later", "pfc_paused_class0", "pfc_paused_class1", "pfc_paused_class2",
       "pfc_paused_class3", "pfc_class_at_limit", "pfc_null_cell", "pfc_watchdog", "pfc_xoff",
-      "pfc_pause_after_reset"
+      "pfc_pause_after_reset", "mark_packet", "mark_mcast_copy", "mark_cut", "mark_both_values"
     };
     string line;
     line = "cover:";
