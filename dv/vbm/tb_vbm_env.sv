@@ -1311,8 +1311,12 @@ module tb_vbm_env
   // Reset in mid-traffic: the unit and the reference start again from slot 0,
   // and every queued cell is lost
   int next_reset;
+  int unseen_pulses;
 
   task automatic reset_unit();
+    // The enqueue pulse of a transfer in the last phase 0 falls in the first
+    // cycle of reset, which is not observed
+    if ((phase == 1) && accepted_slot) unseen_pulses++;
     dropped_by_reset += queued_cells();
     resets++;
     rst_n = 1'b0;
@@ -1671,8 +1675,9 @@ module tb_vbm_env
                NUM_PORTS, NUM_CELLS, grants_beside_hold, class_rises[0], class_rises[1],
                class_rises[2], class_rises[3]);
     end
-    check(enqueue_pulses == enqueued,
-          $sformatf("%0d enqueue pulses for %0d cells", enqueue_pulses, enqueued));
+    check(enqueue_pulses + unseen_pulses == enqueued,
+          $sformatf("%0d enqueue pulses and %0d cut by a reset for %0d cells", enqueue_pulses,
+                    unseen_pulses, enqueued));
     check(head_bubbles == 0,
           $sformatf("%0d slots without a multicast head in a multicast stream", head_bubbles));
     // A stream keeps one cell per class queue at most, so only the other
