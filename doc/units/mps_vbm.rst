@@ -72,11 +72,13 @@ Port        Interface                  Use
 ``slot``    ``mps_slot_if.unit``       Phase and slot counter
 ``cfg``     ``mps_cfg_if.unit``        Class weights, group table, ACTIVE bits
 ``port_id`` ``[log2(N)-1:0]``          Input number, selects the input ACTIVE bit
+                                       and the marking seed state
 ``cell``    ``mps_cell_if.vbm``        Cells from the ingress
 ``qevt``    ``mps_qevt_if.vbm``        Enqueue and dequeue events
 ``grant``   ``mps_grant_if.vbm``       Grants from the fill
 ``mchead``  ``mps_mchead_if.vbm``      Multicast head of every class
-``stat``    ``mps_stat_if.vbm``        Enqueue pulse, held-cell level, XOFF slots
+``stat``    ``mps_stat_if.vbm``        Enqueue pulse, held-cell level, XOFF slots,
+                                       marked-cell pulse
 ``port``    ``mps_port_if.vbm``        Disable sequence status
 ``pfc``     ``mps_pfc_if.vbm``         XOFF level of the four classes
 ``block``   ``mps_block_if.unit``      Slot copy of the blocked matrix B
