@@ -2077,10 +2077,13 @@ def test_mark_seed_rule_and_zero_seed():
 
 def test_mark_draws_of_a_run_follow_reset_seed_and_seed_load():
     # r(i, 0) is the seed state of the reset MARK_SEED; a SEED_LOAD in slot 60
-    # loads the MARK_SEED written in slot 50 at the end of slot 60
+    # loads the MARK_SEED written in slot 50 at the end of slot 60. An enable
+    # written in phase 7 of slot 78 is seen by the decisions of slot 78.
     run = _scheduler_records(['--mode', 'sched', '--ports', '4', '--traffic', 'uniform',
                               '--load', '0.9', '--slots', '120', '--seed', '3',
-                              '--event', '50:2:mark_seed=9e37', '--event', '60:7:seed_load=1'])
+                              '--mark-queue', '0:1:1:0',
+                              '--event', '50:2:mark_seed=9e37', '--event', '60:7:seed_load=1',
+                              '--event', '78:7:mark_enable=1'])
     low, high = model.MARK_STEP_LOW.tolist(), model.MARK_STEP_HIGH.tolist()
     expected = {}
     for i in range(4):
@@ -2090,10 +2093,23 @@ def test_mark_draws_of_a_run_follow_reset_seed_and_seed_load():
             state = model.mark_seed_state(0x9E37, i) if slot == 60 \
                 else low[state & 0xFF] ^ high[state >> 8]
     marks = run['marks']
-    assert len(marks) > 300 and {d.slot for d in marks} >= {0 + 1, 61, 62}
+    assert len(marks) > 300 and {d.slot for d in marks} >= {1, 61, 62, 78}
     for decision in marks:
         assert decision.r == expected[(decision.slot, decision.input)], decision
+        assert decision.mark == (decision.cls == 0 and decision.slot >= 78), decision
     assert expected[(61, 0)] == 1 and all(d.r != 0 for d in marks)
+    assert any(d.mark for d in marks if d.slot == 78)
+
+    # A seed given on the command line is loaded before slot 0
+    run = _scheduler_records(['--mode', 'sched', '--ports', '4', '--traffic', 'uniform',
+                              '--load', '0.9', '--slots', '8', '--seed', '3',
+                              '--mark-seed', '1234'])
+    for decision in run['marks']:
+        state = model.mark_seed_state(0x1234, decision.input)
+        for _ in range(decision.slot):
+            state = low[state & 0xFF] ^ high[state >> 8]
+        assert decision.r == state
+    assert run['marks']
 
 
 def test_mark_rule_ends_with_free_values():
