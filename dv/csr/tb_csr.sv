@@ -28,7 +28,7 @@ module tb_csr #(
     logic [31:0] mask;
   } register_t;
 
-  localparam int NUM_REGISTERS = 37;
+  localparam int NUM_REGISTERS = 55;
   localparam int NUM_FIRST     = 4;
   localparam int NUM_EXTENDED  = 16;
   localparam int NUM_GROUPS_TB = 64;
@@ -38,6 +38,7 @@ module tb_csr #(
   localparam logic [15:0] EXTENDED_BASE = 16'h1000;
   localparam logic [15:0] STATUS_BASE   = 16'h0600;
   localparam logic [15:0] PFC_BASE      = 16'h2000;
+  localparam logic [15:0] MARK_BASE     = 16'h2400;
 
   // Priority flow control: status words of eight ports, three kinds of them,
   // and two slot counters per port
@@ -48,6 +49,17 @@ module tb_csr #(
   localparam int NUM_STATUS_KINDS = 3;
   localparam int PFC_PAUSED_SLOTS = 0;
   localparam int PFC_XOFF_SLOTS   = 1;
+
+  // Congestion marking: enable, seed, four registers per class and two
+  // counters per port
+  localparam int MARK_MARKED_CELLS   = 0;
+  localparam int MARK_MARKED_PACKETS = 1;
+  localparam logic [31:0] MARK_LIMITS_MASK  = 32'h07FF_07FF;
+  localparam logic [31:0] QUEUE_LIMITS_RESET = 32'h0040_0010;
+  localparam logic [31:0] QUEUE_SLOPE_RESET  = 32'h0555;
+  localparam logic [31:0] CLASS_LIMITS_RESET = 32'h0100_0040;
+  localparam logic [31:0] CLASS_SLOPE_RESET  = 32'h0155;
+  localparam logic [31:0] MARK_SEED_RESET    = 32'hACE1;
 
   // Class limit: the largest L of the rule 3(L + K) + R <= 64 with K = 3 and
   // R = 5, a write of 0 stores 1. Thresholds reset to an eighth and a
@@ -124,6 +136,18 @@ module tb_csr #(
       registers[30+2*c] = '{16'(32'h84 + 8 * c), $sformatf("XON_THRESHOLD[%0d]", c), ACCESS_RW,
                             32'(XON_RESET), 32'h0000_07FF};
     end
+    registers[37] = '{16'h00A0, "MARK_ENABLE",      ACCESS_RW,  32'h0,         32'h0000_000F};
+    registers[38] = '{16'h00A4, "MARK_SEED",        ACCESS_RW,  MARK_SEED_RESET, 32'h0000_FFFF};
+    for (int c = 0; c < 4; c++) begin
+      registers[39+4*c] = '{16'(32'hC0 + 16 * c), $sformatf("MARK_QUEUE_LIMITS[%0d]", c),
+                            ACCESS_RW, QUEUE_LIMITS_RESET, MARK_LIMITS_MASK};
+      registers[40+4*c] = '{16'(32'hC4 + 16 * c), $sformatf("MARK_QUEUE_SLOPE[%0d]", c),
+                            ACCESS_RW, QUEUE_SLOPE_RESET, 32'h0000_FFFF};
+      registers[41+4*c] = '{16'(32'hC8 + 16 * c), $sformatf("MARK_CLASS_LIMITS[%0d]", c),
+                            ACCESS_RW, CLASS_LIMITS_RESET, MARK_LIMITS_MASK};
+      registers[42+4*c] = '{16'(32'hCC + 16 * c), $sformatf("MARK_CLASS_SLOPE[%0d]", c),
+                            ACCESS_RW, CLASS_SLOPE_RESET, 32'h0000_FFFF};
+    end
   end
 
   localparam int REG_CONTROL    = 2;
@@ -140,6 +164,9 @@ module tb_csr #(
   localparam int REG_CLASS_LIMIT      = 27;
   localparam int REG_WATCHDOG_SLOTS   = 28;
   localparam int REG_XOFF_THRESHOLD   = 29;
+  localparam int REG_MARK_ENABLE      = 37;
+  localparam int REG_MARK_SEED        = 38;
+  localparam int REG_MARK_CLASS       = 39;
 
   // INT_STATUS bits
   localparam int INT_DEST     = 0;
@@ -226,6 +253,8 @@ module tb_csr #(
     EV_NULL,
     EV_PAUSED_SLOT,
     EV_XOFF_SLOT,
+    EV_CELL_MARKED,
+    EV_TX_MARKED,
     NUM_EVENTS
   } event_e;
 
@@ -260,6 +289,8 @@ module tb_csr #(
     assign stat[p].fifo_level    = fifo_level[p];
     assign stat[p].paused_slot   = events[p][EV_PAUSED_SLOT];
     assign stat[p].xoff_slot     = events[p][EV_XOFF_SLOT];
+    assign stat[p].cell_marked   = events[p][EV_CELL_MARKED];
+    assign stat[p].tx_marked     = events[p][EV_TX_MARKED];
   end
 
   initial begin
@@ -289,7 +320,8 @@ module tb_csr #(
     AREA_EXTENDED,
     AREA_GROUP,
     AREA_STATUS,
-    AREA_PFC
+    AREA_PFC,
+    AREA_MARK
   } area_e;
 
   function automatic int register_index(input logic [15:0] address);
@@ -342,6 +374,11 @@ module tb_csr #(
       word  = (value % 8) / 4;
       return AREA_PFC;
     end
+    if (value >= 'h2400 && value < 'h2400 + 8 * NUM_PORTS) begin
+      index = (value - 'h2400) / 8;
+      word  = (value % 8) / 4;
+      return AREA_MARK;
+    end
     return AREA_NONE;
   endfunction
 
@@ -363,6 +400,14 @@ module tb_csr #(
 
   function automatic logic [15:0] pfc_address(input int port, input int word);
     return 16'(32'h2000 + 8 * port + 4 * word);
+  endfunction
+
+  function automatic logic [15:0] mark_address(input int port, input int word);
+    return 16'(32'h2400 + 8 * port + 4 * word);
+  endfunction
+
+  function automatic logic [15:0] mark_class_address(input int class_index, input int word);
+    return 16'(32'hC0 + 16 * class_index + 4 * word);
   endfunction
 
   // Status word of eight ports: bit 4q + c is class c of port 8w + q
@@ -418,6 +463,7 @@ module tb_csr #(
   logic [6:0]  model_fifo_hwm [NUM_PORTS];
   logic [63:0] model_group    [NUM_GROUPS_TB];
   logic [31:0] model_pfc      [NUM_PORTS][2];
+  logic [31:0] model_mark     [NUM_PORTS][2];
   logic [3:0]  model_watchdog [NUM_PORTS];
   logic [3:0]  seen_watchdog  [NUM_PORTS];
   logic        model_ready;
@@ -453,6 +499,7 @@ module tb_csr #(
       AREA_FIRST: return 64'(model_first[index][word]);
       AREA_GROUP: return 64'(word == 0 ? model_group[index][31:0] : model_group[index][63:32]);
       AREA_PFC: return 64'(model_pfc[index][word]);
+      AREA_MARK: return 64'(model_mark[index][word]);
       AREA_STATUS: begin
         case (index)
           STATUS_PAUSE: return 64'(status_word(paused_level, word));
@@ -494,6 +541,8 @@ module tb_csr #(
       model_fifo_hwm[p] = '0;
       model_pfc[p][0]   = '0;
       model_pfc[p][1]   = '0;
+      model_mark[p][0]  = '0;
+      model_mark[p][1]  = '0;
       model_watchdog[p] = '0;
       seen_watchdog[p]  = '0;
     end
@@ -615,6 +664,9 @@ module tb_csr #(
       if (write_fire && area == AREA_PFC) begin
         model_pfc[index][word] = '0;
       end
+      if (write_fire && area == AREA_MARK) begin
+        model_mark[index][word] = '0;
+      end
       if (write_fire && area == AREA_EXTENDED) begin
         case (word)
           EXT_RX_BYTES_LO, EXT_RX_BYTES_HI: begin
@@ -643,6 +695,8 @@ module tb_csr #(
         end
         model_pfc[p][PFC_PAUSED_SLOTS] += 32'(seen_events[p][EV_PAUSED_SLOT]);
         model_pfc[p][PFC_XOFF_SLOTS]   += 32'(seen_events[p][EV_XOFF_SLOT]);
+        model_mark[p][MARK_MARKED_CELLS]   += 32'(seen_events[p][EV_CELL_MARKED]);
+        model_mark[p][MARK_MARKED_PACKETS] += 32'(seen_events[p][EV_TX_MARKED]);
         model_wide[p][0] += 64'(seen_rx_bytes[p]);
         model_wide[p][1] += 64'(seen_tx_bytes[p]);
         seen_events[p]   = events[p];
@@ -978,6 +1032,22 @@ module tb_csr #(
           $error("threshold outputs of class %0d differ from the register model", c);
         end
       end
+      if (cfg.mark_enable !== model_value[REG_MARK_ENABLE][3:0]
+          || cfg.mark_seed !== model_value[REG_MARK_SEED][15:0]) begin
+        errors++;
+        $error("marking enable or seed differs from the register model");
+      end
+      for (int c = 0; c < 4; c++) begin
+        if (cfg.mark_queue_min[c] !== model_value[REG_MARK_CLASS+4*c][10:0]
+            || cfg.mark_queue_max[c] !== model_value[REG_MARK_CLASS+4*c][26:16]
+            || cfg.mark_queue_slope[c] !== model_value[REG_MARK_CLASS+4*c+1][15:0]
+            || cfg.mark_class_min[c] !== model_value[REG_MARK_CLASS+4*c+2][10:0]
+            || cfg.mark_class_max[c] !== model_value[REG_MARK_CLASS+4*c+2][26:16]
+            || cfg.mark_class_slope[c] !== model_value[REG_MARK_CLASS+4*c+3][15:0]) begin
+          errors++;
+          $error("marking outputs of class %0d differ from the register model", c);
+        end
+      end
       for (int g = 0; g < NUM_GROUPS_TB; g++) begin
         if (cfg.group_mask[g] !== model_group[g][NUM_PORTS-1:0]) begin
           errors++;
@@ -1103,6 +1173,10 @@ module tb_csr #(
       read(pfc_address(p, 0));
       read(pfc_address(p, 1));
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      read(mark_address(p, MARK_MARKED_CELLS));
+      read(mark_address(p, MARK_MARKED_PACKETS));
+    end
   endtask
 
   task automatic idle(input int cycles);
@@ -1163,6 +1237,10 @@ module tb_csr #(
   int     iterations;
 
   task automatic check_reset_access();
+    check_reset_read(16'h0000, 32'h4D50_5331);
+  endtask
+
+  task automatic check_reset_read(input logic [15:0] address, input logic [31:0] expected);
     logic [31:0] data;
     logic        error;
     // An access started in reset completes only after the cycle that follows it
@@ -1171,7 +1249,7 @@ module tb_csr #(
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = 1'b0;
-    paddr   = 16'h0000;
+    paddr   = address;
     @(negedge clk);
     penable = 1'b1;
     repeat (3) begin
@@ -1195,9 +1273,10 @@ module tb_csr #(
     end
     data  = prdata;
     error = pslverr;
-    if (data !== 32'h4D50_5331 || error !== 1'b0) begin
+    if (data !== expected || error !== 1'b0) begin
       errors++;
-      $error("access across reset read 0x%08h pslverr %b", data, error);
+      $error("access to 0x%04h across reset read 0x%08h pslverr %b, expected 0x%08h", address,
+             data, error, expected);
     end
     @(negedge clk);
     psel    = 1'b0;
@@ -1406,6 +1485,10 @@ module tb_csr #(
       for (int w = 0; w < 2; w++) begin
         counter_meeting(pfc_address(port, w), pfc_address(port, w), port,
                         (w == PFC_PAUSED_SLOTS) ? EV_PAUSED_SLOT : EV_XOFF_SLOT, 0);
+      end
+      for (int w = 0; w < 2; w++) begin
+        counter_meeting(mark_address(port, w), mark_address(port, w), port,
+                        (w == MARK_MARKED_CELLS) ? EV_CELL_MARKED : EV_TX_MARKED, 0);
       end
       // Both words of the byte counters clear all 64 bits and the holding register
       counter_meeting(extended_address(port, EXT_RX_BYTES_LO),
@@ -1634,13 +1717,18 @@ module tb_csr #(
                   16'(32'h10C + 16 * NUM_PORTS), 16'h07FC, 16'h0A00, 16'h0FFC, 16'h2200,
                   16'hFFFC, 16'h0001, 16'h0042, 16'h0106, 16'h0802, 16'h1003, 16'h8000,
                   16'h05FC, 16'h0660, 16'h067C, 16'h0680, 16'h0602, 16'h0079, 16'h2001,
-                  16'h2006, 16'h1FFC, 16'h3000};
+                  16'h2006, 16'h1FFC, 16'h3000, 16'h00A8, 16'h00AC, 16'h00B0, 16'h00B4,
+                  16'h00B8, 16'h00BC, 16'h00A2, 16'h00C1, 16'h23FC, 16'h2300, 16'h2600,
+                  16'h27FC, 16'h2401, 16'h2406, 16'h2800};
     if (NUM_PORTS < 64) begin
       addresses.push_back(extended_address(NUM_PORTS, 0));
       addresses.push_back(extended_address(NUM_PORTS, EXT_NULL_CELLS));
       addresses.push_back(pfc_address(NUM_PORTS, 0));
       addresses.push_back(pfc_address(NUM_PORTS, 1));
       addresses.push_back(pfc_address(63, 1));
+      addresses.push_back(mark_address(NUM_PORTS, 0));
+      addresses.push_back(mark_address(NUM_PORTS, 1));
+      addresses.push_back(mark_address(63, 1));
       for (int k = 0; k < NUM_STATUS_KINDS; k++) begin
         addresses.push_back(status_address(k, STATUS_WORDS));
         addresses.push_back(status_address(k, 7));
@@ -2039,6 +2127,213 @@ module tb_csr #(
   endtask
 
   // --------------------------------------------------------------------------
+  // Congestion marking registers and counters
+  // --------------------------------------------------------------------------
+  // The counters read zero only where no event has come since reset, else
+  // they are read against the model
+  task automatic check_mark_reset_values(input bit counters_idle);
+    expect_read(16'h00A0, 32'h0, "MARK_ENABLE after reset");
+    expect_read(16'h00A4, MARK_SEED_RESET, "MARK_SEED after reset");
+    for (int c = 0; c < 4; c++) begin
+      expect_read(mark_class_address(c, 0), QUEUE_LIMITS_RESET, "MARK_QUEUE_LIMITS after reset");
+      expect_read(mark_class_address(c, 1), QUEUE_SLOPE_RESET, "MARK_QUEUE_SLOPE after reset");
+      expect_read(mark_class_address(c, 2), CLASS_LIMITS_RESET, "MARK_CLASS_LIMITS after reset");
+      expect_read(mark_class_address(c, 3), CLASS_SLOPE_RESET, "MARK_CLASS_SLOPE after reset");
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (counters_idle) begin
+        expect_read(mark_address(p, MARK_MARKED_CELLS), 32'h0, "RX_MARKED_CELLS after reset");
+        expect_read(mark_address(p, MARK_MARKED_PACKETS), 32'h0,
+                    "TX_MARKED_PACKETS after reset");
+      end else begin
+        read(mark_address(p, MARK_MARKED_CELLS));
+        read(mark_address(p, MARK_MARKED_PACKETS));
+      end
+    end
+  endtask
+
+  task automatic check_mark_registers();
+    event_percent = 0;
+    level_percent = 0;
+
+    // Ones and zeros: only the listed fields hold a value
+    check_write(16'h00A0, 32'hFFFF_FFFF, 4'hF);
+    check_write(16'h00A4, 32'hFFFF_FFFF, 4'hF);
+    expect_read(16'h00A0, 32'h0000_000F, "MARK_ENABLE of ones");
+    expect_read(16'h00A4, 32'h0000_FFFF, "MARK_SEED of ones");
+    for (int c = 0; c < 4; c++) begin
+      for (int w = 0; w < 4; w++) begin
+        check_write(mark_class_address(c, w), 32'hFFFF_FFFF, 4'hF);
+        expect_read(mark_class_address(c, w), (w % 2 == 0) ? 32'h07FF_07FF : 32'h0000_FFFF,
+                    "marking register of ones");
+        check_write(mark_class_address(c, w), 32'h0, 4'hF);
+        expect_read(mark_class_address(c, w), 32'h0, "marking register of zeros");
+      end
+    end
+
+    // MIN above MAX and MIN equal to MAX are kept as written
+    check_write(mark_class_address(1, 0), 32'h0005_0064, 4'hF);
+    expect_read(mark_class_address(1, 0), 32'h0005_0064, "MAX below MIN, no clamp");
+    check_write(mark_class_address(2, 2), 32'h07FF_07FF, 4'hF);
+    expect_read(mark_class_address(2, 2), 32'h07FF_07FF, "MIN equal to MAX");
+    check_write(mark_class_address(3, 2), 32'h0000_0400, 4'hF);
+    expect_read(mark_class_address(3, 2), 32'h0000_0400, "MAX 0 below MIN 1024");
+
+    // Byte strobes, one byte at a time
+    check_write(mark_class_address(0, 0), 32'h0040_0010, 4'hF);
+    check_write(mark_class_address(0, 0), 32'hFFFF_FFFF, 4'h2);
+    expect_read(mark_class_address(0, 0), 32'h0040_0710, "MIN high byte alone");
+    check_write(mark_class_address(0, 0), 32'hFFFF_FFFF, 4'h8);
+    expect_read(mark_class_address(0, 0), 32'h0740_0710, "MAX high byte alone");
+    check_write(mark_class_address(0, 0), 32'h1234_5678, 4'h5);
+    expect_read(mark_class_address(0, 0), 32'h0734_0778, "MIN and MAX low bytes");
+    check_write(mark_class_address(0, 1), 32'hABCD_1234, 4'h2);
+    expect_read(mark_class_address(0, 1), 32'h0000_1200, "slope high byte alone");
+    check_write(16'h00A4, 32'h0000_5A00, 4'h2);
+    expect_read(16'h00A4, 32'h0000_5AFF, "MARK_SEED high byte alone");
+    check_write(16'h00A0, 32'h0000_0005, 4'hE);
+    expect_read(16'h00A0, 32'h0000_000F, "MARK_ENABLE without byte 0");
+    check_write(16'h00A0, 32'h0000_0005, 4'h1);
+    expect_read(16'h00A0, 32'h0000_0005, "MARK_ENABLE of classes 0 and 2");
+
+    // Each class keeps its own values
+    for (int c = 0; c < 4; c++) begin
+      check_write(mark_class_address(c, 0), 32'(((10 * c + 40) << 16) | (c + 2)), 4'hF);
+      check_write(mark_class_address(c, 1), 32'(1000 * c + 1), 4'hF);
+      check_write(mark_class_address(c, 2), 32'(((100 * c + 300) << 16) | (50 * c + 5)), 4'hF);
+      check_write(mark_class_address(c, 3), 32'(4096 * c + 7), 4'hF);
+    end
+    for (int c = 0; c < 4; c++) begin
+      expect_read(mark_class_address(c, 0), 32'(((10 * c + 40) << 16) | (c + 2)),
+                  "MARK_QUEUE_LIMITS of one class");
+      expect_read(mark_class_address(c, 1), 32'(1000 * c + 1), "MARK_QUEUE_SLOPE of one class");
+      expect_read(mark_class_address(c, 2), 32'(((100 * c + 300) << 16) | (50 * c + 5)),
+                  "MARK_CLASS_LIMITS of one class");
+      expect_read(mark_class_address(c, 3), 32'(4096 * c + 7), "MARK_CLASS_SLOPE of one class");
+    end
+    level_percent = 30;
+  endtask
+
+  // Counters of the last port preset through a hierarchical force, as for
+  // the byte counters
+  task automatic preset_marked(input logic [31:0] value);
+    event_percent = 0;
+    @(negedge clk);
+    preset_value = 64'(value);
+    force u_dut.g_stat[NUM_PORTS-1].u_stats.g_counter[15].value_q = preset_value[31:0];
+    force u_dut.g_stat[NUM_PORTS-1].u_stats.g_counter[16].value_q = preset_value[31:0];
+    #1;
+    release u_dut.g_stat[NUM_PORTS-1].u_stats.g_counter[15].value_q;
+    release u_dut.g_stat[NUM_PORTS-1].u_stats.g_counter[16].value_q;
+    model_mark[NUM_PORTS-1][MARK_MARKED_CELLS]   = value;
+    model_mark[NUM_PORTS-1][MARK_MARKED_PACKETS] = value;
+  endtask
+
+  task automatic check_mark_counters();
+    int last;
+    last = NUM_PORTS - 1;
+    level_percent = 0;
+
+    // One port counts its own events only
+    force_event(last, EV_CELL_MARKED);
+    force_event(last, EV_CELL_MARKED);
+    force_event(last, EV_TX_MARKED);
+    force_event(0, EV_TX_MARKED);
+    expect_read(mark_address(last, MARK_MARKED_CELLS), 32'd2, "RX_MARKED_CELLS after two marks");
+    expect_read(mark_address(last, MARK_MARKED_PACKETS), 32'd1, "TX_MARKED_PACKETS after one");
+    expect_read(mark_address(0, MARK_MARKED_PACKETS), 32'd1, "TX_MARKED_PACKETS of port 0");
+    expect_read(mark_address(0, MARK_MARKED_CELLS), 32'd0, "RX_MARKED_CELLS of port 0");
+    if (last > 1) begin
+      expect_read(mark_address(1, MARK_MARKED_PACKETS), 32'd0, "TX_MARKED_PACKETS of port 1");
+    end
+
+    // A write clears only its own counter
+    check_write(mark_address(last, MARK_MARKED_CELLS), 32'h0, 4'h0);
+    expect_read(mark_address(last, MARK_MARKED_CELLS), 32'd0, "RX_MARKED_CELLS after a clear");
+    expect_read(mark_address(last, MARK_MARKED_PACKETS), 32'd1, "TX_MARKED_PACKETS kept");
+
+    // Both counters wrap, and the carry crosses every byte
+    preset_marked(32'hFFFF_FFFF);
+    force_event(last, EV_CELL_MARKED);
+    force_event(last, EV_TX_MARKED);
+    expect_read(mark_address(last, MARK_MARKED_CELLS), 32'h0, "RX_MARKED_CELLS after the wrap");
+    expect_read(mark_address(last, MARK_MARKED_PACKETS), 32'h0, "TX_MARKED_PACKETS after the wrap");
+    preset_marked(32'h00FF_FFFF);
+    force_event(last, EV_CELL_MARKED);
+    force_event(last, EV_TX_MARKED);
+    force_event(last, EV_TX_MARKED);
+    expect_read(mark_address(last, MARK_MARKED_CELLS), 32'h0100_0000, "carry into byte 3");
+    expect_read(mark_address(last, MARK_MARKED_PACKETS), 32'h0100_0001, "carry and one more");
+
+    // Every cycle an event, read while counting
+    event_percent = 0;
+    fork
+      begin
+        repeat (40) begin
+          @(negedge clk);
+          #1;
+          events[last][EV_CELL_MARKED] = 1'b1;
+          events[last][EV_TX_MARKED]   = 1'b1;
+        end
+      end
+      begin
+        read(mark_address(last, MARK_MARKED_CELLS));
+        read(mark_address(last, MARK_MARKED_PACKETS));
+        check_write(mark_address(last, MARK_MARKED_PACKETS), 32'h0, 4'hF);
+        read(mark_address(last, MARK_MARKED_PACKETS));
+      end
+    join
+    idle(2);
+    expect_read(mark_address(last, MARK_MARKED_CELLS), 32'h0100_0028, "40 marks in a row");
+    read(mark_address(last, MARK_MARKED_PACKETS));
+    level_percent = 30;
+  endtask
+
+  // A marking register access started in reset, after writes that the reset undoes
+  task automatic check_mark_reset();
+    logic [31:0] data;
+    check_write(mark_class_address(2, 0), 32'h0123_0456, 4'hF);
+    check_write(16'h00A0, 32'hF, 4'hF);
+    event_percent = 10;
+    random_traffic(20);
+    watchdog_percent = 0;
+    check_reset_read(mark_class_address(2, 0), QUEUE_LIMITS_RESET);
+    event_percent = 0;
+    level_percent = 0;
+    check_mark_reset_values(1'b0);
+
+    // A write started in reset, read back next
+    rst_n = 1'b0;
+    idle(2);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = mark_class_address(1, 3);
+    pwdata  = 32'hFFFF_2468;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    idle(2);
+    rst_n = 1'b1;
+    @(negedge clk);
+    while (pready !== 1'b1) begin
+      @(negedge clk);
+    end
+    #1;
+    if (pslverr !== 1'b0) begin
+      errors++;
+      $error("marking register write across reset ended with pslverr");
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    accesses++;
+    expect_read(mark_class_address(1, 3), 32'h0000_2468, "MARK_CLASS_SLOPE written across reset");
+    level_percent = 30;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random accesses
   // --------------------------------------------------------------------------
   task automatic random_traffic(input int count);
@@ -2058,8 +2353,10 @@ module tb_csr #(
           if (pick[40]) begin
             address = status_address(int'(pick[42:41]) % NUM_STATUS_KINDS,
                                      int'(pick[45:43]) % STATUS_WORDS);
-          end else begin
+          end else if (pick[41]) begin
             address = pfc_address(int'(pick[23:16]) % NUM_PORTS, int'(pick[24]));
+          end else begin
+            address = mark_address(int'(pick[23:16]) % NUM_PORTS, int'(pick[24]));
           end
         end
         default: address = extended_address(int'(pick[23:16]) % NUM_PORTS, int'(pick[27:24]));
@@ -2115,6 +2412,7 @@ module tb_csr #(
     check_reset_access();
     read_all_registers();
     check_pfc_reset_values();
+    check_mark_reset_values(1'b1);
     check_masks();
     check_control();
     check_interrupts();
@@ -2125,6 +2423,8 @@ module tb_csr #(
     check_pfc_registers();
     check_pfc_status();
     check_watchdog();
+    check_mark_registers();
+    check_mark_counters();
     check_unmapped();
     random_traffic(iterations);
     read_all_registers();
@@ -2145,6 +2445,7 @@ module tb_csr #(
     level_percent = 30;
     check_reset_write();
     read(first_address(0, 0));
+    check_mark_reset();
     random_traffic(iterations / 4);
 
     $display("%0d accesses, %0d seed loads, %0d input and %0d output DONE rises",
