@@ -523,6 +523,11 @@ class ConfigTimeline:
                     table[group_index(key)] = event_value & ((1 << ports) - 1)
                     value['groups'] = tuple(table)
                     phase = event_phase
+                elif key in MARK_KEYS:
+                    # Marking reads its registers in phase 7, so any phase of the
+                    # slot is seen and the driven phase of the line stays as it is
+                    value = dict(value)
+                    value[key] = event_value
                 else:
                     value = dict(value)
                     if key in ('in_en', 'out_en'):
@@ -2249,8 +2254,7 @@ def mark_expectations(args, ports, packets, outcomes, expected, writes, layout, 
             sent_high[out] += 1
             sent_low[out] += expect[cls] == 1 and not maybe and not cut
     counters = [(received[p], (sent_low[p], sent_high[p])) for p in range(ports)]
-    return {'expect': expect, 'regs': regs, 'counters': counters, 'first': layout['first'],
-            'configs': configs}
+    return {'expect': expect, 'regs': regs, 'counters': counters, 'first': layout['first']}
 
 
 def write_top_vectors(args, ports, packets, expected, counters, disabled, groups, writes, out,

@@ -2358,6 +2358,19 @@ def test_mark_victim_output_marked_by_class_depth_only():
     assert busy[2] > 0.5 * busy[0] and busy[4] > 100
 
 
+def test_mark_changes_no_scheduler_vector():
+    base = ['--mode', 'sched', '--ports', '4', '--traffic', 'uniform', '--load', '0.9',
+            '--slots', '200', '--seed', '12', '--stall-prob', '0.2', '--mcast-rate', '0.1',
+            '--mcast-cells', '2', '--groups', '1=6,2=f']
+    plain = _run(base)
+    marked = _run(base + ['--mark-enable', 'f', '--mark-queue', '0:1:1:0', '--mark-seed', '77',
+                          '--event', '100:3:mark_class_limits1=00050002'])
+    names = sorted(os.listdir(plain))
+    assert names == sorted(os.listdir(marked)) and 'qevt.hex' in names
+    for name in names:
+        with open(os.path.join(plain, name)) as first, open(os.path.join(marked, name)) as second:
+            assert first.read() == second.read(), name
+
 def _expect_fields(word):
     tid = (word >> 32) & 0x1FF
     return {'out': (word >> 24) & 0xFF, 'cls': (tid >> 6) & 3, 'source': tid & 0x3F,
