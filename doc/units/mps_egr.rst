@@ -631,37 +631,39 @@ sharing of their contexts corrupts the bytes.
 
 The following table describes the run settings.
 
-=============== ================================================================ =========
-Plusarg         Meaning                                                          Default
-=============== ================================================================ =========
-``+seed``       Stimulus seed                                                    1
-``+cells``      Cells sent                                                       2,000
-``+ctxs``       Contexts in the pool                                             6
-``+ready``      Percentage of cycles with tready high                            100
-``+stall``      Weight of long tready stalls (20 to 320 cycles)                  0
-``+rate``       Percentage of slots offered a cell                               100
-``+anyphase``   Cells start after random gaps of 0 to 3 cycles, not in phase 2   0
-``+null``       Percentage of null cells                                         5
-``+short``      Percentage of cells with a random byte count below 240           50
-``+ends``       Percentage of cells with packet ends                             60
-``+min_credit`` Lowest credit count allowed during the run                       0
-``+errend``     Percentage of cells that are error end cells                     0
-``+pairs``      Contexts drawn in unicast and multicast pairs                    0
-``+disables``   Percentage of cells preceded by an output disable                0
-``+terms``      Percentage of cells preceded by source termination requests      0
-``+pause``      Mean cycles between pause toggles of a random class (0 off)      0
-``+pause_enable`` Pause enable of the output                                     1
-``+limit``      Class limit in cells                                             64
-``+watchdog``   Watchdog time in slots                                           0
-``+pterm``      Percentage of cells preceded by a termination with a paused      0
-                class
-``+limit_test`` Percentage of cells preceded by a class limit episode            0
-``+pdis``       Percentage of cells preceded by an output disable with a paused  0
-                class holding cells
-``+ce``         Percentage of non-null cells with the ce bit set                 0
-``+markdir``    Directed mark sequence before the random cells                   0
-``+resets``     Percentage of cells preceded by a reset in mid-traffic           0
-=============== ================================================================ =========
+================== ================================================================ =========
+Plusarg            Meaning                                                          Default
+================== ================================================================ =========
+``+seed``          Stimulus seed                                                    1
+``+cells``         Cells sent                                                       2,000
+``+ctxs``          Contexts in the pool                                             6
+``+ready``         Percentage of cycles with tready high                            100
+``+stall``         Weight of long tready stalls (20 to 320 cycles)                  0
+``+rate``          Percentage of slots offered a cell                               100
+``+anyphase``      Cells start after random gaps of 0 to 3 cycles, not in phase 2   0
+``+null``          Percentage of null cells                                         5
+``+short``         Percentage of cells with a random byte count below 240           50
+``+ends``          Percentage of cells with packet ends                             60
+``+min_credit``    Lowest credit count allowed during the run                       0
+``+errend``        Percentage of cells that are error end cells                     0
+``+pairs``         Contexts drawn in unicast and multicast pairs                    0
+``+disables``      Percentage of cells preceded by an output disable                0
+``+terms``         Percentage of cells preceded by source termination requests      0
+``+pause``         Mean cycles between pause toggles of a random class (0 off)      0
+``+pause_enable``  Pause enable of the output                                       1
+``+limit``         Class limit in cells                                             64
+``+watchdog``      Watchdog time in slots                                           0
+``+pterm``         Percentage of cells preceded by a termination with a paused      0
+                   class
+``+limit_test``    Percentage of cells preceded by a class limit episode            0
+``+pdis``          Percentage of cells preceded by an output disable with a paused  0
+                   class holding cells
+``+walk``          Percentage of cells preceded by a termination whose discard walk 0
+                   meets the end of the pause
+``+ce``            Percentage of non-null cells with the ce bit set                 0
+``+markdir``       Directed mark sequence before the random cells                   0
+``+resets``        Percentage of cells preceded by a reset in mid-traffic           0
+================== ================================================================ =========
 
 The rate runs send full cells without packet ends in every slot with tready
 high and require at least 56 credits throughout, which holds only while the
