@@ -1625,9 +1625,11 @@ and 4: f = s[15] XOR s[14] XOR s[12] XOR s[3], and the new state is
 {s[14:0], f}. At the end of phase 7 of every slot the LFSR advances 16 steps,
 so all 16 bits are new in every slot whatever the traffic. The value r(i, T)
 used by every decision of input i in slot T is the state held during slot T.
-Two or three decisions of one input in one slot (a unicast cell and the heads
-of two multicast classes, section 14.4) share r(i, T), so their marks are
-correlated. Decisions of one queue fall in different slots and draw
+Two decisions of one input in one slot share r(i, T), so their marks are
+correlated. An input receives at most one grant per slot, so a slot holds at
+most one decision for its grant (a unicast cell, or the head that a
+multicast or release grant promotes) and one for a head opened by the
+enqueue of the slot (section 14.4). Decisions of one queue fall in different slots and draw
 independent bits.
 
 The seed state of input i is u = MARK_SEED[15:0] XOR (0x9E37 (i + 1) mod
@@ -1690,7 +1692,10 @@ termination under pause (section 13.8). ``m_axis_tuser[1]`` is 0 while ``m_axis_
 RX_MARKED_CELLS[p] counts the decisions at input p that mark a cell, one per
 marked unicast cell and one per marked multicast cell whatever its number of
 copies. A marked multicast head that is flushed before it leaves is still
-counted. The count is made by the end of slot s + 1 for a decision of slot s.
+counted. The increment for a decision of slot s takes effect at an edge in
+phases 3 to 5 of slot s + 1, so a counter write that completes by the edge
+ending phase 2 of slot s + 1 is followed by the increment, and one that
+completes after phase 5 of slot s + 1 clears it.
 
 TX_MARKED_PACKETS[p] counts the marked packets at output p, at the accepted
 first beat of each, whether the packet ends normally, in error or by
@@ -1723,8 +1728,7 @@ one slot or cycle.
 Meeting                                                    Outcome
 ========================================================== ===============================================================
 Enqueue and unicast grant of one queue in one slot          q and n count the enqueued cell.
-Unicast grant and a new multicast head at one input         Both decisions use r(i, s) of the slot.
-Heads of two classes new at one update                     Both decisions use r(i, s), each with its own q and n.
+Grant decision and a head opened by the enqueue in one slot Both decisions use r(i, s), each with its own q and n.
 Marking register write and a decision in one cycle         The decision of phase 7 uses the old value.
 SEED_LOAD in the same slot as the marking LFSR step        Load wins.
 Counter write and a marked cell or packet in one cycle     Counter is cleared, then incremented (reads 1).
