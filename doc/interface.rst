@@ -1727,8 +1727,8 @@ one slot or cycle.
 ========================================================== ===============================================================
 Meeting                                                    Outcome
 ========================================================== ===============================================================
-Enqueue and unicast grant of one queue in one slot          q and n count the enqueued cell.
-Grant decision and a head opened by the enqueue in one slot Both decisions use r(i, s), each with its own q and n.
+Enqueue and unicast grant of one queue in one slot         q and n count the enqueued cell.
+Grant decision and an opened head in one slot              Both decisions use r(i, s), each with its own q and n.
 Marking register write and a decision in one cycle         The decision of phase 7 uses the old value.
 SEED_LOAD in the same slot as the marking LFSR step        Load wins.
 Counter write and a marked cell or packet in one cycle     Counter is cleared, then incremented (reads 1).
