@@ -1693,9 +1693,9 @@ RX_MARKED_CELLS[p] counts the decisions at input p that mark a cell, one per
 marked unicast cell and one per marked multicast cell whatever its number of
 copies. A marked multicast head that is flushed before it leaves is still
 counted. The increment for a decision of slot s takes effect at an edge in
-phases 3 to 5 of slot s + 1, so a counter write that completes by the edge
+phases 3 to 7 of slot s + 1, so a counter write that completes by the edge
 ending phase 2 of slot s + 1 is followed by the increment, and one that
-completes after phase 5 of slot s + 1 clears it.
+completes at or after the edge ending phase 7 of slot s + 1 clears it.
 
 TX_MARKED_PACKETS[p] counts the marked packets at output p, at the accepted
 first beat of each, whether the packet ends normally, in error or by
