@@ -520,3 +520,153 @@ faults found and the runs that cover each fix.
        disabled, and the termination sees the pause of its first pending
        cycle.
      - ``fill/age_disable16_s7``, ``egr/pause_walk_s63``
+
+7. Review of Congestion Marking
+===============================
+
+Congestion marking (specification section 14) was reviewed before design work
+by a reviewer who had no part in it and had the requirements and the plan.
+The following table lists the four findings and the runs that cover each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Large build, every input sends class 0 evenly to every output and the
+       sinks take half the beats. Each VOQ is served about once in 128 slots
+       and holds 2 cells when XOFF rises and at most 16 when the buffer is
+       full, while a cell waits about 2,000 slots. A step on the VOQ depth at
+       17 cells never marks, and a step at 2 marks ordinary back-to-back
+       cells.
+     - high
+     - A second trigger on the class depth n of the input (the count behind
+       XOFF), with its own MIN, MAX and slope. A cell is marked when either
+       depth triggers (section 14.2).
+     - Model tests ``test_mark_spread_traffic_marks_by_class_depth`` (every
+       mark from the class trigger, none from the queue trigger) and
+       ``test_mark_victim_output_marked_by_class_depth_only``; the unit runs
+       ``vbm/mark_class_ramp_s31`` and ``vbm/mark_queue_ramp_s30``, bit-exact
+       against the unit reference; the top-level runs ``top/mark_spread`` and
+       ``top/mark_victim``
+   * - E2
+     - MIN = 8, MAX = 4, enable set, q = 5: the rule marks (q >= MAX), and the
+       planned assertion forbade a mark below MIN. With the enable at 0 the
+       rule as worded still marked at q >= MAX.
+     - medium
+     - mark = enable AND (trigger of q OR trigger of n), trigger = d >= MAX OR
+       (d >= MIN AND r < (d - MIN) x S), no clamp. The assertion's no-mark
+       end is both depths below min(MIN, MAX) of their own triggers.
+     - The unit proof ``dv/formal/mark`` (free registers, depths and r), the
+       checker assertions of ``mps_vbm_mark_chk`` in every buffer manager run,
+       ``vbm/mark_inverted_s34`` and ``vbm/mark_disabled_s33``, the model test
+       ``test_mark_rule_ends_with_free_values``, ``top/mark_classes``
+   * - E3
+     - A queue holds only P. X joins in slot s, and link(P) is written in
+       phase 3 before a decision for X could be ready. A grant in phase 6
+       picks the queue and the dequeue of P reads link(P) in phase 1 of slot
+       s + 1, with no free link RAM cycle between, so a mark stored with the
+       list entry is stale.
+     - medium
+     - Decide a unicast cell between its grant and beat 0 of its read, and a
+       multicast cell when it becomes the head of its class, kept with the
+       head. The mark is ORed into beat 0 on the way out and nothing is
+       stored per cell (section 14.4).
+     - ``vbm/mark_same_slot_s35`` (cells enqueued in the slot of the grant
+       that picks their queue, marks checked bit-exact), the model test
+       ``test_mark_cell_enqueued_in_the_slot_of_its_grant_counts_in_q``,
+       ``vbm/mark_mc_s36`` for the heads
+   * - E4
+     - With r(T + 1) = {r(T)[14:0], f} and a marking probability of 1/16
+       (r[15:12] = 0), the next cell is marked with probability 1/2.
+     - low
+     - The LFSR advances 16 steps per slot, so every draw has 16 new bits
+       (section 14.3).
+     - Model tests ``test_mark_consecutive_cells_at_a_fixed_depth`` (a marked
+       cell is followed by another 0.0623 of the time against 0.4999 with
+       one step per slot) and ``test_mark_lfsr_step_period_and_sixteen_steps``;
+       the LFSR of the unit reference in every ``vbm/mark_*`` run
+
+The written specification of section 14 was then read by a second reviewer
+with no part in it, who worked concrete cases through the text. The
+following table lists the faults found and what was done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E5
+     - Output 5 becomes inactive in phase 3 of slot x while input 2 holds 40
+       class-0 cells for it and 30 for output 7, with MIN 64 and MAX 65 on
+       n. The mark of a cell granted to output 7 in slot x + 1 depends on
+       whether the splice of output 5's queues falls before its decision,
+       which section 10.2 bounds but does not fix.
+     - medium
+     - Section 14.7 states that a decision at an input whose queues are being
+       flushed may see the depths before or after a splice, and its mark is
+       free within the two outcomes.
+     - The model takes one legal order, and the top-level runs with disables
+       (``top/mark_dis_out``, ``top/mark_dis_in``, ``top/mark_mixed_s1`` to
+       ``s3``) accept either mark for such cells; the unit reference of
+       ``vbm/mark_mixed_s40`` follows the unit's own splice order
+   * - E6
+     - A decision marks in slot s and a clear of RX_MARKED_CELLS completes in
+       phase 3 of slot s + 1. The text said only that the count is made by
+       the end of slot s + 1, so the value after the clear was undefined.
+     - medium
+     - Section 14.6 gives the edges at which the increment can fall, phases
+       3 to 7 of slot s + 1, and which clears precede or follow it.
+     - ``csr/random_s7`` and the other register runs (write meeting an
+       increment); the top-level runs read the counters when the traffic has
+       stopped
+   * - E7
+     - A CONTROL write in phase 7 of slot s: one reading loads the marking
+       LFSRs at the end of slot s, another at the end of slot s + 1.
+     - medium
+     - The marking LFSRs take SEED_LOAD exactly as the LFSRs of section 7.4,
+       as section 14.3 states. The wording of section 7.4 is unchanged and
+       the edge is left as the unit note of the random candidate gives it.
+     - ``vbm/mark_seed_load_s37``, model test
+       ``test_mark_draws_of_a_run_follow_reset_seed_and_seed_load``
+   * - E8
+     - A unicast cell and a new multicast head of one input decided in one
+       slot share r, so at q = 19 with the reset limits both are marked or
+       neither, with probability 1/16 instead of 1/256.
+     - low
+     - Accepted and stated: the two decisions of one slot share r(i, T), and
+       decisions of one queue fall in different slots (section 14.3).
+     - ``vbm/mark_mc_s36`` and ``vbm/mark_mixed_s40`` (both decisions of one
+       slot checked bit-exact)
+   * - E9
+     - A head decided marked before software clears MARK_ENABLE still sends
+       marked copies, so the sentence that no packet is marked with every
+       enable at 0 was false.
+     - low
+     - Section 14.1 says that nothing is marked while every enable has been 0
+       since reset, and that marked heads and open packets keep their marks.
+     - The top checker's assertion of no mark while marking was never enabled
+       in every top-level run
+   * - E10
+     - r is never 0, so the table's range of r and the probability S / 65,536
+       were wrong: MIN = 10, S = 1 and d = 11 never mark.
+     - low
+     - Section 14.2 gives r from 1 to 65,535 and the probability
+       (x - 1) / 65,535 of a product x.
+     - Model test ``test_mark_rule_ends_with_free_values``,
+       ``vbm/mark_queue_ramp_s30``
+   * - E11
+     - Wording: a termination "of a reset of the source", which no reset
+       produces, and "open class", which section 9.1 calls available.
+     - low
+     - Sections 14.4 and 14.5 reworded.
+     - None needed
