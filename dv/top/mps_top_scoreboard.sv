@@ -558,6 +558,7 @@ module mps_top_scoreboard
   task automatic start_mark(input int unsigned o, input int unsigned t, input int unsigned source,
                             input expected_t item, input logic mark);
     int unsigned rule;
+    int unsigned anchor;
     string       key;
     mark_of[o][t] = mark;
     rule = item.mark_rule;
@@ -604,14 +605,18 @@ module mps_top_scoreboard
       source_marked_cells[source]++;
     end
     if (!in_known_cell(source, item)) return;
+    anchor = item.mark_anchor;
     if (!cell_mark.exists(key)) begin
       cell_mark[key]  = mark;
       cell_index[key] = item.index;
     end else begin
       if (cell_index[key] != item.index) cell_checks++;
       if (cell_mark[key] !== mark)
-        fail($sformatf("out %0d tid %03h n %0d: tuser[1] %b, another packet that starts in cell %0h of input %0d had %b",
-                       o, t, item.index, mark, item.mark_cell, source, cell_mark[key]));
+        fail($sformatf("out %0d tid %03h n %0d: tuser[1] %b, packet n %0d that starts in cell %0h of input %0d had %b (first beats taken at cycles %0d and %0d, anchor n %0d at %0d)",
+                       o, t, item.index, mark, cell_index[key], item.mark_cell, source,
+                       cell_mark[key], first_accept[source][item.index],
+                       first_accept[source][cell_index[key]], anchor,
+                       first_accept[source][anchor]));
     end
   endtask
 

@@ -2124,6 +2124,9 @@ module tb_top
       free_before = driver_packets[p] - packets_before[p] + (driver_in_packet[p] ? 1 : 0);
       u_scoreboard.mark_free_before[p] = free_before;
     end
+
+    // The model counts from marking on at slot 0, so its lower bounds fall away
+    foreach (mark_low[i]) mark_low[i] = 0;
     $display("reset: marking registers read their reset values and were written again at cycle %0d",
              cycle);
   endtask
@@ -2256,6 +2259,7 @@ module tb_top
     output_enable_shadow = build_mask();
     start_traffic(0, 1'b1);
     for (int p = 0; p < NUM_PORTS; p++) packets_before_reset[p] = driver_packets[p];
+    if (mark_run) for (int p = 0; p < NUM_PORTS; p++) u_scoreboard.mark_free_before[p] = '1;
     release_reset();
     released = cycle;
 
