@@ -22,7 +22,7 @@ module miter_m16
   input  logic                          issue_ok,
   input  logic                          ctx_wen,
   input  logic [CTX_MAX_W-1:0]          ctx_widx,
-  input  logic [PREFIX_W+RESIDUE_W-1:0] ctx_wdata
+  input  logic [CTX_DATA_W-1:0]         ctx_wdata
 );
 
   localparam int NUM_CTX = NUM_PORTS * 2 * NUM_CLASSES;
@@ -167,49 +167,57 @@ module miter_m16
   // both copies. A cell is active only after a start.
   always_comb begin
     if (step != 2'd0) begin
-      assert (gold.inpkt_q      == gate.inpkt_q);
-      assert (gold.pref_state_q == gate.pref_state_q);
-      assert (gold.pref_inpkt_q == gate.pref_inpkt_q);
-      assert (gold.pref_count_q == gate.pref_count_q);
-      assert (gold.active_q     == gate.active_q);
-      assert (gold.first_q      == gate.first_q);
-      assert (gold.mode_q       == gate.mode_q);
-      assert (gold.buffer_q     == gate.buffer_q);
-      assert (gold.term_q       == gate.term_q);
-      assert (gold.open_q       == gate.open_q);
-      assert (gold.count_q      == gate.count_q);
-      assert (gold.lim_q        == gate.lim_q);
-      assert (gold.prefix_q     == gate.prefix_q);
-      assert (gold.ends_left_q  == gate.ends_left_q);
-      assert (gold.end_offset_q == gate.end_offset_q);
-      assert (gold.end_error_q  == gate.end_error_q);
-      assert (gold.tid_q        == gate.tid_q);
-      assert (gold.ctx_q        == gate.ctx_q);
-      assert (gold.last_valid_q == gate.last_valid_q);
-      assert (gold.last_ctx_q   == gate.last_ctx_q);
-      assert (gold.last_inpkt_q == gate.last_inpkt_q);
-      assert (gold.last_count_q == gate.last_count_q);
-      assert (gold.empty_q      == gate.empty_q);
-      assert (gold.op_valid     == gate.op_valid);
-      assert (gold.scan_busy_q   == gate.scan_busy_q);
-      assert (gold.scan_all_q    == gate.scan_all_q);
-      assert (gold.scan_wait_q   == gate.scan_wait_q);
-      assert (gold.scan_source_q == gate.scan_source_q);
-      assert (gold.scan_index_q  == gate.scan_index_q);
-      assert (gold.ended_q       == gate.ended_q);
-      assert (gold.pending_q     == gate.pending_q);
-      assert (gold.scanned_q     == gate.scanned_q);
+      assert (gold.inpkt_q        == gate.inpkt_q);
+      assert (gold.pref_state_q   == gate.pref_state_q);
+      assert (gold.pref_inpkt_q   == gate.pref_inpkt_q);
+      assert (gold.pref_count_q   == gate.pref_count_q);
+      assert (gold.pref_ce_q      == gate.pref_ce_q);
+      assert (gold.pref_started_q == gate.pref_started_q);
+      assert (gold.active_q       == gate.active_q);
+      assert (gold.first_q        == gate.first_q);
+      assert (gold.mode_q         == gate.mode_q);
+      assert (gold.buffer_q       == gate.buffer_q);
+      assert (gold.term_q         == gate.term_q);
+      assert (gold.open_q         == gate.open_q);
+      assert (gold.count_q        == gate.count_q);
+      assert (gold.lim_q          == gate.lim_q);
+      assert (gold.prefix_q       == gate.prefix_q);
+      assert (gold.ends_left_q    == gate.ends_left_q);
+      assert (gold.end_offset_q   == gate.end_offset_q);
+      assert (gold.end_error_q    == gate.end_error_q);
+      assert (gold.tid_q          == gate.tid_q);
+      assert (gold.ctx_q          == gate.ctx_q);
+      assert (gold.cell_ce_q      == gate.cell_ce_q);
+      assert (gold.ctx_ce_q       == gate.ctx_ce_q);
+      assert (gold.new_packet_q   == gate.new_packet_q);
+      assert (gold.started_q      == gate.started_q);
+      assert (gold.last_valid_q   == gate.last_valid_q);
+      assert (gold.last_ctx_q     == gate.last_ctx_q);
+      assert (gold.last_inpkt_q   == gate.last_inpkt_q);
+      assert (gold.last_count_q   == gate.last_count_q);
+      assert (gold.last_ce_q      == gate.last_ce_q);
+      assert (gold.last_started_q == gate.last_started_q);
+      assert (gold.empty_q        == gate.empty_q);
+      assert (gold.op_valid       == gate.op_valid);
+      assert (gold.scan_busy_q    == gate.scan_busy_q);
+      assert (gold.scan_all_q     == gate.scan_all_q);
+      assert (gold.scan_wait_q    == gate.scan_wait_q);
+      assert (gold.scan_source_q  == gate.scan_source_q);
+      assert (gold.scan_index_q   == gate.scan_index_q);
+      assert (gold.ended_q        == gate.ended_q);
+      assert (gold.pending_q      == gate.pending_q);
+      assert (gold.scanned_q      == gate.scanned_q);
       for (int source = 0; source < NUM_PORTS; source++) begin
         assert (gold.drain_q[source] == gate.drain_q[source]);
       end
-      assert (gold.next_buffer  == gate.next_buffer);
-      assert (gold.op           == gate.op);
+      assert (gold.next_buffer    == gate.next_buffer);
+      assert (gold.op             == gate.op);
       assert (gold.u_ctx_ram.rdata == gate.u_ctx_ram.rdata);
       for (int i = 0; i < NUM_CTX; i++) begin
         assert (gold.u_ctx_ram.g_flops.memory[i] == gate.u_ctx_ram.g_flops.memory[i]);
       end
       if (gold.active_q) begin
-        assert (gold.bypass_q == gate.bypass_q);
+        assert (gold.bypass_q       == gate.bypass_q);
       end
     end
   end
