@@ -163,7 +163,8 @@ if (cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/build/
       $$(basename $$job) $$task) > build/formal_$$name.log 2>&1 \
    && grep -q "DONE (PASS" build/formal_$$name.log; \
 then state=PASS; else state=FAIL; fi; \
-echo "$$name $$state $$(( $$(date +%s) - start ))" > build/formal_$$name.result
+cpu=$$(times | awk 'NR == 2 {print $$1 " " $$2}' | tr -d s | awk -F '[m ]' '{print $$1 * 60 + $$2 + $$3 * 60 + $$4}'); \
+echo "$$name $$state $$(( $$(date +%s) - start )) $$cpu" > build/formal_$$name.result
 endef
 
 formal:
@@ -177,8 +178,8 @@ formal:
 	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
 	  for task in $${tasks:-single}; do \
 	    name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
-	    read -r _ state seconds < build/formal_$$name.result 2> /dev/null || { state=FAIL; seconds=-; }; \
-	    echo "formal $$name $$state $$seconds s"; \
+	    read -r _ state seconds cpu < build/formal_$$name.result 2> /dev/null || { state=FAIL; seconds=-; cpu=-; }; \
+	    echo "formal $$name $$state $$seconds s $$cpu CPU s"; \
 	    if [ "$$state" = PASS ]; then pass=$$((pass+1)); \
 	    else tail -20 build/formal_$$name.log 2> /dev/null; fail=$$((fail+1)); fi; \
 	  done; \

@@ -17,11 +17,14 @@ import argparse
 import concurrent.futures
 import os
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.getcwd()
+TIMES = []
 
 # ----------------------------------------------------------------------------
 # Inputs
@@ -53,20 +56,40 @@ def known_failures():
 # ----------------------------------------------------------------------------
 
 
-def run(command, log_path, timeout):
+def run(command, log_path, timeout, times=None, label=""):
+    """Runs one command in a session of its own and returns its exit code,
+    wall seconds and CPU seconds (user and system of its whole process tree).
+    A time-out ends the whole session, compilers and solvers included."""
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
     start = time.time()
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = code = os.waitstatus_to_exitcode(status)
+        seconds = time.time() - start
+        cpu = usage.ru_utime + usage.ru_stime
+        if expired.is_set():
             log.write("\nwall-clock time-out after %d s\n" % timeout)
             code = -1
-    return code, time.time() - start
+        log.write("\n%.1f s, %.1f CPU s\n" % (seconds, cpu))
+    if times is not None:
+        times.append((label, seconds, cpu))
+    return code, seconds, cpu
 
 
 def make_vectors(test, build_dir, timeout, needed):
@@ -76,8 +99,8 @@ def make_vectors(test, build_dir, timeout, needed):
             continue
         out_dir = os.path.join(build_dir, "vec", test, words[0])
         command = [sys.executable, "model/mps_model.py"] + words[1:] + ["--out", out_dir]
-        code, _ = run(command, os.path.join(build_dir, "logs", test, "vec_" + words[0] + ".log"),
-                      timeout)
+        code, _, _ = run(command, os.path.join(build_dir, "logs", test, "vec_" + words[0] + ".log"),
+                         timeout, TIMES, "vectors %s/%s" % (test, words[0]))
         if code != 0:
             return "vectors " + words[0]
     return None
@@ -102,8 +125,8 @@ def build(args, test, compile_args, build_dir, instrument):
     ] + list(compile_args) + args.build_params.get(test, [])
     for file_list in args.file_lists + [os.path.join("dv", test, "tb.f")]:
         command += ["-f", file_list]
-    code, _ = run(command, os.path.join(build_dir, "logs", test, "build_" + tag + ".log"),
-                  args.build_timeout)
+    code, _, _ = run(command, os.path.join(build_dir, "logs", test, "build_" + tag + ".log"),
+                     args.build_timeout, TIMES, "build %s/%s" % (test, tag))
     return (os.path.join(obj_dir, "sim") if code == 0 else None), tag
 
 
@@ -113,11 +136,11 @@ def simulate(args, test, name, command, plusargs, build_dir):
     command = command + [word.replace("@vec/", vec_root + "/") for word in plusargs]
     command = command + args.plusargs
     log_path = os.path.join(build_dir, "logs", test, name + ".log")
-    code, seconds = run(command, log_path, args.run_timeout)
+    code, seconds, cpu = run(command, log_path, args.run_timeout, TIMES, "run %s/%s" % (test, name))
     with open(log_path) as log:
         text = log.read()
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    return passed, seconds, log_path
+    return passed, seconds, cpu, log_path
 
 
 def run_command(args, test, compile_args):
@@ -206,8 +229,9 @@ def main():
                 if os.path.exists(data):
                     os.remove(data)
                 command.append("+verilator+coverage+file+" + data)
-        passed, seconds, log_path = simulate(args, test, name, command, plusargs, build_dir)
-        return (full, passed, "%.1f s, %s" % (seconds, os.path.relpath(log_path, ROOT)))
+        passed, seconds, cpu, log_path = simulate(args, test, name, command, plusargs, build_dir)
+        return (full, passed, "%.1f s, %.1f CPU s, %s" % (seconds, cpu,
+                                                          os.path.relpath(log_path, ROOT)))
 
     # Every build is a step of its own, the largest builds first, so that the
     # longest build does not wait behind the other builds of its testbench
@@ -248,6 +272,12 @@ def main():
     print("\n".join(lines))
     with open(os.path.join(build_dir, "results.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
+
+    # CPU time of every step, largest first
+    with open(os.path.join(build_dir, "times.txt"), "w") as handle:
+        handle.write("%-48s %9s %9s\n" % ("step", "wall s", "CPU s"))
+        for label, seconds, cpu in sorted(TIMES, key=lambda entry: -entry[2]):
+            handle.write("%-48s %9.1f %9.1f\n" % (label, seconds, cpu))
     return 0 if failed == 0 else 1
 
 

@@ -15,6 +15,8 @@ import os
 import shutil
 import subprocess
 import sys
+import tempfile
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from mutation import apply_row  # noqa: E402
@@ -38,6 +40,20 @@ def read_words(path):
     return entries
 
 
+def call(command, cwd=None):
+    """Runs a command and returns its exit code, its output, and its wall and
+    CPU seconds (user and system of its whole process tree)."""
+    start = time.time()
+    with tempfile.TemporaryFile("w+") as output:
+        process = subprocess.Popen(command, cwd=cwd, stdout=output, stderr=subprocess.DEVNULL,
+                                   text=True)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        output.seek(0)
+        text = output.read()
+    return process.returncode, text, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
 def run_row(row, args):
     ident, unit, path, number, kind, operator, old, new, test = row
     work = os.path.abspath(os.path.join("build", "mutants", ident))
@@ -53,7 +69,7 @@ def run_row(row, args):
         lines = handle.read().split("\n")
     lines = apply_row(lines, int(number), old, new)
     if lines is None:
-        return ident, "line gone", ""
+        return ident, "line gone", "", (0.0, 0.0)
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
@@ -62,30 +78,30 @@ def run_row(row, args):
                "--build-dir", "build", "--run-timeout", str(args.run_timeout)]
     for file_list in args.file_lists:
         command += ["--file-list", file_list]
-    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
-    text = result.stdout
+    _, text, seconds, cpu = call(command, cwd=work)
+    spent = (seconds, cpu)
     if "build failed" in text:
-        return ident, "build error", text
+        return ident, "build error", text, spent
     if "could not make" in text or "no runs listed" in text:
-        return ident, "not run", text
+        return ident, "not run", text, spent
     if "wall-clock time-out" in open_logs(work):
-        return ident, "time-out", text
+        return ident, "time-out", text, spent
     # A run that is a known failure fails without the mutant too, so it kills nothing
     if "KNOWN FAILURE" in text:
-        return ident, "not run", text
+        return ident, "not run", text, spent
     if " FAIL " in text:
-        return ident, "killed", text
+        return ident, "killed", text, spent
     if " PASS " in text:
-        return ident, "survived", text
-    return ident, "not run", text
+        return ident, "survived", text, spent
+    return ident, "not run", text, spent
 
 
 def prove_row(ident):
     """Runs the row's equivalence proof of dv/mutants/equiv/<ID>."""
-    result = subprocess.run([sys.executable, "dv/mutants/equiv/prove.py", ident],
-                            capture_output=True, text=True)
-    proved = result.returncode == 0 and "PROVED" in result.stdout
-    return ident, "proved equivalent" if proved else "equivalence proof failed", result.stdout
+    code, text, seconds, cpu = call([sys.executable, "dv/mutants/equiv/prove.py", ident])
+    proved = code == 0 and "PROVED" in text
+    outcome = "proved equivalent" if proved else "equivalence proof failed"
+    return ident, outcome, text, (seconds, cpu)
 
 
 def open_logs(work):
@@ -138,7 +154,7 @@ def main():
         outcomes = list(pool.map(one_row, selected))
 
     passed = failed = listed = 0
-    for ident, outcome, _ in outcomes:
+    for ident, outcome, _, (seconds, cpu) in outcomes:
         if outcome in ("killed", "proved equivalent"):
             passed += 1
         elif outcome == "survived" and ident in waived:
@@ -149,7 +165,7 @@ def main():
             outcome = "survived, a known issue: " + known["mutant/" + ident]
         else:
             failed += 1
-        print("mutant %-4s %s" % (ident, outcome))
+        print("mutant %-4s %-40s %7.1f s %8.1f CPU s" % (ident, outcome, seconds, cpu))
     if listed:
         print("%d survivors are listed in the README's known issues" % listed)
     skipped = sum(1 for row in rows if not (args.all or row[1] in active))
