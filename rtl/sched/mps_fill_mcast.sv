@@ -104,7 +104,10 @@ module mps_fill_mcast
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      if (age_row[i]) begin
+      if (!rst_n) begin
+        old_q[i]   <= '0;
+        older_q[i] <= '0;
+      end else if (age_row[i]) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           old_q[i][c] <= head_valid[i][c] && (age[i][c] >= age_threshold);
           for (int d = 0; d < NUM_CLASSES; d++) begin
