@@ -25,6 +25,7 @@ import time
 
 ROOT = os.getcwd()
 TIMES = []
+SESSIONS = set()
 
 # ----------------------------------------------------------------------------
 # Inputs
@@ -67,6 +68,7 @@ def run(command, log_path, timeout, times=None, label=""):
         log.flush()
         process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
+        SESSIONS.add(process.pid)
         expired = threading.Event()
 
         def stop():
@@ -80,6 +82,7 @@ def run(command, log_path, timeout, times=None, label=""):
         timer.start()
         _, status, usage = os.wait4(process.pid, 0)
         timer.cancel()
+        SESSIONS.discard(process.pid)
         process.returncode = code = os.waitstatus_to_exitcode(status)
         seconds = time.time() - start
         cpu = usage.ru_utime + usage.ru_stime
@@ -90,6 +93,16 @@ def run(command, log_path, timeout, times=None, label=""):
     if times is not None:
         times.append((label, seconds, cpu))
     return code, seconds, cpu
+
+
+def stop_all(signum, frame):
+    """Ends every build and run still going when the runner is stopped."""
+    for pid in list(SESSIONS):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    sys.exit(128 + signum)
 
 
 def make_vectors(test, build_dir, timeout, needed):
@@ -166,6 +179,7 @@ def main():
     parser.add_argument("--top-params", default="", help="-G words for tb_top")
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-jobs", type=int, help="builds at once, --jobs if not given")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=1800)
     parser.add_argument("--seed", type=int, default=1)
@@ -176,6 +190,8 @@ def main():
                         "instrument a build for coverage")
     parser.add_argument("--coverage-skip", help="runs left out of coverage, built without it")
     args = parser.parse_args()
+    for signum in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(signum, stop_all)
     args.build_params = {"top": shlex.split(args.top_params)}
     build_dir = os.path.join(ROOT, args.build_dir)
     known = known_failures()
@@ -243,7 +259,8 @@ def main():
                   for compile_args in sorted({run_line[1] for run_line in plan[test][0]})]
     steps.sort(key=lambda step: -max([int(word.split("=")[1]) for word in step[1] or ()
                                       if word.startswith("-GNUM_PORTS=")] or [0]))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    build_jobs = max(1, args.build_jobs or args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as pool:
         list(pool.map(prepare_step, steps))
     results = []
     for test in args.tests:
