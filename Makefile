@@ -163,7 +163,8 @@ if (cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/build/
       $$(basename $$job) $$task) > build/formal_$$name.log 2>&1 \
    && grep -q "DONE (PASS" build/formal_$$name.log; \
 then state=PASS; else state=FAIL; fi; \
-cpu=$$(times | awk 'NR == 2 {print $$1 " " $$2}' | tr -d s | awk -F '[m ]' '{print $$1 * 60 + $$2 + $$3 * 60 + $$4}'); \
+times > build/formal_$$name.times; \
+cpu=$$(tail -n 1 build/formal_$$name.times | tr ms "  " | awk "{print \$$1 * 60 + \$$2 + \$$3 * 60 + \$$4}"); \
 echo "$$name $$state $$(( $$(date +%s) - start )) $$cpu" > build/formal_$$name.result
 endef
 
