@@ -14,7 +14,10 @@ data to a file of its own there, and results.txt in the build folder keeps the
 result lines for make coverage."""
 
 import argparse
-import concurrent.futures
+import contextlib
+import fcntl
+import functools
+import heapq
 import os
 import shlex
 import signal
@@ -62,8 +65,8 @@ def run(command, log_path, timeout, times=None, label=""):
     wall seconds and CPU seconds (user and system of its whole process tree).
     A time-out ends the whole session, compilers and solvers included."""
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
-    start = time.time()
-    with open(log_path, "w") as log:
+    with slot(), open(log_path, "w") as log:
+        start = time.time()
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
@@ -95,6 +98,32 @@ def run(command, log_path, timeout, times=None, label=""):
     return code, seconds, cpu
 
 
+@contextlib.contextmanager
+def slot():
+    """Holds one of the lock files in the folder CI_SLOTS names, where CI
+    keeps one per core, so that the stages running side by side never run
+    more builds, runs and proofs together than there are cores."""
+    folder = os.environ.get("CI_SLOTS")
+    if not folder:
+        yield
+        return
+    names = sorted(os.listdir(folder))
+    while True:
+        for name in names:
+            handle = open(os.path.join(folder, name), "a")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                handle.close()
+                continue
+            try:
+                yield
+            finally:
+                handle.close()
+            return
+        time.sleep(0.5)
+
+
 def stop_all(signum, frame):
     """Ends every build and run still going when the runner is stopped."""
     for pid in list(SESSIONS):
@@ -103,20 +132,6 @@ def stop_all(signum, frame):
         except ProcessLookupError:
             pass
     sys.exit(128 + signum)
-
-
-def make_vectors(test, build_dir, timeout, needed):
-    for line in read_lines(os.path.join(ROOT, "dv", test, "vectors.txt")):
-        words = shlex.split(line)
-        if words[0] not in needed:
-            continue
-        out_dir = os.path.join(build_dir, "vec", test, words[0])
-        command = [sys.executable, "model/mps_model.py"] + words[1:] + ["--out", out_dir]
-        code, _, _ = run(command, os.path.join(build_dir, "logs", test, "vec_" + words[0] + ".log"),
-                         timeout, TIMES, "vectors %s/%s" % (test, words[0]))
-        if code != 0:
-            return "vectors " + words[0]
-    return None
 
 
 def split_run(line):
@@ -154,6 +169,61 @@ def simulate(args, test, name, command, plusargs, build_dir):
         text = log.read()
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
     return passed, seconds, cpu, log_path
+
+
+def needed_vectors(run_line):
+    return {word.split("@vec/", 1)[1].split("/", 1)[0]
+            for word in run_line[2] if "@vec/" in word}
+
+
+def run_steps(steps, jobs):
+    """Runs (priority, key, function, waits) steps on jobs threads, each step
+    once every step named in its waits is done, and returns the result of
+    every step by its key."""
+    ready = []
+    waiting = {key: set(waits) for _, key, _, waits in steps}
+    waiters = {}
+    for priority, key, function, waits in steps:
+        for other in waits:
+            waiters.setdefault(other, []).append(key)
+    entries = {key: (priority, key, function) for priority, key, function, _ in steps}
+    for key, waits in waiting.items():
+        if not waits:
+            heapq.heappush(ready, entries[key][:2])
+    outcomes = {}
+    lock = threading.Condition()
+    running = [0]
+
+    def worker():
+        while True:
+            with lock:
+                while not ready and running[0] and len(outcomes) < len(steps):
+                    lock.wait()
+                if not ready:
+                    lock.notify_all()
+                    return
+                _, key = heapq.heappop(ready)
+                running[0] += 1
+            try:
+                outcome = entries[key][2]()
+            except Exception as error:  # noqa: BLE001
+                outcome = (key[1] + "/" + str(key[2]), False, "runner error: %s" % error)
+            with lock:
+                outcomes[key] = outcome
+                running[0] -= 1
+                for other in waiters.get(key, []):
+                    waiting[other].discard(key)
+                    if not waiting[other]:
+                        heapq.heappush(ready, entries[other][:2])
+                lock.notify_all()
+
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        while thread.is_alive():
+            thread.join(1.0)
+    return outcomes
 
 
 def run_command(args, test, compile_args):
@@ -202,41 +272,54 @@ def main():
     if coverage_dir:
         os.makedirs(coverage_dir, exist_ok=True)
 
-    # Vectors and builds first, one task per test, then every run in parallel
+    # Every vector set, build and run is a step of its own. A run starts as
+    # soon as its build and vectors are done, and the largest builds start
+    # first, so that the long runs do not wait behind the other builds.
     plan = {}
-
-    def prepare(test):
+    for test in args.tests:
         runs = [split_run(line) for line in read_lines(os.path.join(ROOT, "dv", test, "runs.txt"))]
         if args.only:
             runs = [run_line for run_line in runs if test + "/" + run_line[0] in args.only]
-        needed = set()
-        for _, _, plusargs in runs:
-            for word in plusargs:
-                if "@vec/" in word:
-                    needed.add(word.split("@vec/", 1)[1].split("/", 1)[0])
-        plan[test] = [runs, None, {}, needed]
+        plan[test] = runs
+    vector_lines = {}
+    for test in args.tests:
+        for line in read_lines(os.path.join(ROOT, "dv", test, "vectors.txt")):
+            words = shlex.split(line)
+            vector_lines[(test, words[0])] = words[1:]
 
-    def prepare_step(step):
-        test, compile_args = step
-        runs, _, binaries, needed = plan[test]
-        if compile_args is None:
-            plan[test][1] = make_vectors(test, build_dir, args.run_timeout, needed)
-            return
+    binaries = {}
+    vector_failures = set()
+
+    def vectors_step(test, name):
+        out_dir = os.path.join(build_dir, "vec", test, name)
+        command = [sys.executable, "model/mps_model.py"] + vector_lines[(test, name)] + [
+            "--out", out_dir]
+        code, _, _ = run(command, os.path.join(build_dir, "logs", test, "vec_" + name + ".log"),
+                         args.run_timeout, TIMES, "vectors %s/%s" % (test, name))
+        if code != 0:
+            vector_failures.add((test, name))
+
+    def build_step(test, compile_args):
         # A build whose runs are all left out of coverage is built plain
         instrument = any(run_line[1] == compile_args
-                         and test + "/" + run_line[0] not in coverage_skip for run_line in runs)
-        binaries[compile_args] = build(args, test, compile_args, build_dir, instrument)
+                         and test + "/" + run_line[0] not in coverage_skip
+                         for run_line in plan[test])
+        with build_limit:
+            binaries[(test, compile_args)] = build(args, test, compile_args, build_dir,
+                                                   instrument)
 
-    def one_run(job):
-        test, (name, compile_args, plusargs) = job
-        runs, missing, binaries, _ = plan[test]
+    def run_step(test, run_line):
+        name, compile_args, plusargs = run_line
         full = test + "/" + name
+        missing = sorted(vector for vector in needed_vectors(run_line)
+                         if (test, vector) in vector_failures
+                         or (test, vector) not in vector_lines)
         if missing:
-            return (full, False, "could not make " + missing)
+            return (full, False, "could not make vectors " + " ".join(missing))
         if args.sim_run:
             command = run_command(args, test, compile_args)
         else:
-            binary, tag = binaries[compile_args]
+            binary, tag = binaries.get((test, compile_args), (None, "?"))
             if binary is None:
                 return (full, False, "build failed, see logs/%s/build_%s.log" % (test, tag))
             command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed]
@@ -249,26 +332,40 @@ def main():
         return (full, passed, "%.1f s, %.1f CPU s, %s" % (seconds, cpu,
                                                           os.path.relpath(log_path, ROOT)))
 
-    # Every build is a step of its own, the largest builds first, so that the
-    # longest build does not wait behind the other builds of its testbench
+    def ports(compile_args, test):
+        words = list(compile_args) + args.build_params.get(test, [])
+        return max([int(word.split("=")[1]) for word in words
+                    if word.startswith("-GNUM_PORTS=")] or [0])
+
+    # Steps with what each waits for, in order of priority
+    steps = []
     for test in args.tests:
-        prepare(test)
-    steps = [(test, None) for test in args.tests]
-    if not args.sim_run:
-        steps += [(test, compile_args) for test in args.tests
-                  for compile_args in sorted({run_line[1] for run_line in plan[test][0]})]
-    steps.sort(key=lambda step: -max([int(word.split("=")[1]) for word in step[1] or ()
-                                      if word.startswith("-GNUM_PORTS=")] or [0]))
-    build_jobs = max(1, args.build_jobs or args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as pool:
-        list(pool.map(prepare_step, steps))
+        if not args.sim_run:
+            for compile_args in sorted({run_line[1] for run_line in plan[test]}):
+                count = sum(1 for run_line in plan[test] if run_line[1] == compile_args)
+                steps.append(((0, -ports(compile_args, test), -count), ("build", test, compile_args),
+                              functools.partial(build_step, test, compile_args), set()))
+        for vector in sorted({vector for run_line in plan[test]
+                              for vector in needed_vectors(run_line)}):
+            if (test, vector) in vector_lines:
+                steps.append(((1, 0, 0), ("vectors", test, vector),
+                              functools.partial(vectors_step, test, vector), set()))
+    for order, test in enumerate(args.tests):
+        for index, run_line in enumerate(plan[test]):
+            waits = {("vectors", test, vector) for vector in needed_vectors(run_line)
+                     if (test, vector) in vector_lines}
+            if not args.sim_run:
+                waits.add(("build", test, run_line[1]))
+            steps.append(((2, order, index), ("run", test, run_line[0]),
+                          functools.partial(run_step, test, run_line), waits))
+
+    build_limit = threading.Semaphore(max(1, args.build_jobs or args.jobs))
+    outcomes = run_steps(steps, max(1, args.jobs))
     results = []
     for test in args.tests:
-        if not plan[test][0]:
+        if not plan[test]:
             results.append((test + "/runs", False, "no runs listed"))
-    jobs = [(test, run_line) for test in args.tests for run_line in plan[test][0]]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results.extend(pool.map(one_run, jobs))
+    results += [outcomes[key] for _, key, _, _ in steps if key[0] == "run"]
 
     passed = failed = expected = 0
     lines = []
