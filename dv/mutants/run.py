@@ -19,7 +19,9 @@ import tempfile
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from mutation import apply_row  # noqa: E402
+from run_tests import slot  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 ACTIVE = "dv/mutants/active.txt"
@@ -98,7 +100,8 @@ def run_row(row, args):
 
 def prove_row(ident):
     """Runs the row's equivalence proof of dv/mutants/equiv/<ID>."""
-    code, text, seconds, cpu = call([sys.executable, "dv/mutants/equiv/prove.py", ident])
+    with slot():
+        code, text, seconds, cpu = call([sys.executable, "dv/mutants/equiv/prove.py", ident])
     proved = code == 0 and "PROVED" in text
     outcome = "proved equivalent" if proved else "equivalence proof failed"
     return ident, outcome, text, (seconds, cpu)
