@@ -8,6 +8,7 @@ LOAD    ?= 0.95
 SLOTS   ?= 20000
 SEED    ?= 7
 JOBS    ?= $(shell nproc)
+BUILD_JOBS ?= $(JOBS)
 
 include tools/tools.mk
 
@@ -23,13 +24,25 @@ VERILATOR     = verilator
 # Lint writes no model, so the optimizer is off: at 64 ports it spent most of
 # the lint time on the unrolled loops and the bound checkers' assertions
 LINT_FLAGS    = --lint-only -Wall -O0 --top-module mps_top rtl/lint_waivers.vlt
+# A build compiles its four C++ groups SIM_BUILD_JOBS at a time. The groups
+# are fixed, so the model and the compiler's work do not change with the
+# cores, and Verilator itself runs on one thread, which took it as long as
+# four did.
+SIM_BUILD_JOBS ?= 4
 SIM_FLAGS     = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                --x-assign unique --x-initial unique -j 4 -O2
+                --x-assign unique --x-initial unique -O2 \
+                --output-groups 4 --build-jobs $(SIM_BUILD_JOBS) --verilate-jobs 1
 COV_OPTIONS   = --coverage-flags "--coverage-line --coverage-user" \
                 --coverage-skip dv/coverage/skipped.txt
 SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-list rtl/mps_sva.f
 
 TESTS ?= top sched fill vbm egr ing srch rnd grd wgt csr xbar ram
+
+# CI keeps one lock file per core in the folder CI_SLOTS, and every lint run,
+# build, simulation and proof holds one while it runs, so that the stages
+# running side by side never load more cores than there are
+take_slot = if [ -n "$${CI_SLOTS:-}" ]; then while :; do for slot in $$CI_SLOTS/*; do \
+              exec 9>> $$slot; flock -n 9 && break 2; done; sleep 1; done; fi
 
 .PHONY: lint elab model-test test test-alt coverage formal quality quality-study mutants synth gls format clean
 
@@ -45,7 +58,8 @@ lint_slang     = slang --top mps_top -f rtl/mps_$(1).f -f rtl/mps_macros.f -f rt
 
 lint:
 	@rm -f build/lint_*.rc
-	@$(foreach b,$(BUILDS),($(call lint_verilator,$(b))) & ($(call lint_slang,$(b))) &) wait
+	@$(foreach b,$(BUILDS),($(take_slot); $(call lint_verilator,$(b))) & \
+	  ($(take_slot); $(call lint_slang,$(b))) &) wait
 	@pass=0; fail=0; \
 	for b in $(BUILDS); do \
 	  for tool in verilator slang; do \
@@ -64,7 +78,7 @@ build:
 # Elaboration check
 # ----------------------------------------------------------------------------
 elab:
-	@pass=0; fail=0; \
+	@$(take_slot); pass=0; fail=0; \
 	for b in $(BUILDS); do \
 	  if $(ELAB_LINT) --top mps_top $(foreach f,$(MACRO_MODELS),$(ELAB_TRUSTED) $(f)) \
 	       -f rtl/mps_$$b.f > build/elab_$$b.log 2>&1; \
@@ -77,7 +91,7 @@ elab:
 # Tests
 # ----------------------------------------------------------------------------
 model-test: | build
-	@python3 model/test_model.py > build/model_test.log 2>&1; rc=$$?; cat build/model_test.log; \
+	@$(take_slot); python3 model/test_model.py > build/model_test.log 2>&1; rc=$$?; cat build/model_test.log; \
 	passed=$$(grep -c '^PASS' build/model_test.log); failed=$$(grep -c '^FAIL' build/model_test.log); \
 	if [ $$rc -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
@@ -88,7 +102,7 @@ model-test: | build
 # test's runs (COVERAGE_FROM=build/test_small) instead of building and running
 # them again.
 test: model-test
-	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
+	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) --build-jobs $(BUILD_JOBS) \
 	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) \
 	  --top-params "$(PARAMS_$(BUILD))" --build-dir build/test_$(BUILD) \
 	  $(if $(filter small,$(BUILD)),$(COV_OPTIONS) --coverage-dir build/test_small/coverage)
@@ -158,6 +172,7 @@ FORMAL_JOBS    ?= dv/formal/fill/fill.sby \
 define formal_task
 job=$$1; task=$$2; name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
 [ "$$task" = single ] && task=""; \
+$(take_slot); \
 start=$$(date +%s); \
 if (cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/build/formal/$$name \
       $$(basename $$job) $$task) > build/formal_$$name.log 2>&1 \
