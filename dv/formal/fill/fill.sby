@@ -6,7 +6,7 @@ reach       cover
 
 [options]
 kind: mode prove
-kind: depth 24
+kind: depth 16
 orderkind: mode prove
 orderkind: depth 8
 agebmc: mode bmc
@@ -17,7 +17,7 @@ cover: depth 40
 [engines]
 kind: smtbmc yices
 orderkind: smtbmc bitwuzla
-agebmc: smtbmc bitwuzla
+agebmc: abc bmc3
 cover: smtbmc yices
 
 [script]

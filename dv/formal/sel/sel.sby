@@ -5,7 +5,8 @@ sums_kind   sums kind
 
 [options]
 mode prove
-kind: depth 24
+argmax_kind: depth 24
+sums_kind: depth 18
 
 [engines]
 pdr: abc pdr
