@@ -2,12 +2,12 @@
 # Makefile : lint, elaboration, tests, proofs and quality runs
 # ============================================================================
 
-BUILD   ?= small
-TRAFFIC ?= diagonal
-LOAD    ?= 0.95
-SLOTS   ?= 20000
-SEED    ?= 7
-JOBS    ?= $(shell nproc)
+BUILD      ?= small
+TRAFFIC    ?= diagonal
+LOAD       ?= 0.95
+SLOTS      ?= 20000
+SEED       ?= 7
+JOBS       ?= $(shell nproc)
 BUILD_JOBS ?= $(JOBS)
 
 include tools/tools.mk
@@ -27,10 +27,12 @@ LINT_FLAGS    = --lint-only -Wall -O0 --top-module mps_top rtl/lint_waivers.vlt
 # A build compiles its four C++ groups SIM_BUILD_JOBS at a time. The groups
 # are fixed, so the model and the compiler's work do not change with the
 # cores, and Verilator itself runs on one thread, which took it as long as
-# four did.
+# four did. The model's hot code is compiled with -O1 in place of the -Os
+# default: the 64-port scheduler testbench then built in 1,051 CPU s
+# against 1,541, and its three runs took 17% less CPU time.
 SIM_BUILD_JOBS ?= 4
 SIM_FLAGS     = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                --x-assign unique --x-initial unique -O2 \
+                --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O1 \
                 --output-groups 4 --build-jobs $(SIM_BUILD_JOBS) --verilate-jobs 1
 COV_OPTIONS   = --coverage-flags "--coverage-line --coverage-user" \
                 --coverage-skip dv/coverage/skipped.txt
