@@ -37,6 +37,8 @@ module miter_m37
   input  logic [           NUM_PORTS-1:0][FIFO_COUNT_W-1:0] stat_fifo_level,
   input  logic [           NUM_PORTS-1:0]                   stat_paused_slot,
   input  logic [           NUM_PORTS-1:0]                   stat_xoff_slot,
+  input  logic [           NUM_PORTS-1:0]                   stat_cell_marked,
+  input  logic [           NUM_PORTS-1:0]                   stat_tx_marked,
   input  logic [           NUM_PORTS-1:0][ NUM_CLASSES-1:0] pfc_paused,
   input  logic [           NUM_PORTS-1:0][ NUM_CLASSES-1:0] pfc_watchdog,
   input  logic [           NUM_PORTS-1:0][ NUM_CLASSES-1:0] pfc_xoff,
@@ -92,6 +94,8 @@ module miter_m37
     .stat_fifo_level    (stat_fifo_level),
     .stat_paused_slot   (stat_paused_slot),
     .stat_xoff_slot     (stat_xoff_slot),
+    .stat_cell_marked   (stat_cell_marked),
+    .stat_tx_marked     (stat_tx_marked),
     .pfc_paused         (pfc_paused),
     .pfc_watchdog       (pfc_watchdog),
     .pfc_xoff           (pfc_xoff),
@@ -141,6 +145,8 @@ module miter_m37
     .stat_fifo_level    (stat_fifo_level),
     .stat_paused_slot   (stat_paused_slot),
     .stat_xoff_slot     (stat_xoff_slot),
+    .stat_cell_marked   (stat_cell_marked),
+    .stat_tx_marked     (stat_tx_marked),
     .pfc_paused         (pfc_paused),
     .pfc_watchdog       (pfc_watchdog),
     .pfc_xoff           (pfc_xoff),
@@ -222,6 +228,7 @@ module miter_m37
       assert (gold.u_csr.access_stat_q      == gate.u_csr.access_stat_q);
       assert (gold.u_csr.access_extended_q  == gate.u_csr.access_extended_q);
       assert (gold.u_csr.access_pfc_q       == gate.u_csr.access_pfc_q);
+      assert (gold.u_csr.access_mark_q      == gate.u_csr.access_mark_q);
       assert (gold.u_csr.access_port_q      == gate.u_csr.access_port_q);
       assert (gold.u_csr.access_word_q      == gate.u_csr.access_word_q);
       assert (gold.u_csr.int_status_q       == gate.u_csr.int_status_q);
@@ -240,6 +247,15 @@ module miter_m37
       assert (gold.u_csr.u_pfc.xon_threshold_q   == gate.u_csr.u_pfc.xon_threshold_q);
       assert (gold.u_csr.u_pfc.watchdog_event_q  == gate.u_csr.u_pfc.watchdog_event_q);
       assert (gold.u_csr.u_pfc.watchdog_status_q == gate.u_csr.u_pfc.watchdog_status_q);
+
+      assert (gold.u_csr.u_mark.mark_enable_q == gate.u_csr.u_mark.mark_enable_q);
+      assert (gold.u_csr.u_mark.mark_seed_q   == gate.u_csr.u_mark.mark_seed_q);
+      assert (gold.u_csr.u_mark.queue_min_q   == gate.u_csr.u_mark.queue_min_q);
+      assert (gold.u_csr.u_mark.queue_max_q   == gate.u_csr.u_mark.queue_max_q);
+      assert (gold.u_csr.u_mark.queue_slope_q == gate.u_csr.u_mark.queue_slope_q);
+      assert (gold.u_csr.u_mark.class_min_q   == gate.u_csr.u_mark.class_min_q);
+      assert (gold.u_csr.u_mark.class_max_q   == gate.u_csr.u_mark.class_max_q);
+      assert (gold.u_csr.u_mark.class_slope_q == gate.u_csr.u_mark.class_slope_q);
     end
   end
 
@@ -266,12 +282,14 @@ module miter_m37
         assert (gold.u_csr.g_stat[p].u_stats.null_cell_q     == gate.u_csr.g_stat[p].u_stats.null_cell_q);
         assert (gold.u_csr.g_stat[p].u_stats.paused_slot_q   == gate.u_csr.g_stat[p].u_stats.paused_slot_q);
         assert (gold.u_csr.g_stat[p].u_stats.xoff_slot_q     == gate.u_csr.g_stat[p].u_stats.xoff_slot_q);
+        assert (gold.u_csr.g_stat[p].u_stats.cell_marked_q   == gate.u_csr.g_stat[p].u_stats.cell_marked_q);
+        assert (gold.u_csr.g_stat[p].u_stats.tx_marked_q     == gate.u_csr.g_stat[p].u_stats.tx_marked_q);
         assert (gold.u_csr.g_stat[p].u_stats.buf_hwm_q       == gate.u_csr.g_stat[p].u_stats.buf_hwm_q);
         assert (gold.u_csr.g_stat[p].u_stats.fifo_hwm_q      == gate.u_csr.g_stat[p].u_stats.fifo_hwm_q);
       end
     end
 
-    for (genvar k = 0; k < 15; k++) begin : g_counter_state
+    for (genvar k = 0; k < 17; k++) begin : g_counter_state
       always_comb begin
         if (started) begin
           assert (gold.u_csr.g_stat[p].u_stats.g_counter[k].value_q
