@@ -133,7 +133,15 @@ def main():
     print(f'computations won: held {int((chosen_index == 0).sum())}, searchers {searcher_wins}, '
           f'random {int((chosen_index == searchers + 1).sum())}'
           + (f', greedy {int((chosen_index == searchers + 2).sum())}' if greedy else ''))
+    # A missed target fails the run. The weight target is set for diagonal
+    # traffic only.
     status = 0
+    missed = not served_ratio >= SERVED_RATIO_MIN or not (trend_known and growth <= OCCUPANCY_GROWTH_MAX)
+    if traffic == 'diagonal' and not weight_ratio >= WEIGHT_RATIO_MIN:
+        missed = True
+    if missed:
+        print('quality: a target is missed')
+        status = 1
     if inconsistent:
         print(f'quality: {inconsistent} computations report a chosen sum that differs from the '
               f'dumped matrix')
