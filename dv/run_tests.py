@@ -11,7 +11,8 @@ count as failed; they stay listed in the README's known issues. Builds
 take --coverage-flags unless all their runs are listed in --coverage-skip,
 and with --coverage-dir each run of an instrumented build writes its coverage
 data to a file of its own there, and results.txt in the build folder keeps the
-result lines for make coverage."""
+result lines for make coverage. A testbench's build_options.txt adds
+options to its build in the first simulator."""
 
 import argparse
 import contextlib
@@ -151,6 +152,8 @@ def build(args, test, compile_args, build_dir, instrument):
         "-Mdir", obj_dir,
         "-o", "sim",
     ] + list(compile_args) + args.build_params.get(test, [])
+    for line in read_lines(os.path.join(ROOT, "dv", test, "build_options.txt")):
+        command += shlex.split(line)
     for file_list in args.file_lists + [os.path.join("dv", test, "tb.f")]:
         command += ["-f", file_list]
     code, _, _ = run(command, os.path.join(build_dir, "logs", test, "build_" + tag + ".log"),
@@ -372,7 +375,7 @@ def main():
     for name, ok, detail in results:
         if ok:
             passed += 1
-            state = "PASS"
+            state = "PASS (listed as a known failure)" if name in known else "PASS"
         elif name in known:
             expected += 1
             state = "KNOWN FAILURE (%s)" % known[name]
