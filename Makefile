@@ -46,7 +46,7 @@ TESTS ?= top sched fill vbm egr ing srch rnd grd wgt csr xbar ram
 take_slot = if [ -n "$${CI_SLOTS:-}" ]; then while :; do for slot in $$CI_SLOTS/*; do \
               exec 9>> $$slot; flock -n 9 && break 2; done; sleep 1; done; fi
 
-.PHONY: lint elab model-test test test-alt coverage formal quality quality-study mutants synth gls format clean
+.PHONY: lint elab model-test model test test-alt coverage formal quality quality-study mutants synth gls format clean
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -129,6 +129,13 @@ clean:
 # Formatting of the RTL with the project's settings
 format:
 	verible-verilog-format --flagfile=rtl/verible.flags --inplace $(wildcard rtl/*.sv rtl/*/*.sv)
+
+# ----------------------------------------------------------------------------
+# Protocol models of the cell link (outside CI): each model must pass, and
+# each copy with one rule undone must show its counterexample
+# ----------------------------------------------------------------------------
+model: | build
+	python3 model/link/run_models.py --build build/model
 
 # ----------------------------------------------------------------------------
 # Scheduler quality at slot level
