@@ -104,9 +104,13 @@ module mps_top_cover #(
   logic [NUM_PORTS-1:0] incast_stalled[NUM_PORTS];
 
   // Open cell of every input by the packing rules, kept only while the drop
-  // decision of every packet is known from the shadows
+  // decision of every packet is known from the shadows. key_known holds
+  // while the key of the last placed packet is known, so that a packet of
+  // another key starts a known cell again.
   typedef struct {
     logic        known;
+    logic        key_known;
+    longint      number;
     logic        open;
     int unsigned bytes;
     int unsigned ends;
@@ -121,6 +125,13 @@ module mps_top_cover #(
 
   cell_t  packing[NUM_PORTS];
   longint cycle;
+
+  // Cells are numbered per input across resets. The testbench reads the
+  // cell of the first byte of every packet, -1 where the packing is not
+  // known, in the cycle after the edge that took the first beat.
+  longint cells_opened[NUM_PORTS];
+  longint first_cell[NUM_PORTS];
+  longint first_cell_at[NUM_PORTS];
 
   // Events of one cycle
   logic   reset_start;
@@ -194,8 +205,9 @@ module mps_top_cover #(
       incast_sent[p]     = '0;
       incast_stalled[p]  = '0;
       for (int t = 0; t < NUM_TIDS / 2; t++) mcast_starts[p][t] = 0;
-      packing[p]           = '{known: 1'b1, open: 1'b0, bytes: 0, ends: 0, start: 0, key: '0,
-                            cont: 1'b0, placed: 1'b0, error: 1'b0, spans: 1'b0, last_beat: 0};
+      packing[p]           = '{known: 1'b1, key_known: 1'b1, number: -1, open: 1'b0, bytes: 0,
+                               ends: 0, start: 0, key: '0, cont: 1'b0, placed: 1'b0,
+                               error: 1'b0, spans: 1'b0, last_beat: 0};
     end
   endtask
 
@@ -211,6 +223,8 @@ module mps_top_cover #(
     packing[p].ends  = 0;
     packing[p].start = cycle;
     packing[p].cont  = cont;
+    packing[p].number = cells_opened[p];
+    cells_opened[p]++;
   endtask
 
   // --------------------------------------------------------------------------
@@ -218,6 +232,11 @@ module mps_top_cover #(
   // --------------------------------------------------------------------------
   initial begin
     cycle = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cells_opened[p]  = 0;
+      first_cell[p]    = -1;
+      first_cell_at[p] = -1;
+    end
     clear_state();
   end
 
@@ -311,12 +330,18 @@ module mps_top_cover #(
         // an unknown point
         if (paddr == ADDR_PACK_TIMEOUT) begin
           pack_timeout = 16'(merge(32'(pack_timeout), pwdata, pstrb));
-          for (int p = 0; p < NUM_PORTS; p++) if (packing[p].open || in_packet[p]) packing[p].known = 1'b0;
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (packing[p].open || in_packet[p]) packing[p].known = 1'b0;
+            packing[p].key_known = 1'b0;
+          end
         end
         if (paddr >= ADDR_GROUP && paddr < ADDR_GROUP + 16'(8 * NUM_GROUPS)) begin
           group_mask[(paddr - ADDR_GROUP) / 8][half+:32] =
             merge(group_mask[(paddr - ADDR_GROUP) / 8][half+:32], pwdata, pstrb);
-          for (int p = 0; p < NUM_PORTS; p++) packing[p].known = 1'b0;
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            packing[p].known     = 1'b0;
+            packing[p].key_known = 1'b0;
+          end
         end
       end
       if (access && !pwrite) begin
@@ -353,7 +378,10 @@ module mps_top_cover #(
 
       // Inputs
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (!steady) packing[p].known = 1'b0;
+        if (!steady) begin
+          packing[p].known     = 1'b0;
+          packing[p].key_known = 1'b0;
+        end
 
         // Timeout of the open cell, taken two cycles late. A beat within two
         // cycles of the limit leaves the order of the two events open, so the
@@ -369,7 +397,8 @@ module mps_top_cover #(
         // A quiet stretch longer than the timeout leaves no open cell
         if (!packing[p].known && steady && !in_packet[p] &&
             cycle - packing[p].last_beat > longint'(pack_timeout) + 2) begin
-          packing[p].known = 1'b1;
+          packing[p].known     = 1'b1;
+          packing[p].key_known = 1'b1;
           close_cell(p);
         end
 
@@ -405,14 +434,20 @@ module mps_top_cover #(
               unicast_starts >= 100)
             ev_mcast_diagonal = 1'b1;
 
-          // Packing: a new key closes the open cell before any byte
+          // Packing: a new key closes the open cell before any byte, so a
+          // known key leaves the next cell known whatever the timeout did
           packing[p].placed = placed;
           packing[p].error  = 1'b0;
           packing[p].spans  = 1'b0;
           if (placed) begin
-            if (packing[p].open && packing[p].key != {mcast, user[7:6], user[5:0]}) close_cell(p);
+            if (packing[p].key != {mcast, user[7:6], user[5:0]}) begin
+              if (packing[p].key_known && steady) packing[p].known = 1'b1;
+              close_cell(p);
+            end
             packing[p].key = {mcast, user[7:6], user[5:0]};
           end
+          first_cell[p]    = -1;
+          first_cell_at[p] = cycle;
         end else if (error) begin
           ev_error_format_later = 1'b1;
         end
@@ -432,6 +467,7 @@ module mps_top_cover #(
             placed_bytes = 0;
             while (keep_count != 0) begin
               if (!packing[p].open) open_cell(p, !(first && placed_bytes == 0));
+              if (first && placed_bytes == 0 && packing[p].known) first_cell[p] = packing[p].number;
               take = PAYLOAD_BYTES - packing[p].bytes;
               if (take > keep_count) take = keep_count;
               packing[p].bytes += take;

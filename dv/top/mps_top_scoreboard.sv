@@ -35,8 +35,6 @@ module mps_top_scoreboard
     bit          cut;
     int unsigned index;
     int unsigned mark_rule;
-    logic [63:0] mark_cell;
-    int          mark_anchor;
   } expected_t;
 
   // --------------------------------------------------------------------------
@@ -53,22 +51,20 @@ module mps_top_scoreboard
   logic        mark_of[NUM_PORTS][NUM_TIDS];
 
   // Marks: the mark of every multicast packet, the first mark seen for
-  // every first cell, by input and cell identifier, and the packets of each
+  // every first cell, by input and cell number, and the packets of each
   // input that start before the marking registers are written again after
   // a reset, which may carry either mark.
   //
-  // The cell identifiers follow the packing rules without timeout closes,
-  // so two packets are held to one mark only when both first beats came
-  // within PACK_TIMEOUT - 2 cycles of the first beat of the anchor packet,
-  // at or before which their cell opened. The testbench names the anchor,
-  // or -1 where drops, errors, reordering or a disable leave the cells open.
-  bit          mark_cells_known;
-  longint      mark_timeout;
+  // The cell numbers come from the testbench, which follows the packing
+  // rules with the beat timing of every input and numbers a cell only
+  // while no timeout, drop or register write leaves its bounds open. A
+  // packet with no number is compared with no other.
   logic        cell_mark[string];
   logic        copy_mark[string];
   bit          marked_cell[string];
   int unsigned cell_index[string];
   longint      first_accept[NUM_PORTS][int unsigned];
+  longint      first_cell[NUM_PORTS][int unsigned];
   bit          cells_unknown[NUM_PORTS];
   longint      cell_checks;
   longint      copy_checks;
@@ -133,8 +129,6 @@ module mps_top_scoreboard
   initial begin
     errors       = 0;
     index_offset = 0;
-    mark_cells_known = 1'b0;
-    mark_timeout     = 64;
     cycle        = 0;
     window_start = 0;
     window_end   = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -187,6 +181,7 @@ module mps_top_scoreboard
     copy_checks             = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       first_accept[p].delete();
+      first_cell[p].delete();
       cells_unknown[p] = 1'b0;
     end
     marked_mcast_copies     = 0;
@@ -210,8 +205,7 @@ module mps_top_scoreboard
   task automatic add(input int unsigned port, input int unsigned stream_id,
                      input int unsigned bytes, input bit error, input int unsigned index,
                      input bit optional = 1'b0, input bit cut = 1'b0,
-                     input int unsigned mark_rule = MARK_CLEAR,
-                     input logic [63:0] mark_cell = '0, input int mark_anchor = -1);
+                     input int unsigned mark_rule = MARK_CLEAR);
     expected_t item;
     item.bytes     = bytes;
     item.error     = error;
@@ -219,8 +213,6 @@ module mps_top_scoreboard
     item.cut       = cut;
     item.index     = index;
     item.mark_rule = mark_rule;
-    item.mark_cell   = mark_cell;
-    item.mark_anchor = mark_anchor;
     expected[port][stream_id].push_back(item);
     if (!optional && !cut) begin
       outstanding++;
@@ -558,7 +550,6 @@ module mps_top_scoreboard
   task automatic start_mark(input int unsigned o, input int unsigned t, input int unsigned source,
                             input expected_t item, input logic mark);
     int unsigned rule;
-    int unsigned anchor;
     string       key;
     mark_of[o][t] = mark;
     rule = item.mark_rule;
@@ -598,42 +589,35 @@ module mps_top_scoreboard
     end
 
     // Packets whose first bytes share a cell carry its mark
-    if (!mark_cells_known) return;
-    key = $sformatf("%0d:%0h", source, item.mark_cell);
+    if (cells_unknown[source] || !first_cell[source].exists(item.index)) return;
+    if (first_cell[source][item.index] < 0) return;
+    key = $sformatf("%0d:%0d", source, first_cell[source][item.index]);
     if (mark === 1'b1 && !marked_cell.exists(key)) begin
       marked_cell[key] = 1'b1;
       source_marked_cells[source]++;
     end
-    if (!in_known_cell(source, item)) return;
-    anchor = item.mark_anchor;
     if (!cell_mark.exists(key)) begin
       cell_mark[key]  = mark;
       cell_index[key] = item.index;
     end else begin
       if (cell_index[key] != item.index) cell_checks++;
       if (cell_mark[key] !== mark)
-        fail($sformatf("out %0d tid %03h n %0d: tuser[1] %b, packet n %0d that starts in cell %0h of input %0d had %b (first beats taken at cycles %0d and %0d, anchor n %0d at %0d)",
-                       o, t, item.index, mark, cell_index[key], item.mark_cell, source,
-                       cell_mark[key], first_accept[source][item.index],
-                       first_accept[source][cell_index[key]], anchor,
-                       first_accept[source][anchor]));
+        fail($sformatf("out %0d tid %03h n %0d: tuser[1] %b, packet n %0d that starts in cell %0d of input %0d had %b (first beats taken at cycles %0d and %0d)",
+                       o, t, item.index, mark, cell_index[key], first_cell[source][item.index],
+                       source, cell_mark[key], first_accept[source][item.index],
+                       first_accept[source][cell_index[key]]));
     end
   endtask
-
-  // The first beat of the packet came early enough after that of its anchor
-  // that no timeout can have closed the cell in between
-  function automatic bit in_known_cell(input int unsigned source, input expected_t item);
-    int unsigned anchor;
-    if (item.mark_anchor < 0 || cells_unknown[source]) return 1'b0;
-    anchor = item.mark_anchor;
-    if (!first_accept[source].exists(item.index) || !first_accept[source].exists(anchor))
-      return 1'b0;
-    return first_accept[source][item.index] - first_accept[source][anchor] + 2 < mark_timeout;
-  endfunction
 
   function automatic void note_first_beat(input int unsigned source, input int unsigned index,
                                           input longint when);
     first_accept[source][index] = when;
+  endfunction
+
+  // Cell of the first byte of a packet, -1 when the packing is not known
+  function automatic void note_first_cell(input int unsigned source, input int unsigned index,
+                                          input longint number);
+    first_cell[source][index] = number;
   endfunction
 
   function automatic int unsigned keep_bytes(input logic [31:0] keep);

@@ -7,4 +7,5 @@ dv/bfm/mps_pfc_pause_driver.sv
 dv/top/mps_top_scoreboard.sv
 dv/top/mps_top_cover.sv
 dv/top/mps_top_pfc_checker.sv
+dv/top/mps_top_mark_ref.sv
 dv/top/tb_top.sv

@@ -251,6 +251,7 @@ module tb_top
 
   // Congestion marking
   bit          mark_run;
+  bit          mark_reference;
   logic [31:0] mark_low[$];
   logic [31:0] mark_high[$];
 
@@ -286,8 +287,6 @@ module tb_top
   bit           expect_optional[$];
   bit           expect_cut[$];
   int unsigned  expect_mark[$];
-  logic [63:0]  expect_cell[$];
-  int           expect_anchor[$];
   int unsigned  disable_at[$];
   int unsigned  disable_port[$];
   bit           disable_output[$];
@@ -480,11 +479,24 @@ module tb_top
       end
     end
 
-    // A first beat offered now is taken at the next edge
+    // A first beat offered now is taken at the next edge, and the cover has
+    // placed its first byte by the falling edge after that
+    longint first_taken = -1;
+
     always @(negedge clk) begin
+      if (first_taken >= 0 && rst_n) begin
+        if (u_cover.first_cell_at[p] == cycle)
+          u_scoreboard.note_first_cell(p, 32'(first_taken), u_cover.first_cell[p]);
+        else
+          check(1'b0, $sformatf("input %0d: the cover did not see the first beat of packet %0d taken at cycle %0d",
+                                p, first_taken, cycle));
+      end
+      first_taken = -1;
       if (rst_n && s_axis_tvalid[p] && s_axis_tready[p] && !u_driver.in_packet &&
-          u_driver.packet.index >= u_scoreboard.index_offset)
+          u_driver.packet.index >= u_scoreboard.index_offset) begin
         u_scoreboard.note_first_beat(p, u_driver.packet.index - u_scoreboard.index_offset, cycle);
+        first_taken = longint'(u_driver.packet.index - u_scoreboard.index_offset);
+      end
     end
 
     always @(negedge clk) begin
@@ -592,6 +604,97 @@ module tb_top
     .pstrb        (pstrb),
     .prdata       (prdata),
     .pready       (pready)
+  );
+
+  // Marking reference, fed from the unit boundaries inside the top and from
+  // the APB writes
+  logic [2:0]                  tap_phase;
+  logic [NUM_PORTS-1:0]        tap_cell_taken;
+  logic [NUM_PORTS-1:0][31:0]  tap_cell_header;
+  logic [NUM_PORTS-1:0][1:0]   tap_grant_kind;
+  logic [NUM_PORTS-1:0][7:0]   tap_grant_output;
+  logic [NUM_PORTS-1:0][1:0]   tap_grant_class;
+  logic [NUM_PORTS-1:0]        tap_grant_free;
+  logic [NUM_PORTS-1:0]        tap_lane_start;
+  logic [NUM_PORTS-1:0][31:0]  tap_lane_header;
+  logic [NUM_PORTS-1:0]        tap_flush_valid;
+  logic [NUM_PORTS-1:0][7:0]   tap_flush_output;
+  logic [NUM_PORTS-1:0]        tap_cell_marked;
+  logic [NUM_PORTS-1:0]        tap_input_active;
+  logic [NUM_PORTS-1:0]        tap_output_active;
+  logic [NUM_PORTS-1:0]        tap_input_flushed;
+  logic [NUM_PORTS-1:0]        tap_output_flushing;
+
+  // A netlist has no unit boundaries, so a gate-level build defines
+  // MPS_GATE_LEVEL and runs without the reference
+`ifndef MPS_GATE_LEVEL
+  assign tap_phase         = u_dut.slot.phase;
+  assign tap_input_active  = u_dut.cfg.input_enable;
+  assign tap_output_active = u_dut.cfg.output_enable;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mark_tap
+    assign tap_cell_taken[p]      = u_dut.cells[p].valid && u_dut.cells[p].ready;
+    assign tap_cell_header[p]     = u_dut.cells[p].data[31:0];
+    assign tap_grant_kind[p]      = 2'(u_dut.grant[p].kind);
+    assign tap_grant_output[p]    = 8'(u_dut.grant[p].output_port);
+    assign tap_grant_class[p]     = u_dut.grant[p].mc_class;
+    assign tap_grant_free[p]      = u_dut.grant[p].free;
+    assign tap_lane_start[p]      = u_dut.lane_in[p].valid && u_dut.lane_in[p].sop;
+    assign tap_lane_header[p]     = u_dut.lane_in[p].data[31:0];
+    assign tap_flush_valid[p]     = u_dut.qevt[p].flush_valid;
+    assign tap_flush_output[p]    = 8'(u_dut.qevt[p].flush_output);
+    assign tap_cell_marked[p]     = u_dut.stat[p].cell_marked;
+    assign tap_input_flushed[p]   = u_dut.port_state[p].vbm_flushed;
+    assign tap_output_flushing[p] = u_dut.port_state[p].output_flushing;
+  end
+`else
+  assign tap_phase           = '0;
+  assign tap_input_active    = '1;
+  assign tap_output_active   = '1;
+  assign tap_cell_taken      = '0;
+  assign tap_cell_header     = '0;
+  assign tap_grant_kind      = '0;
+  assign tap_grant_output    = '0;
+  assign tap_grant_class     = '0;
+  assign tap_grant_free      = '0;
+  assign tap_lane_start      = '0;
+  assign tap_lane_header     = '0;
+  assign tap_flush_valid     = '0;
+  assign tap_flush_output    = '0;
+  assign tap_cell_marked     = '0;
+  assign tap_input_flushed   = '0;
+  assign tap_output_flushing = '0;
+`endif
+
+  mps_top_mark_ref #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_CELLS(NUM_CELLS)
+  ) u_mark_ref (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .phase          (tap_phase),
+    .cell_taken     (tap_cell_taken),
+    .cell_header    (tap_cell_header),
+    .grant_kind     (tap_grant_kind),
+    .grant_output   (tap_grant_output),
+    .grant_class    (tap_grant_class),
+    .grant_free     (tap_grant_free),
+    .lane_start     (tap_lane_start),
+    .lane_header    (tap_lane_header),
+    .flush_valid    (tap_flush_valid),
+    .flush_output   (tap_flush_output),
+    .cell_marked    (tap_cell_marked),
+    .input_active   (tap_input_active),
+    .output_active  (tap_output_active),
+    .input_flushed  (tap_input_flushed),
+    .output_flushing(tap_output_flushing),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pstrb          (pstrb),
+    .pready         (pready)
   );
 
   // --------------------------------------------------------------------------
@@ -747,8 +850,6 @@ module tb_top
       expect_optional.push_back(words[i][17]);
       expect_cut.push_back(words[i][18]);
       expect_mark.push_back(words[i][20:19]);
-      expect_cell.push_back('0);
-      expect_anchor.push_back(-1);
       expect_port.push_back(words[i][31:24]);
       expect_tid.push_back(words[i][40:32]);
       expect_index.push_back(words[i][63:48]);
@@ -783,17 +884,8 @@ module tb_top
     return 64'(PORT_MASK) | (64'(PORT_MASK_HI) << 32);
   endfunction
 
-  function automatic bit file_exists(input string path);
-    int fd;
-    fd = $fopen(path, "r");
-    if (fd == 0) return 1'b0;
-    $fclose(fd);
-    return 1'b1;
-  endfunction
-
-  // First cells of the expected packets and the ranges of the marking
-  // counters. A set that writes MARK_ENABLE must be run with +mark, so that
-  // both files are read and the counters checked.
+  // Ranges of the marking counters. A set that writes MARK_ENABLE must be
+  // run with +mark, so that the file is read and the counters checked.
   task automatic load_mark_vectors();
     logic [63:0] words[$];
     bit          enables;
@@ -801,20 +893,6 @@ module tb_top
     foreach (setup_address[i]) if (setup_address[i] == ADDR_MARK_ENABLE && setup_data[i][3:0] != 0) enables = 1'b1;
     foreach (event_address[i]) if (event_address[i] == ADDR_MARK_ENABLE && event_data[i][3:0] != 0) enables = 1'b1;
     if (enables && !mark_run) $fatal(1, "TEST FAILED the vectors enable marking, so the run needs +mark");
-    if (!mark_run && !file_exists({vec_dir, "/mark_cells.hex"})) return;
-
-    read_words({vec_dir, "/mark_cells.hex"}, words);
-    if (words.size() != expect_bytes.size())
-      $fatal(1, "TEST FAILED mark_cells.hex holds %0d entries, expect.hex %0d", words.size(),
-             expect_bytes.size());
-    foreach (words[i]) begin
-      if (words[i][63:32] != expect_tid[i] % 64)
-        $fatal(1, "TEST FAILED mark_cells.hex entry %0d names input %0d, expect.hex input %0d", i,
-               words[i][63:32], expect_tid[i] % 64);
-      expect_cell[i] = words[i];
-    end
-    find_anchors();
-    u_scoreboard.mark_cells_known = 1'b1;
     if (!mark_run) return;
 
     read_words({vec_dir, "/mark_counters.hex"}, words);
@@ -829,47 +907,6 @@ module tb_top
     end
     $display("vectors: marking, %0d packets must be marked, %0d may be, %0d must not",
              count_rule(1), count_rule(2), count_rule(0));
-  endtask
-
-  // A packet placed whole in its cell: no format error, and a destination or
-  // group that takes it before and during traffic
-  function automatic bit packet_placed(input axis_packet_t packet);
-    logic [5:0] group;
-    group = packet.user[5:0];
-    if (packet.error_beat != NO_ERROR && packet.error_beat < int'(beat_count(packet.length)))
-      return 1'b0;
-    if (packet.user[8])
-      return (group_before[group] & build_mask()) != 0 && group_before[group] == group_after[group];
-    return packet.user[5:0] < NUM_PORTS && output_enabled[packet.user[5:0]];
-  endfunction
-
-  // The anchor of a packet is the packet before the first one that starts
-  // in its cell, so the cell opened no earlier than the anchor's first beat.
-  // Every packet from the anchor on must be placed whole, and the source
-  // must keep file order.
-  task automatic find_anchors();
-    int          first_in_cell[string];
-    int          stim_at[NUM_PORTS][$];
-    string       key;
-    int          source;
-    int          anchor;
-    bit          placed;
-    foreach (stim[i]) stim_at[stim_port[i]].push_back(i);
-    foreach (expect_cell[i]) begin
-      key = $sformatf("%0h", expect_cell[i]);
-      if (!first_in_cell.exists(key) || first_in_cell[key] > int'(expect_index[i]))
-        first_in_cell[key] = expect_index[i];
-    end
-    foreach (expect_cell[i]) begin
-      source = expect_tid[i] % 64;
-      if (honour_xoff[source]) continue;
-      anchor = first_in_cell[$sformatf("%0h", expect_cell[i])];
-      if (anchor > 0) anchor--;
-      placed = 1'b1;
-      for (int j = anchor; j <= int'(expect_index[i]); j++)
-        if (j >= stim_at[source].size() || !packet_placed(stim[stim_at[source][j]])) placed = 1'b0;
-      if (placed) expect_anchor[i] = anchor;
-    end
   endtask
 
   function automatic int unsigned count_rule(input int unsigned rule);
@@ -904,8 +941,7 @@ module tb_top
     u_scoreboard.index_offset = shift;
     foreach (expect_bytes[i]) begin
       u_scoreboard.add(expect_port[i], expect_tid[i], expect_bytes[i], expect_error[i],
-                       expect_index[i], expect_optional[i], expect_cut[i], expect_mark[i],
-                       expect_cell[i], expect_anchor[i]);
+                       expect_index[i], expect_optional[i], expect_cut[i], expect_mark[i]);
     end
     feed_items.delete();
     feed_ports.delete();
@@ -2251,7 +2287,6 @@ module tb_top
              u_scoreboard.packets_delivered, u_scoreboard.outstanding);
     apply_reset(8);
     u_scoreboard.clear();
-    u_scoreboard.mark_timeout = 64;
     out_hold            = '0;
     input_off           = '0;
     outputs_off         = '0;
@@ -3212,6 +3247,11 @@ module tb_top
     strict_cuts      = $test$plusargs("strict_cuts");
     pfc_registers    = $test$plusargs("pfc");
     mark_run         = $test$plusargs("mark");
+    mark_reference   = $test$plusargs("mark_ref");
+    if (mark_reference && !mark_run) $fatal(1, "TEST FAILED +mark_ref needs +mark");
+`ifdef MPS_GATE_LEVEL
+    if (mark_reference) $fatal(1, "TEST FAILED +mark_ref needs the RTL of the top");
+`endif
     int_enable_mask  = pfc_registers ? 32'h7F : 32'h3F;
     honour_xoff   = '0;
     // One cycle inside the latest first beat that the specification allows
@@ -3282,6 +3322,7 @@ module tb_top
     // Power-on reset
     #1;
     rst_n = 1'b0;
+    u_mark_ref.enabled = mark_reference;
     pfc_checker_setup();
     repeat (4) @(posedge clk);
     in_flush = '0;
@@ -3293,7 +3334,6 @@ module tb_top
     if (test_name == "regs") register_test();
     foreach (setup_address[i]) reg_write(setup_address[i], setup_data[i]);
     if (pack_timeout != 0) reg_write(ADDR_PACK_TIMEOUT, pack_timeout);
-    u_scoreboard.mark_timeout = (pack_timeout != 0) ? pack_timeout : 64;
     pfc_setup();
     if (reset_at != 0 && setup_address.size() != 0 && reset_case != "mcast" && !mark_run)
       $fatal(1, "TEST FAILED the reset run takes vectors without register writes");
@@ -3380,6 +3420,10 @@ module tb_top
       report_marks();
       check_mark_counters();
     end
+    if (mark_reference) begin
+      u_mark_ref.report();
+      check(u_mark_ref.lanes_compared != 0, "mark reference: no lane cell compared");
+    end
     check_pause_results();
     check_xoff();
     check_interrupt_status();
@@ -3400,7 +3444,7 @@ module tb_top
     end
 
     // Result
-    total_errors = tb_errors + u_scoreboard.errors + u_apb.errors + u_pfc.errors;
+    total_errors = tb_errors + u_scoreboard.errors + u_apb.errors + u_pfc.errors + u_mark_ref.errors;
     for (int i = 0; i < 2 * NUM_PORTS; i++) total_errors += monitor_errors[i];
     if (total_errors == 0) begin
       $display("TEST PASSED");
