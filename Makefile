@@ -270,9 +270,10 @@ gls: $(GLS_NETLIST) | build
 	@sed 's/^module mps_top(/module mps_top_netlist(/' $(GLS_NETLIST) > $(GLS_DIR)/mps_top_netlist.v
 	@grep -q '^module mps_top_netlist(' $(GLS_DIR)/mps_top_netlist.v || \
 	  { echo "gls FAIL: no module mps_top in $(GLS_NETLIST)"; exit 1; }
+	@echo "+define+MPS_GATE_LEVEL" > $(GLS_DIR)/netlist.f
 	@for f in rtl/mps_pkg.sv $(GLS_DIR)/mps_top_netlist.v dv/gls/mps_top.sv $(GLS_CELL_MODELS) \
 	   $(MACRO_MODELS); do test -f $$f || { echo "gls FAIL: $$f missing"; exit 1; }; echo $$f; \
-	 done > $(GLS_DIR)/netlist.f
+	 done >> $(GLS_DIR)/netlist.f
 	python3 dv/run_tests.py --tests top gls --only top/$(GLS_TEST) gls/reset_x --jobs 1 \
 	  --sim-run "$(GLS_SIM_RUN)" --file-list $(GLS_DIR)/netlist.f --plusargs +unknown_start \
 	  --top-params "$(PARAMS_$(GLS_BUILD))" --build-dir $(GLS_DIR)/test
