@@ -553,7 +553,8 @@ The following table lists the four findings and the runs that cover each fix.
        ``test_mark_victim_output_marked_by_class_depth_only``; the unit runs
        ``vbm/mark_class_ramp_s31`` and ``vbm/mark_queue_ramp_s30``, bit-exact
        against the unit reference; the top-level runs ``top/mark_spread`` and
-       ``top/mark_victim``
+       ``top/mark_victim``, every lane cell against the top-level marking
+       reference
    * - E2
      - MIN = 8, MAX = 4, enable set, q = 5: the rule marks (q >= MAX), and the
        planned assertion forbade a mark below MIN. With the enable at 0 the
@@ -580,7 +581,9 @@ The following table lists the four findings and the runs that cover each fix.
      - ``vbm/mark_same_slot_s35`` (cells enqueued in the slot of the grant
        that picks their queue, marks checked bit-exact), the model test
        ``test_mark_cell_enqueued_in_the_slot_of_its_grant_counts_in_q``,
-       ``vbm/mark_mc_s36`` for the heads
+       ``vbm/mark_mc_s36`` for the heads; at the top level every lane cell of
+       ``top/mark_incast`` and ``top/mark_mcast`` against the marking
+       reference, every multicast copy against the mark of its head
    * - E4
      - With r(T + 1) = {r(T)[14:0], f} and a marking probability of 1/16
        (r[15:12] = 0), the next cell is marked with probability 1/2.
