@@ -14,17 +14,19 @@ const
   CREDIT_SPACE  : CREDITS + 1;
   EPOCHS        : 2;
   CHANNEL_DEPTH : 2;
-  CELLS_FROM_A  : 3;
+  CELLS_FROM_A  : 2;
   CELLS_FROM_B  : 1;
   CELLS_MAX     : CELLS_FROM_A;
   FAULT_BUDGET  : 1;
-  RESET_BUDGET  : 1;
+  RESET_BUDGET  : 2;
+  PERIODS       : 2 * RESET_BUDGET + 2;
 
 type
   EndId      : 0..1;
   SeqNum     : 0..SEQ_SPACE - 1;
   CreditNum  : 0..CREDIT_SPACE - 1;
   EpochNum   : 0..EPOCHS - 1;
+  PeriodNum  : 0..PERIODS - 1;
   CellValue  : 0..CELLS_MAX - 1;
   CellCount  : 0..CELLS_MAX;
   ReplayIdx  : 0..REPLAY_CELLS - 1;
@@ -46,6 +48,10 @@ type
     seen   : boolean;
     epoch  : EpochNum;
     echo   : EpochNum;
+
+    -- checker: unwrapped epochs of the sender and of the echo
+    period      : PeriodNum;
+    echo_period : PeriodNum;
   end;
 
   Channel : record
@@ -77,9 +83,10 @@ type
     head         : SlotIdx;
     slots        : array [SlotIdx] of CellValue;
 
-    -- checker
-    replays        : Budget;
-    peer_restarted : boolean;
+    -- checker: replays, unwrapped epochs of this end and of the peer
+    replays      : Budget;
+    period       : PeriodNum;
+    peer_period  : PeriodNum;
   end;
 
 var
@@ -119,6 +126,16 @@ begin
   return channel[0].count = 0 & channel[1].count = 0;
 end;
 
+procedure stamp(e: EndId; var f: Frame; echo: boolean);
+begin
+  f.epoch  := link[e].epoch;
+  f.period := link[e].period;
+  if echo then
+    f.echo        := link[e].peer_epoch;
+    f.echo_period := link[e].peer_period;
+  endif;
+end;
+
 function init_frame(e: EndId): Frame;
 var f : Frame;
 begin
@@ -126,10 +143,7 @@ begin
   f.kind   := INIT_FRAME;
   f.seen   := link[e].seen;
   f.credit := link[e].credit_count;
-  f.epoch  := link[e].epoch;
-  if link[e].seen then
-    f.echo := link[e].peer_epoch;
-  endif;
+  stamp(e, f, link[e].seen);
   return f;
 end;
 
@@ -141,8 +155,7 @@ begin
   f.ack    := link[e].expected;
   f.nak    := link[e].nak_pending;
   f.credit := link[e].credit_count;
-  f.epoch  := link[e].epoch;
-  f.echo   := link[e].peer_epoch;
+  stamp(e, f, true);
   return f;
 end;
 
@@ -152,12 +165,15 @@ function repeats_tail(t: EndId; f: Frame): boolean;
 begin
   if channel[t].count = 0 then return false; endif;
   alias g : channel[t].frames[channel[t].count - 1] do
-    if g.kind != f.kind | g.credit != f.credit | g.epoch != f.epoch then
+    if g.kind != f.kind | g.credit != f.credit | g.epoch != f.epoch |
+       g.period != f.period then
       return false;
     elsif f.kind = IDLE then
-      return g.ack = f.ack & g.nak = f.nak & g.echo = f.echo;
+      return g.ack = f.ack & g.nak = f.nak & g.echo = f.echo &
+             g.echo_period = f.echo_period;
     elsif f.kind = INIT_FRAME then
-      return g.seen = f.seen & (!f.seen | g.echo = f.echo);
+      return g.seen = f.seen &
+             (!f.seen | g.echo = f.echo & g.echo_period = f.echo_period);
     else
       return false;
     endif;
@@ -207,10 +223,18 @@ begin
       endif;
     endfor;
 
+    -- The epoch advances only when the end leaves ACTIVE, and a restart in
+    -- INIT keeps it. Two advances are then always separated by a completed
+    -- handshake, whose frames have pushed every echo of the older epoch out
+    -- of the channel, so a 1-bit epoch cannot alias.
+    if L.state = ACTIVE then
+      L.epoch      := (L.epoch + 1) % EPOCHS;
+      L.period     := L.period + 1;
+    endif;
     L.state        := INIT;
     L.seen         := false;
-    L.epoch        := (L.epoch + 1) % EPOCHS;
     undefine L.peer_epoch;
+    undefine L.peer_period;
     L.base         := 0;
     L.outstanding  := 0;
     L.send_offset  := 0;
@@ -223,8 +247,7 @@ begin
     L.nak_pending  := false;
     L.credit_count := (CREDITS - L.held) % CREDIT_SPACE;
 
-    L.replays        := 0;
-    L.peer_restarted := false;
+    L.replays      := 0;
   endalias;
 end;
 
@@ -297,37 +320,52 @@ begin
   endif;
 end;
 
+procedure record_peer(e: EndId; f: Frame);
+begin
+  link[e].seen        := true;
+  link[e].peer_epoch  := f.epoch;
+  link[e].peer_period := f.period;
+end;
+
+procedure enter_active(e: EndId; f: Frame);
+begin
+  assert f.echo_period = link[e].period
+    "handshake completed by a frame of an earlier period";
+  link[e].state := ACTIVE;
+end;
+
 procedure receive_good(e: EndId; f: Frame);
 begin
   alias L : link[e] do
     if L.state = ACTIVE then
       if f.kind = INIT_FRAME then
         if f.epoch != L.peer_epoch then
-          assert L.peer_restarted "link reset without a restart of the peer";
+          assert f.period > L.peer_period
+            "link reset without a restart of the peer";
           enter_init(e);
-          L.seen       := true;
-          L.peer_epoch := f.epoch;
+          record_peer(e, f);
           L.credit_limit := f.credit;
+        else
+          assert f.period = L.peer_period
+            "restart of the peer taken for a trailing init frame";
+          -- trailing init frame of the last handshake
         endif;
-        -- trailing init frames of the last handshake change nothing
       else
-        assert f.epoch = L.peer_epoch & f.echo = L.epoch
+        assert f.period = L.peer_period & f.echo_period = L.period
           "idle or data frame from another link period";
         take_active(e, f);
       endif;
 
     elsif f.kind = INIT_FRAME then
-      L.seen       := true;
-      L.peer_epoch := f.epoch;
+      record_peer(e, f);
       L.credit_limit := f.credit;
       if f.seen & f.echo = L.epoch then
-        L.state := ACTIVE;
+        enter_active(e, f);
       endif;
 
     elsif f.echo = L.epoch then
-      L.state      := ACTIVE;
-      L.seen       := true;
-      L.peer_epoch := f.epoch;
+      record_peer(e, f);
+      enter_active(e, f);
       take_active(e, f);
     endif;
     -- idle and data frames that echo an older epoch are from the last period
@@ -371,8 +409,7 @@ ruleset e : EndId do
     f.ack    := link[e].expected;
     f.nak    := link[e].nak_pending;
     f.credit := link[e].credit_count;
-    f.epoch  := link[e].epoch;
-    f.echo   := link[e].peer_epoch;
+    stamp(e, f, true);
     link[e].nak_pending := false;
     link[e].send_offset := link[e].send_offset + 1;
     push(e, f);
@@ -394,8 +431,7 @@ ruleset e : EndId do
     f.ack    := link[e].expected;
     f.nak    := link[e].nak_pending;
     f.credit := link[e].credit_count;
-    f.epoch  := link[e].epoch;
-    f.echo   := link[e].peer_epoch;
+    stamp(e, f, true);
     link[e].replay[f.seq % REPLAY_CELLS] := f.cell;
     link[e].nak_pending := false;
     link[e].outstanding := link[e].outstanding + 1;
@@ -485,7 +521,6 @@ ruleset e : EndId do
   begin
     resets := resets + 1;
     enter_init(e);
-    link[1 - e].peer_restarted := true;
   end;
 
 endruleset;
@@ -497,8 +532,6 @@ begin
   resets := resets + 1;
   enter_init(0);
   enter_init(1);
-  link[0].peer_restarted := true;
-  link[1].peer_restarted := true;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -520,7 +553,9 @@ begin
     link[t].head        := 0;
     link[t].source      := 0;
     link[t].outstanding := 0;
-    link[t].epoch       := EPOCHS - 1;
+    link[t].epoch       := 0;
+    link[t].period      := 0;
+    link[t].state       := INIT;
     enter_init(t);
   endfor;
   faults := 0;
