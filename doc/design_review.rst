@@ -673,3 +673,112 @@ following table lists the faults found and what was done.
      - low
      - Sections 14.4 and 14.5 reworded.
      - None needed
+
+8. Review of the Cell Link Protocol Models
+==========================================
+
+The cell link (architecture section 12) is not built. Its retry and init
+protocol was first checked in two Murphi models (``model/link``, ``make
+model``): one of the two ends and a channel that corrupts, drops and delays
+frames, with restarts, and one of the transmitter's replay control cycle by
+cycle. The models found the faults F1 and F2 in the rules of the plan. A
+reviewer with no part in the models then worked cases through their two
+documents and found G1 to G5. The following table lists the findings, the
+fix and the run that covers it. Findings L1 to L5 of the plan's review are
+covered by copies of the models with the fix undone (``model/link/bugs``), and
+get their link runs with the link testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - After a handshake, A sends D(0) and B commits it. A restarts and
+       receives a trailing init frame of B with the seen bit set, so A enters
+       ACTIVE with its window at 0, and B's next idle frame acknowledges 1,
+       outside A's window.
+     - high
+     - Every frame carries the sender's handshake epoch and an echo of the
+       peer's epoch (model document section 1.4). This replaces the rule
+       that an init frame with the seen bit clear marks a restart.
+     - ``make model``: ``protocol``, and the copies ``protocol_no_epoch``,
+       ``protocol_epoch_alias`` and ``protocol_L2_trailing``
+   * - F2
+     - With an epoch that advanced at every entry into INIT, a 1-bit epoch
+       wraps: A sends an init frame, B answers with an init frame with the
+       seen bit echoing A's epoch, A restarts twice while still in INIT, and
+       B's old frame then takes A to ACTIVE. A 2-bit epoch fails the same way
+       after four restarts, and a two-phase handshake after two restarts of
+       B in INIT.
+     - high
+     - The epoch of an end is inverted only when the end leaves ACTIVE, by
+       its own restart or on detecting the peer's; a restart while in INIT
+       keeps it (model document decisions D9 and D11). This holds only while
+       the epoch register survives the restart. A reset of the block clears
+       it and is safe only if the peer has gone DOWN and both channels are
+       empty first, which the model does not check; the specification must
+       decide that case.
+     - ``make model``: ``protocol`` with two restarts, and the copies
+       ``protocol_F2``, ``protocol_epoch_alias`` (2-bit epoch) and
+       ``protocol_two_phase``
+   * - G1
+     - Two errors: D(0) is bad, its replay runs, and the replayed D(1) is bad
+       as well. NAK(1) reaches A while D(1) and D(2) are outstanding and the
+       replay is still under way. The protocol model ignores every NAK during
+       a replay, so the link waits a full timer period. The replay model
+       rewinds to 1, because it ignores only a NAK for the oldest
+       unacknowledged frame while a rewind is pending or a replay held.
+       Found at P = R = 3 with two errors; at P = R = 2 no more than two
+       frames are ever outstanding and the meeting cannot occur.
+     - medium
+     - Open. The rule of the replay model is to be used in both models: a NAK
+       is ignored only when its acknowledgement does not advance and a replay
+       is in progress. A copy of the protocol model with that rule passed at
+       P = R = 3 with two errors (5,791,270 states) and reached the meeting.
+     - To be added: a cover of the meeting in both models at R = 3, and a
+       link run that corrupts D(k) and then the second frame of its replay
+   * - G2
+     - A has taken beats 0 to 3 of a cell from the core when an init frame of
+       a restarted peer sends it to INIT. The input stops accepting, so the
+       cell's last beats wait. Back in ACTIVE, either beat 4 is taken as a
+       header beat or the tail completes a cell whose head was discarded.
+     - medium
+     - Open, for the specification: the cell input stops only at a cell
+       boundary; a started cell is taken to its last beat, discarded and
+       counted with the link-reset discards, also on a disable by register.
+     - To be added: link runs that restart the peer and that clear the
+       enable with the core input inside a cell
+   * - G3
+     - The receive core takes beat 0 of C(0) and stalls. If the slot counts
+       as free at that beat, a new frame can be written over the unread
+       beats 1 to 7 of C(0).
+     - low
+     - Open, for the specification: a receive slot is freed, and its credit
+       counted, when the core takes the cell's last beat.
+     - To be added: a link run with the receive core's ready toggling inside
+       cells while the buffer is full
+   * - G4
+     - A committed frame fills the buffer, and the next frame's start flag is
+       corrupted, so more than eight beats arrive. Where beats after the
+       eighth are written is not stated, and a wrapping beat index would
+       overwrite the committed cell.
+     - low
+     - Open, for the specification: such beats are written into the free
+       slot or not at all.
+     - To be added: a link run that flips that start flag with the buffer
+       full
+   * - G5
+     - B holds R acknowledged cells and is reset. The reset empties its
+       receive buffer, and neither end counts the lost cells, while the
+       model's rule keeps the held cells over a restart.
+     - low
+     - Open, for the specification: a reset empties the receive buffer; the
+       held cells are kept only over a disable by register and a loss of
+       rx_up, and the cells lost at a reset are stated as uncounted.
+     - To be added: link runs with the receive buffer full, one resetting
+       the end and one clearing its enable
