@@ -62,4 +62,15 @@ package mps_bfm_pkg;
     return random_step(random_step(state));
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Register writes
+  // --------------------------------------------------------------------------
+  function automatic logic [31:0] merge_strobe(input logic [31:0] old, input logic [31:0] data,
+                                               input logic [3:0] strobe);
+    logic [31:0] value;
+    value = old;
+    for (int b = 0; b < 4; b++) if (strobe[b]) value[8*b+:8] = data[8*b+:8];
+    return value;
+  endfunction
+
 endpackage

@@ -77,14 +77,6 @@ module mps_top_cover #(
 
   assign access = rst_n && psel && penable && pready;
 
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
-                                        input logic [3:0] strobe);
-    logic [31:0] value;
-    value = old;
-    for (int b = 0; b < 4; b++) if (strobe[b]) value[8*b+:8] = data[8*b+:8];
-    return value;
-  endfunction
-
   // --------------------------------------------------------------------------
   // Port state
   // --------------------------------------------------------------------------
@@ -298,7 +290,7 @@ module mps_top_cover #(
       if (access && pwrite) begin
         half = paddr[2] ? 32 : 0;
         if (paddr == ADDR_INPUT_ENABLE_LO || paddr == ADDR_INPUT_ENABLE_LO + 4) begin
-          value = merge(input_enable[half+:32], pwdata, pstrb);
+          value = mps_bfm_pkg::merge_strobe(input_enable[half+:32], pwdata, pstrb);
           for (int b = 0; b < 32; b++) begin
             if (half + b >= NUM_PORTS) break;
             if (input_enable[half+b] && !value[b]) begin
@@ -313,7 +305,7 @@ module mps_top_cover #(
           input_active_seen      = '0;
         end
         if (paddr == ADDR_OUTPUT_ENABLE_LO || paddr == ADDR_OUTPUT_ENABLE_LO + 4) begin
-          value = merge(output_enable[half+:32], pwdata, pstrb);
+          value = mps_bfm_pkg::merge_strobe(output_enable[half+:32], pwdata, pstrb);
           for (int b = 0; b < 32; b++) begin
             if (half + b >= NUM_PORTS) break;
             if (output_enable[half+b] && !value[b]) begin
@@ -329,7 +321,7 @@ module mps_top_cover #(
         // A timeout or group change meets open cells and first beats at
         // an unknown point
         if (paddr == ADDR_PACK_TIMEOUT) begin
-          pack_timeout = 16'(merge(32'(pack_timeout), pwdata, pstrb));
+          pack_timeout = 16'(mps_bfm_pkg::merge_strobe(32'(pack_timeout), pwdata, pstrb));
           for (int p = 0; p < NUM_PORTS; p++) begin
             if (packing[p].open || in_packet[p]) packing[p].known = 1'b0;
             packing[p].key_known = 1'b0;
@@ -337,7 +329,7 @@ module mps_top_cover #(
         end
         if (paddr >= ADDR_GROUP && paddr < ADDR_GROUP + 16'(8 * NUM_GROUPS)) begin
           group_mask[(paddr - ADDR_GROUP) / 8][half+:32] =
-            merge(group_mask[(paddr - ADDR_GROUP) / 8][half+:32], pwdata, pstrb);
+            mps_bfm_pkg::merge_strobe(group_mask[(paddr - ADDR_GROUP) / 8][half+:32], pwdata, pstrb);
           for (int p = 0; p < NUM_PORTS; p++) begin
             packing[p].known     = 1'b0;
             packing[p].key_known = 1'b0;
@@ -594,8 +586,8 @@ module mps_top_cover #(
         for (int c = 0; c < 4; c++) paused[p][c] = 1'b0;
       end
     end else begin
-      if (access && pwrite && paddr == ADDR_PAUSE_ENABLE_LO) pause_enable[31:0] = merge(pause_enable[31:0], pwdata, pstrb);
-      if (access && pwrite && paddr == ADDR_PAUSE_ENABLE_HI) pause_enable[63:32] = merge(pause_enable[63:32], pwdata, pstrb);
+      if (access && pwrite && paddr == ADDR_PAUSE_ENABLE_LO) pause_enable[31:0] = mps_bfm_pkg::merge_strobe(pause_enable[31:0], pwdata, pstrb);
+      if (access && pwrite && paddr == ADDR_PAUSE_ENABLE_HI) pause_enable[63:32] = mps_bfm_pkg::merge_strobe(pause_enable[63:32], pwdata, pstrb);
       if (access && !pwrite) begin
         if (paddr == ADDR_INT_STATUS && prdata[INT_WATCHDOG]) ev_pfc_watchdog = 1'b1;
         if (paddr >= ADDR_WATCHDOG_STATUS && paddr < ADDR_WATCHDOG_STATUS + 16'h20 && prdata != 0)

@@ -104,14 +104,6 @@ module mps_top_mark_ref #(
   mark_regs_t  regs;
   logic        seed_load;
 
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
-                                        input logic [3:0] strobe);
-    logic [31:0] value;
-    value = old;
-    for (int b = 0; b < 4; b++) if (strobe[b]) value[8*b+:8] = data[8*b+:8];
-    return value;
-  endfunction
-
   function automatic mark_regs_t reset_regs();
     mark_regs_t value;
     value.enable = '0;
@@ -133,23 +125,23 @@ module mps_top_mark_ref #(
     int          c;
     c = (address - ADDR_MARK_QUEUE_LIMITS) / 16;
     if (address == ADDR_CONTROL && strobe[0] && data[0]) seed_load = 1'b1;
-    if (address == ADDR_MARK_ENABLE) regs.enable = 4'(merge(32'(regs.enable), data, strobe));
-    if (address == ADDR_MARK_SEED) regs.seed = 16'(merge(32'(regs.seed), data, strobe));
+    if (address == ADDR_MARK_ENABLE) regs.enable = 4'(mps_bfm_pkg::merge_strobe(32'(regs.enable), data, strobe));
+    if (address == ADDR_MARK_SEED) regs.seed = 16'(mps_bfm_pkg::merge_strobe(32'(regs.seed), data, strobe));
     if (address < ADDR_MARK_QUEUE_LIMITS || address >= ADDR_MARK_QUEUE_LIMITS + 16'(16 * NUM_CLASSES))
       return;
     case (address[3:0])
       4'h0: begin
-        value = merge({5'd0, regs.queue_max[c], 5'd0, regs.queue_min[c]}, data, strobe);
+        value = mps_bfm_pkg::merge_strobe({5'd0, regs.queue_max[c], 5'd0, regs.queue_min[c]}, data, strobe);
         regs.queue_min[c] = value[10:0];
         regs.queue_max[c] = value[26:16];
       end
-      4'h4: regs.queue_slope[c] = 16'(merge(32'(regs.queue_slope[c]), data, strobe));
+      4'h4: regs.queue_slope[c] = 16'(mps_bfm_pkg::merge_strobe(32'(regs.queue_slope[c]), data, strobe));
       4'h8: begin
-        value = merge({5'd0, regs.class_max[c], 5'd0, regs.class_min[c]}, data, strobe);
+        value = mps_bfm_pkg::merge_strobe({5'd0, regs.class_max[c], 5'd0, regs.class_min[c]}, data, strobe);
         regs.class_min[c] = value[10:0];
         regs.class_max[c] = value[26:16];
       end
-      default: regs.class_slope[c] = 16'(merge(32'(regs.class_slope[c]), data, strobe));
+      default: regs.class_slope[c] = 16'(mps_bfm_pkg::merge_strobe(32'(regs.class_slope[c]), data, strobe));
     endcase
   endtask
 

@@ -249,14 +249,6 @@ module mps_top_pfc_checker #(
     return count;
   endfunction
 
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
-                                        input logic [3:0] strobe);
-    logic [31:0] value;
-    value = old;
-    for (int b = 0; b < 4; b++) if (strobe[b]) value[8*b+:8] = data[8*b+:8];
-    return value;
-  endfunction
-
   function automatic bit in_window();
     return cycle >= window_start && cycle < window_end;
   endfunction
@@ -277,12 +269,12 @@ module mps_top_pfc_checker #(
       for (int c = 0; c < 4; c++) xoff_threshold[c] = 11'(XOFF_RESET);
       pack_timeout = 16'(PACK_TIMEOUT_RESET);
     end else if (psel && penable && pready && pwrite && !pslverr) begin
-      if (paddr == ADDR_PACK_TIMEOUT) pack_timeout = 16'(merge(32'(pack_timeout), pwdata, pstrb));
-      if (paddr == ADDR_PAUSE_ENABLE_LO) pause_enable[31:0] = merge(pause_enable[31:0], pwdata, pstrb);
-      if (paddr == ADDR_PAUSE_ENABLE_HI) pause_enable[63:32] = merge(pause_enable[63:32], pwdata, pstrb);
+      if (paddr == ADDR_PACK_TIMEOUT) pack_timeout = 16'(mps_bfm_pkg::merge_strobe(32'(pack_timeout), pwdata, pstrb));
+      if (paddr == ADDR_PAUSE_ENABLE_LO) pause_enable[31:0] = mps_bfm_pkg::merge_strobe(pause_enable[31:0], pwdata, pstrb);
+      if (paddr == ADDR_PAUSE_ENABLE_HI) pause_enable[63:32] = mps_bfm_pkg::merge_strobe(pause_enable[63:32], pwdata, pstrb);
       for (int c = 0; c < 4; c++)
         if (paddr == ADDR_XOFF_THRESHOLD + 16'(8 * c))
-          xoff_threshold[c] = merge(32'(xoff_threshold[c]), pwdata, pstrb) & 32'h7FF;
+          xoff_threshold[c] = mps_bfm_pkg::merge_strobe(32'(xoff_threshold[c]), pwdata, pstrb) & 32'h7FF;
     end
     if (!rst_n) begin
       for (int o = 0; o < NUM_PORTS; o++) begin
