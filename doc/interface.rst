@@ -1734,3 +1734,469 @@ SEED_LOAD in the same slot as the marking LFSR step        Load wins.
 Counter write and a marked cell or packet in one cycle     Counter is cleared, then incremented (reads 1).
 Head leaving by grant and its mark                         Every copy of the head carries the mark of its decision.
 ========================================================== ===============================================================
+
+15. Cell Link
+=============
+
+15.1 Operation
+--------------
+
+``mps_link`` is a companion block of the switch with its own top level. One
+instance sits at each end of a serial link between two chips and carries a
+stream of cells in each direction. Its cell side speaks the lane format of
+section 9.2 (eight beats of 256 bits, beat 0 the header) with valid and ready
+on every beat. Its PHY side sends and receives one 288-bit beat per cycle: 256
+bits of cell data and a 32-bit sideband. The PHY adapter, which is outside the
+block, delivers received beats in order with a start flag and an ``rx_up``
+level on the block's clock. Any bit of a received beat, the start flag
+included, may be wrong, and a beat may be missing.
+
+Every frame is eight beats and carries one cell, so one frame per slot gives
+the full lane rate. Data frames carry cells, idle frames fill the link when
+no cell is due, and init frames carry the handshake. Every frame carries the
+receiver's acknowledgement and credit count back to its peer. The transmitter
+keeps every cell in a replay buffer until it is acknowledged and goes back to
+the oldest unacknowledged cell on a NAK or a timer expiry (go-back-N). The
+receiver accepts only the next expected cell and delivers the cells it has
+committed, in order, to the core.
+
+While the link stays ACTIVE every cell accepted from the core reaches the
+other core once, in order and unchanged. A restart of either end is a link
+reset, which discards the cells that were not yet acknowledged and counts
+them.
+
+The block has two parameters. Both ends of a link must use the same values.
+
+=================== ======= ======================================================
+Parameter           Default Meaning
+=================== ======= ======================================================
+``REPLAY_CELLS`` P  128     Replay buffer in cells, a power of 2 from 4 to 512
+``RX_CREDITS`` R    128     Receive credits, 2 to 1,022; the receive buffer has
+                            R + 1 cell slots
+``SEQ_BITS``        10      Sequence number bits, 3 to 10, with P at most
+                            2^(SEQ_BITS - 1); values below 10 serve the proofs
+=================== ======= ======================================================
+
+Three further parameters, ``REPLAY_TIMER_RESET``, ``LOSS_TIME_RESET`` and
+``HOLDOFF_RESET``, give the reset values of those registers (section 15.10)
+and are changed only for the proofs.
+
+Sequence numbers count modulo 2^SEQ_BITS, written Q below (1,024 in the
+product). On the wire they take the 10 bits of their fields, with the bits
+above SEQ_BITS zero.
+
+15.2 Ports
+----------
+
+The following table lists the ports of ``mps_link``. Every input is sampled
+and every output driven on the rising edge of ``clk``. The receive inputs
+``phy_rx_*`` are registered once at the boundary.
+
+======================= ===== ======= ===================================================
+Port                    Dir   Width   Meaning
+======================= ===== ======= ===================================================
+``clk``                 in    1       Block clock, 425 MHz
+``rst_n``               in    1       Reset, active low; assertion may be asynchronous,
+                                      release is synchronized inside
+``cell_in_valid``       in    1       Beat of a cell from the core
+``cell_in_ready``       out   1       The link takes the beat
+``cell_in_sop``         in    1       Beat 0 of a cell
+``cell_in_data``        in    256     Beat data
+``cell_out_valid``      out   1       Beat of a cell to the core
+``cell_out_ready``      in    1       The core takes the beat
+``cell_out_sop``        out   1       Beat 0 of a cell
+``cell_out_data``       out   256     Beat data
+``phy_tx_valid``        out   1       Beat to the PHY
+``phy_tx_ready``        in    1       The PHY takes the beat
+``phy_tx_start``        out   1       Beat 0 of a frame
+``phy_tx_data``         out   256     Beat data
+``phy_tx_side``         out   32      Beat sideband
+``phy_rx_valid``        in    1       Received beat
+``phy_rx_start``        in    1       Start flag of the received beat
+``phy_rx_data``         in    256     Received data
+``phy_rx_side``         in    32      Received sideband
+``phy_rx_up``           in    1       The PHY receives from the peer
+``psel`` ... ``pprot``  in            APB4 requester signals, 12-bit ``paddr``
+``prdata``              out   32      APB4 read data
+``pready``              out   1       APB4 ready
+``pslverr``             out   1       APB4 error
+``irq``                 out   1       Interrupt, level, active high
+======================= ===== ======= ===================================================
+
+A beat moves on ``cell_in``, ``cell_out`` and ``phy_tx`` in a cycle where valid
+and ready are both high. While valid is high and ready low, the sender holds
+the beat unchanged. ``cell_in_sop`` must be set on beat 0 of every cell and
+clear on beats 1 to 7. The link counts the beats of the cell input itself; a
+beat whose sop differs from that count sets the CELL interrupt bit and is
+taken as the count says. ``cell_out_sop`` is set on beat 0 of every cell.
+
+15.3 Frames
+-----------
+
+Every frame is eight beats. Beat 0 carries the start flag and the frame's
+header, beat 1 its credit count and beat 7 its CRC. The data of a data frame
+is the cell, beat b of the frame carrying beat b of the cell. Idle and init
+frames carry data of zero. The following table gives the sideband of every
+beat. Fields that a frame type does not carry, the reserved bits, and the
+sidebands of beats 2 to 6 are sent as zero and ignored on receipt.
+
+========= ========= =========== ================================================
+Beat      Bits      Field       Meaning
+========= ========= =========== ================================================
+0         31:30     ``kind``    0 idle, 1 data, 2 init, 3 reserved
+0         29:20     ``seq``     Sequence number of a data frame
+0         19:10     ``ack``     Data and idle frames: next sequence number that
+                                the sender's receiver expects
+0         9         ``nak``     Data and idle frames: rewind to ``ack``
+0         8         ``epoch``   Sender's handshake epoch, every frame
+0         7         ``echo``    Data and idle frames, and init frames with
+                                ``seen``: the peer's epoch as the sender holds it
+0         6         ``seen``    Init frames: the sender has received a good init
+                                frame of the peer since it entered INIT
+1         31:22     ``credit``  Sender receiver's cumulative credit count
+7         31:0      ``crc``     CRC-32 of the frame
+========= ========= =========== ================================================
+
+The CRC is CRC-32 with the polynomial 0x04C11DB7, initial value 0xFFFFFFFF,
+no reflection and a final inversion of all 32 bits. It covers all eight beats.
+Each beat is the 288-bit word {side, data}, fed from bit 287 down to bit 0,
+and beat 7 is fed with its sideband at zero. The ``crc`` field holds the
+inverted remainder, with bit 31 the first bit of the remainder register.
+
+A frame starts at a beat with the start flag set. The receiver judges it at
+its eighth beat, and it is good when its CRC matches and its ``kind`` is not
+3. A frame is bad when any of the following holds:
+
+1. Its CRC does not match (a CRC error).
+2. Its ``kind`` is 3 with a matching CRC (a frame error).
+3. A beat with the start flag arrives before its eighth beat (a frame error,
+   judged at that beat, which starts the next frame).
+4. ``rx_up`` is low in a cycle before its eighth beat (a frame error, judged in
+   the first such cycle).
+
+Beats without the start flag that arrive when no frame is open, after the
+eighth beat of a frame or after a bad frame, are stray beats. A run of stray
+beats is one frame error, counted at its first beat, and nothing of it is
+written. A beat that arrives with ``rx_up`` low is ignored. A cycle without a
+valid beat changes nothing, so a frame may take more than eight cycles.
+
+15.4 Transmitter
+----------------
+
+Cells from the core are written beat by beat into the replay buffer, P cells
+of eight beats. The cell with sequence number n lives in slot n mod P. The
+transmitter keeps the following sequence numbers, all modulo Q and compared
+as offsets from ``una``:
+
+=========== =================================================================
+Name        Meaning
+=========== =================================================================
+``una``     Oldest unacknowledged sequence number
+``rd``      Next frame to send when no rewind is pending
+``nxt``     Next new sequence number
+``fill``    Sequence number of the next cell from the core
+``sent``    Count of first transmissions, modulo 1,024
+``credit``  Last credit count received from the peer
+=========== =================================================================
+
+The pointers keep ``una`` <= ``rd`` <= ``nxt`` <= ``fill`` <= ``una`` + P.
+``cell_in_ready`` is high only in ACTIVE, while the buffer has a free slot
+(``fill`` - ``una`` < P) and the slot at ``fill`` is not the slot of a data
+frame being read for transmission, and in the beats of a cell already
+started (section 15.7). ``fill`` advances when beat 7 of a cell is taken.
+
+A frame is chosen in the cycle in which the beat 7 of the previous frame is
+read from the replay buffer (or, for an idle or init frame, would be), or in
+the first cycle of INIT when no frame is under way. In ACTIVE the transmitter
+takes the first of these rules that applies:
+
+1. A rewind is pending and frames are outstanding (``una`` != ``nxt``): the
+   frame ``una`` is sent again. This is a replay start, and ``rd`` becomes
+   ``una`` + 1.
+2. ``rd`` != ``nxt``: the frame ``rd`` is sent again and ``rd`` advances.
+3. A cell waits (``fill`` != ``nxt``) and a credit is left (``credit`` !=
+   ``sent``): the frame ``nxt`` is sent for the first time, and ``nxt`` and
+   ``sent`` advance.
+4. Otherwise an idle frame is sent.
+
+In INIT every frame is an init frame, and in DOWN no beat is sent
+(``phy_tx_valid`` is low). A frame's ``ack``, ``nak`` and ``credit`` fields
+are those of the receiver in the cycle the frame is chosen. A frame chosen
+with ``nak`` set clears the receiver's waiting NAK.
+
+Acknowledgements, NAKs and credits come from the good frames of the peer
+(section 15.6 gives which frames count). An acknowledgement a with
+``una`` < a <= ``nxt`` frees the slots before a and sets ``una`` to a (an
+advance). If ``rd`` is behind the new ``una`` it is raised to it. Any other
+acknowledgement changes nothing. A NAK is
+applied after the acknowledgement of its own frame and asks for a rewind to
+``una`` when frames remain outstanding. It is ignored when its
+acknowledgement does not advance ``una`` and a rewind is pending or a replay
+is in progress. A replay is in progress from a replay start until a frame
+choice finds ``rd`` = ``nxt`` or an acknowledgement advances. A rewind asked
+for in the cycle of a frame choice waits for the next choice.
+
+The replay timer runs only while frames are outstanding. It is loaded with
+REPLAY_TIMER cycles when a data frame is sent for the first time with none
+outstanding, when an acknowledgement advances with frames still outstanding,
+and at a replay start. It stops when no frame is outstanding and otherwise
+counts down to zero and holds there. It expires in a cycle in which it is
+running and at zero, no rewind is pending and no acknowledgement advances; an
+expiry asks for a rewind to ``una``. Replay starts since the last advance are
+counted, and when the count exceeds RETRY_LIMIT the RETRY interrupt bit is
+set and STATUS.RETRY_OVER is high until the next advance. Replays go on.
+
+A replay takes no credit. A first transmission takes one, so a cell sent
+always has a slot at the receiver.
+
+15.5 Receiver
+-------------
+
+The receive buffer has R + 1 cell slots, used as a ring. Committed cells are
+held in ring order from the head, and every arriving frame, whatever its type,
+is written into the slot after the last held cell, beat b into beat b of the
+slot. Beats after the eighth are not written. Because the peer sends a new
+cell only on a credit, at most R cells are held, so the slot written is always
+free.
+
+In ACTIVE a good data frame of the current link-up period is checked against
+the expected sequence number e (0 after INIT). With d = ``seq`` - e modulo
+Q:
+
+=============== ===============================================================
+d               Action
+=============== ===============================================================
+0               Committed. The cell is held, e advances, and the NAK is armed
+                again; a NAK not yet sent is withdrawn.
+1 to Q/2 - 1    Ahead. Dropped, counted as a sequence error, and a NAK is sent
+                if armed.
+Q/2 to Q - 1    Behind, a duplicate of a committed frame. Dropped without a
+                NAK and counted.
+=============== ===============================================================
+
+A bad frame in ACTIVE also sends a NAK if armed. Sending a NAK disarms it, so
+one NAK goes out per error until e arrives. The NAK is armed on entering INIT.
+The NAK and ``ack`` = e ride on the next data or idle frame that the local
+transmitter chooses. Bad frames in INIT and DOWN change nothing but the
+counters (in INIT) and the frames received in DOWN are ignored.
+
+Held cells are sent to the core in order on ``cell_out``, beats 0 to 7 of the
+slot. A slot is freed when the core takes its beat 7, and the receiver's credit
+count then advances by one. The credit count, modulo 1,024, is set to the free
+space (R minus the held cells) on entering INIT and advances with every cell
+delivered, in every state. The held cells are delivered in every state and
+kept over a disable and a loss of ``rx_up``.
+
+15.6 Link States and Handshake
+------------------------------
+
+An end is in one of three states.
+
+======== ======================================================================
+State    Meaning
+======== ======================================================================
+DOWN     After reset for HOLDOFF cycles, while CONTROL.ENABLE is 0, and while
+         ``rx_up`` has been low for more than LOSS_TIME cycles in a row. No
+         beat is sent, received frames are ignored, and the cell input takes
+         no new cell.
+INIT     Init frames are sent, each with ``seen`` and the receiver's credit
+         count. The cell input takes no new cell.
+ACTIVE   Cells flow.
+======== ======================================================================
+
+DOWN ends when none of its causes holds, and the end enters INIT. Every end has
+a 1-bit epoch, 0 after reset, which is inverted whenever the end leaves ACTIVE
+for any reason. It is kept over a disable, a loss of ``rx_up`` and every stay
+in INIT. The end also records the peer epoch. Entering INIT clears ``seen``,
+the transmitter's pointers, ``sent`` and ``credit`` (all to 0) and the receiver's
+expected number (to 0), arms the NAK and sets the receiver's credit count to
+the free space. The replay buffer is discarded.
+
+The following table gives the action on every good frame in INIT and ACTIVE.
+
+======= ============================ ===========================================
+State   Good frame                   Action
+======= ============================ ===========================================
+INIT    init                         Record the peer epoch and take its credit
+                                     count, set ``seen``. Enter ACTIVE if the
+                                     frame has ``seen`` and echoes the own epoch.
+INIT    data or idle echoing the     Record the peer epoch, enter ACTIVE and
+        own epoch                    handle the frame as in ACTIVE
+INIT    data or idle echoing the     Dropped as stale
+        other epoch
+ACTIVE  init with an epoch other     The peer restarted. Enter INIT with
+        than the recorded one        ``seen`` set, the peer epoch recorded and
+                                     the frame's credit count taken.
+ACTIVE  init with the recorded       None, a trailing init frame
+        epoch
+ACTIVE  data or idle with the        Handled: its ``ack``, ``nak`` and ``credit``
+        recorded epoch echoing the   go to the transmitter, and a data frame
+        own epoch                    is checked as in section 15.5.
+ACTIVE  other data or idle           Dropped as stale
+======= ============================ ===========================================
+
+In ACTIVE, an end that receives no beat for LOSS_TIME cycles in a row takes
+the peer as lost and enters INIT. Bad beats count as received, so an error
+burst alone never ends ACTIVE. Leaving ACTIVE for INIT or DOWN is a
+link reset: the cells in the replay buffer are discarded and counted, with the
+RESET interrupt bit. Any of them may already have been committed by the peer,
+so the stream at the peer loses at most that many cells at a link reset, and
+keeps its order.
+
+15.7 Reset, Disable and Loss of rx_up
+-------------------------------------
+
+A reset clears the whole end: the replay and receive buffers are emptied, the
+epoch is 0, the registers take their reset values and the end stays DOWN for
+HOLDOFF cycles. The cells that the receive buffer held are lost without being
+counted. The hold-off lets the peer see silence for LOSS_TIME, leave ACTIVE,
+and let its frames of the old link-up period arrive and be ignored before the
+reset end sends again, because the reset end no longer knows its old epoch.
+The link therefore needs HOLDOFF of each end to exceed the peer's LOSS_TIME
+plus the channel round trip plus 16 cycles. The reset values (4,096 and 1,024)
+allow a round trip of up to 3,056 cycles.
+
+A disable by CONTROL.ENABLE and a loss of ``rx_up`` longer than LOSS_TIME
+take the end to DOWN, which is a link reset when it leaves ACTIVE, and keep the
+held cells of the receive buffer. A shorter loss of ``rx_up`` only makes the
+frame under way bad, and retry recovers it.
+
+The cell input stops only at a cell boundary. A cell whose beat 0 was taken
+is taken to its beat 7 whatever the state. If the end left ACTIVE after its
+beat 0 was taken, the cell is discarded when its beat 7 is taken and counted
+with the cells discarded by the link reset.
+
+No port takes a transfer in reset: ``cell_in_ready`` and ``phy_tx_valid`` and
+``cell_out_valid`` are low. APB accesses follow section 15.10.
+
+15.8 Latency and Round Trip
+---------------------------
+
+With zero channel delay (``phy_rx_*`` of one end equal to ``phy_tx_*`` of the
+other in the same cycle, with ``phy_rx_valid`` = ``phy_tx_valid`` and
+``phy_tx_ready``), both ends ACTIVE, the PHY always ready, credits left and no
+replay due, beat 0 of a cell leaves ``cell_out`` of the far end 15 + w cycles
+after the cycle in which its beat 7 was taken at ``cell_in``, where w (0 to
+7) is the wait for the next frame choice. The stages are:
+
+=========================================================== ==================
+Event                                                       Cycle
+=========================================================== ==================
+Beat 7 of the cell taken at ``cell_in``                     t
+Earliest frame choice that can take it                      t + 1
+Frame chosen                                                c = t + 1 + w
+Beat b on ``phy_tx``                                        c + 3 + b
+Beat 7 judged at the far end                                c + 11
+Cell held, read of beat 0 addressed                         c + 12
+Beat 0 on ``cell_out``                                      c + 14
+=========================================================== ==================
+
+A frame's acknowledgement takes effect at its sender's transmitter one cycle
+after the frame is judged. With a one-way channel delay of D cycles, a cell
+holds its replay slot for at most 2D + 48 cycles after its beat 7 is taken,
+and a credit is away from the transmitter for at most 2D + 56 cycles. One cell
+per slot in each direction therefore needs 8P >= 2D + 56 and 8R >= 2D + 56,
+so P = R = 128 carry full rate up to a channel round trip 2D of 968 cycles.
+REPLAY_TIMER must exceed 2D + 40, or a timer expiry replays frames whose
+acknowledgement is on its way.
+
+15.9 Meetings of Events
+-----------------------
+
+Any of the events below can fall in one cycle. The following table gives the
+outcome.
+
+================================================ ==============================================
+Events in one cycle                              Outcome
+================================================ ==============================================
+Acknowledgement and NAK in one frame             The acknowledgement is applied first, then the
+                                                 NAK asks for a rewind to the new ``una`` if
+                                                 frames remain outstanding.
+NAK(``una``) with a rewind pending or a replay   Ignored
+in progress
+NAK with nothing outstanding after its           No rewind, the timer stops
+acknowledgement
+Timer expiry and an acknowledgement advance      No expiry, the timer is loaded again or stops
+Timer expiry and NAK                             One rewind
+Timer expiry or NAK at a frame choice            The frame chosen in that cycle goes out, the
+                                                 replay starts at the next choice
+Replay start and an acknowledgement advance      The replay starts at the old ``una``, ``rd`` is
+                                                 raised to the new ``una``, the timer is
+                                                 loaded, the retry count is 1
+New cell from the core and a rewind              Independent; the cell goes to the slot at
+                                                 ``fill``
+Acknowledgement freeing the slot of the frame    The frame is read to its end; the core waits
+being read                                       for that slot
+Init frame of a restarted peer during a replay   Link reset: INIT, the replay buffer and the
+                                                 replay are discarded
+Commit and a NAK not yet sent                    The NAK is withdrawn
+Commit and the core taking beat 7 of a cell      The held count is unchanged, the credit count
+                                                 advances
+Register write and the event it configures       The event of that cycle uses the old value
+Counter event and a read of that counter         The read returns the value before the event
+================================================ ==============================================
+
+15.10 Registers
+---------------
+
+The registers are 32 bits wide at word addresses on a 12-bit APB4 address. An
+access completes in its access phase with ``pready`` high and no wait state.
+A read of an unmapped address returns 0, and a write to it or to a read-only
+register is ignored; both complete with ``pslverr`` high. ``pstrb`` selects the
+bytes written, and ``pprot`` is ignored. An access in the first cycle after
+reset completes as any other, and a read returns the reset value.
+
+====== ================ ==== ========= ============================================
+Offset Name             Type Reset     Fields
+====== ================ ==== ========= ============================================
+0x000  CONTROL          RW   0x1       0 ENABLE
+0x004  REPLAY_TIMER     RW   2,048     15:0 period in cycles; values below 64 act as
+                                       64
+0x008  RETRY_LIMIT      RW   8         7:0 replay starts without progress allowed
+0x00C  LOSS_TIME        RW   1,024     15:0 cycles
+0x010  HOLDOFF          RW   4,096     15:0 cycles DOWN after reset
+0x014  STATUS           RO             1:0 STATE (0 DOWN, 1 INIT, 2 ACTIVE),
+                                       2 RX_UP (registered), 3 EPOCH, 4 PEER_EPOCH,
+                                       5 SEEN, 6 RETRY_OVER
+0x018  INT_STATUS       W1C  0x0       0 UP (entered ACTIVE), 1 RESET (link
+                                       reset), 2 RETRY, 3 CELL (sop error)
+0x01C  INT_ENABLE       RW   0x0       Same bits as INT_STATUS
+0x020  PARAMS           RO             9:0 R, 25:16 P
+0x040  Counters         RO   0         Sixteen 32-bit counters, below
+====== ================ ==== ========= ============================================
+
+``irq`` is high while any bit of INT_STATUS AND INT_ENABLE is set. An event
+in the cycle of a write of 1 to its bit sets the bit again. A write to
+REPLAY_TIMER, RETRY_LIMIT, LOSS_TIME or HOLDOFF takes effect at the next load
+or comparison. Writing HOLDOFF in the hold-off after reset changes the
+hold-off under way.
+
+The counters wrap at 2^32 and are cleared only by reset. Each counts the
+events below in INIT and ACTIVE unless it says otherwise.
+
+====== ==================== ======================================================
+Offset Counter              Counts
+====== ==================== ======================================================
+0x040  FRAMES_SENT          Frames whose beat 7 was taken by the PHY
+0x044  FRAMES_RECEIVED      Good frames
+0x048  DATA_SENT            Data frames chosen for a first transmission
+0x04C  DATA_REPLAYED        Data frames chosen as a replay (rules 1 and 2)
+0x050  CRC_ERRORS           Bad frames of rule 1 of section 15.3
+0x054  FRAME_ERRORS         Bad frames of rules 2 to 4 and runs of stray beats
+0x058  SEQ_ERRORS           Good data frames ahead of the expected number
+0x05C  DUPLICATES           Good data frames behind the expected number
+0x060  NAKS_SENT            Frames chosen with ``nak`` set
+0x064  NAKS_RECEIVED        Good frames handled in ACTIVE with ``nak`` set,
+                            applied or ignored
+0x068  TIMER_EXPIRIES       Replay timer expiries
+0x06C  LINK_RESETS          Exits from ACTIVE
+0x070  CELLS_DISCARDED      Cells discarded from the replay buffer at a link reset
+                            and cells discarded at their beat 7 (section 15.7)
+0x074  CELLS_ACCEPTED       Cells whose beat 7 was taken and kept for sending
+0x078  CELLS_DELIVERED      Cells whose beat 7 the core took at ``cell_out``
+0x07C  STALE_FRAMES         Good data and idle frames dropped as stale
+====== ==================== ======================================================
+
+In any state, CELLS_ACCEPTED minus the cells sent and acknowledged, minus
+CELLS_DISCARDED other than those discarded at beat 7, equals the cells in the
+replay buffer.
