@@ -1825,10 +1825,15 @@ Port                    Dir   Width   Meaning
 
 A beat moves on ``cell_in``, ``cell_out`` and ``phy_tx`` in a cycle where valid
 and ready are both high. While valid is high and ready low, the sender holds
-the beat unchanged. ``cell_in_sop`` must be set on beat 0 of every cell and
-clear on beats 1 to 7. The link counts the beats of the cell input itself; a
-beat whose sop differs from that count sets the CELL interrupt bit and is
-taken as the count says. ``cell_out_sop`` is set on beat 0 of every cell.
+the beat unchanged, with one exception: entering DOWN withdraws a beat held
+on ``phy_tx`` (``phy_tx_valid`` falls although ``phy_tx_ready`` was low), and the
+rest of that frame is not sent. ``cell_in_sop`` must be set on beat 0 of every
+cell and clear on beats 1 to 7. The link counts the beats of the cell input
+and realigns to sop. Outside a cell, a beat with sop clear is taken and
+dropped. Inside a cell, a beat with sop set ends the partial cell, which is
+dropped, and starts a new cell. Either sets the CELL interrupt bit, and a
+dropped beat or partial cell is not counted as a cell. ``cell_out_sop`` is
+set on beat 0 of every cell.
 
 15.3 Frames
 -----------
@@ -1870,15 +1875,19 @@ its eighth beat, and it is good when its CRC matches and its ``kind`` is not
 1. Its CRC does not match (a CRC error).
 2. Its ``kind`` is 3 with a matching CRC (a frame error).
 3. A beat with the start flag arrives before its eighth beat (a frame error,
-   judged at that beat, which starts the next frame).
+   judged at that beat).
 4. ``rx_up`` is low in a cycle before its eighth beat (a frame error, judged in
    the first such cycle).
 
-Beats without the start flag that arrive when no frame is open, after the
+A beat with the start flag always starts a new frame, whatever came before
+it. Beats without the start flag that arrive when no frame is open, after the
 eighth beat of a frame or after a bad frame, are stray beats. A run of stray
-beats is one frame error, counted at its first beat, and nothing of it is
-written. A beat that arrives with ``rx_up`` low is ignored. A cycle without a
-valid beat changes nothing, so a frame may take more than eight cycles.
+beats is one bad frame (a frame error), judged at its first beat, and nothing
+of it is written. The run ends at the next start flag, at a cycle with
+``rx_up`` low and on entering DOWN. A beat that arrives with ``rx_up`` low is
+ignored. A cycle without a valid beat changes nothing, so a frame may take
+more than eight cycles. Entering DOWN closes an open frame without judging
+it.
 
 15.4 Transmitter
 ----------------
@@ -1903,7 +1912,9 @@ The pointers keep ``una`` <= ``rd`` <= ``nxt`` <= ``fill`` <= ``una`` + P.
 ``cell_in_ready`` is high only in ACTIVE, while the buffer has a free slot
 (``fill`` - ``una`` < P) and the slot at ``fill`` is not the slot of a data
 frame being read for transmission, and in the beats of a cell already
-started (section 15.7). ``fill`` advances when beat 7 of a cell is taken.
+started (section 15.7). ``fill`` advances when beat 7 of a cell is taken in
+ACTIVE. A cell whose beat 7 is taken in the last cycle of ACTIVE is accepted
+and then discarded with the replay buffer.
 
 A frame is chosen in the cycle in which the beat 7 of the previous frame is
 read from the replay buffer (or, for an idle or init frame, would be), or in
@@ -1915,14 +1926,16 @@ takes the first of these rules that applies:
    ``una`` + 1.
 2. ``rd`` != ``nxt``: the frame ``rd`` is sent again and ``rd`` advances.
 3. A cell waits (``fill`` != ``nxt``) and a credit is left (``credit`` !=
-   ``sent``): the frame ``nxt`` is sent for the first time, and ``nxt`` and
-   ``sent`` advance.
+   ``sent``): the frame ``nxt`` is sent for the first time, and ``rd``, ``nxt``
+   and ``sent`` advance.
 4. Otherwise an idle frame is sent.
 
 In INIT every frame is an init frame, and in DOWN no beat is sent
-(``phy_tx_valid`` is low). A frame's ``ack``, ``nak`` and ``credit`` fields
-are those of the receiver in the cycle the frame is chosen. A frame chosen
-with ``nak`` set clears the receiver's waiting NAK.
+(``phy_tx_valid`` is low). Every field of a frame (``kind``, ``seq``, ``ack``,
+``nak``, ``epoch``, ``echo``, ``seen`` and ``credit``) is fixed in the cycle the
+frame is chosen, from the transmitter, the receiver and the link state of
+that cycle. A frame chosen with ``nak`` set clears the receiver's waiting NAK.
+A frame under way when the end enters INIT is sent to its end as chosen.
 
 Acknowledgements, NAKs and credits come from the good frames of the peer
 (section 15.6 gives which frames count). An acknowledgement a with
@@ -1942,9 +1955,12 @@ outstanding, when an acknowledgement advances with frames still outstanding,
 and at a replay start. It stops when no frame is outstanding and otherwise
 counts down to zero and holds there. It expires in a cycle in which it is
 running and at zero, no rewind is pending and no acknowledgement advances; an
-expiry asks for a rewind to ``una``. Replay starts since the last advance are
-counted, and when the count exceeds RETRY_LIMIT the RETRY interrupt bit is
-set and STATUS.RETRY_OVER is high until the next advance. Replays go on.
+expiry asks for a rewind to ``una``. Without other events the expiry falls T
+cycles after the cycle of the load, T being the period. Replay starts since
+the last advance are counted in a 9-bit count that holds at 511. When a
+replay start takes the count above RETRY_LIMIT the RETRY interrupt bit is set
+(once per run of replays) and STATUS.RETRY_OVER is high until the next
+advance or INIT. Replays go on.
 
 A replay takes no credit. A first transmission takes one, so a cell sent
 always has a slot at the receiver.
@@ -2008,9 +2024,12 @@ DOWN ends when none of its causes holds, and the end enters INIT. Every end has
 a 1-bit epoch, 0 after reset, which is inverted whenever the end leaves ACTIVE
 for any reason. It is kept over a disable, a loss of ``rx_up`` and every stay
 in INIT. The end also records the peer epoch. Entering INIT clears ``seen``,
-the transmitter's pointers, ``sent`` and ``credit`` (all to 0) and the receiver's
-expected number (to 0), arms the NAK and sets the receiver's credit count to
-the free space. The replay buffer is discarded.
+the transmitter's pointers, ``sent`` and ``credit`` (all to 0), a pending
+rewind, the replay in progress, the replay timer, the retry count and
+RETRY_OVER, and the receiver's expected number (to 0) and waiting NAK. It
+arms the NAK and sets the receiver's credit count to the free space after
+any delivery of that cycle, which is then not counted again. The replay
+buffer is discarded. Epoch, peer epoch and ``seen`` are 0 after reset.
 
 The following table gives the action on every good frame in INIT and ACTIVE.
 
@@ -2037,7 +2056,8 @@ ACTIVE  other data or idle           Dropped as stale
 
 In ACTIVE, an end that receives no beat for LOSS_TIME cycles in a row takes
 the peer as lost and enters INIT. Bad beats count as received, so an error
-burst alone never ends ACTIVE. Leaving ACTIVE for INIT or DOWN is a
+burst alone never ends ACTIVE, but beats that arrive with ``rx_up`` low do not.
+LOSS_TIME values of 0 act as 1. Leaving ACTIVE for INIT or DOWN is a
 link reset: the cells in the replay buffer are discarded and counted, with the
 RESET interrupt bit. Any of them may already have been committed by the peer,
 so the stream at the peer loses at most that many cells at a link reset, and
@@ -2053,18 +2073,26 @@ counted. The hold-off lets the peer see silence for LOSS_TIME, leave ACTIVE,
 and let its frames of the old link-up period arrive and be ignored before the
 reset end sends again, because the reset end no longer knows its old epoch.
 The link therefore needs HOLDOFF of each end to exceed the peer's LOSS_TIME
-plus the channel round trip plus 16 cycles. The reset values (4,096 and 1,024)
-allow a round trip of up to 3,056 cycles.
+plus the channel round trip plus the longest stall of the peer's
+``phy_tx_ready`` plus 16 cycles. The reset values (4,096 and 1,024) allow a
+round trip and stall of up to 3,055 cycles together. The hold-off after a
+reset uses the reset value of HOLDOFF unless software writes HOLDOFF during
+it, so a link longer than that needs a larger ``HOLDOFF_RESET`` at
+integration. HOLDOFF values of 0 act as 1.
 
 A disable by CONTROL.ENABLE and a loss of ``rx_up`` longer than LOSS_TIME
 take the end to DOWN, which is a link reset when it leaves ACTIVE, and keep the
-held cells of the receive buffer. A shorter loss of ``rx_up`` only makes the
-frame under way bad, and retry recovers it.
+held cells of the receive buffer. A loss of ``rx_up`` that ends, and is
+followed by a beat, before LOSS_TIME cycles without a beat have passed only
+makes the frames under way bad, and retry recovers them. A longer loss ends
+ACTIVE by the silence rule of section 15.6 first, and DOWN follows once
+``rx_up`` has been low for more than LOSS_TIME cycles.
 
 The cell input stops only at a cell boundary. A cell whose beat 0 was taken
 is taken to its beat 7 whatever the state. If the end left ACTIVE after its
-beat 0 was taken, the cell is discarded when its beat 7 is taken and counted
-with the cells discarded by the link reset.
+beat 0 was taken, the beats taken after that are not written into the replay
+buffer, and the cell is discarded when its beat 7 is taken and counted with
+the cells discarded by the link reset.
 
 No port takes a transfer in reset: ``cell_in_ready`` and ``phy_tx_valid`` and
 ``cell_out_valid`` are low. APB accesses follow section 15.10.
@@ -2122,7 +2150,8 @@ Timer expiry or NAK at a frame choice            The frame chosen in that cycle 
                                                  replay starts at the next choice
 Replay start and an acknowledgement advance      The replay starts at the old ``una``, ``rd`` is
                                                  raised to the new ``una``, the timer is
-                                                 loaded, the retry count is 1
+                                                 loaded, the retry count is 1, and no replay
+                                                 is in progress afterwards
 New cell from the core and a rewind              Independent; the cell goes to the slot at
                                                  ``fill``
 Acknowledgement freeing the slot of the frame    The frame is read to its end; the core waits
@@ -2132,6 +2161,10 @@ Init frame of a restarted peer during a replay   Link reset: INIT, the replay bu
 Commit and a NAK not yet sent                    The NAK is withdrawn
 Commit and the core taking beat 7 of a cell      The held count is unchanged, the credit count
                                                  advances
+Entering INIT and the core taking beat 7         The credit count is the free space after the
+                                                 delivery
+Leaving ACTIVE and beat 7 taken at ``cell_in``   The cell is accepted, then discarded with the
+                                                 replay buffer
 Register write and the event it configures       The event of that cycle uses the old value
 Counter event and a read of that counter         The read returns the value before the event
 ================================================ ==============================================
@@ -2155,7 +2188,7 @@ Offset Name             Type Reset     Fields
 0x008  RETRY_LIMIT      RW   8         7:0 replay starts without progress allowed
 0x00C  LOSS_TIME        RW   1,024     15:0 cycles
 0x010  HOLDOFF          RW   4,096     15:0 cycles DOWN after reset
-0x014  STATUS           RO             1:0 STATE (0 DOWN, 1 INIT, 2 ACTIVE),
+0x014  STATUS           RO   0x0       1:0 STATE (0 DOWN, 1 INIT, 2 ACTIVE),
                                        2 RX_UP (registered), 3 EPOCH, 4 PEER_EPOCH,
                                        5 SEEN, 6 RETRY_OVER
 0x018  INT_STATUS       W1C  0x0       0 UP (entered ACTIVE), 1 RESET (link
@@ -2172,7 +2205,8 @@ or comparison. Writing HOLDOFF in the hold-off after reset changes the
 hold-off under way.
 
 The counters wrap at 2^32 and are cleared only by reset. Each counts the
-events below in INIT and ACTIVE unless it says otherwise.
+events below in INIT and ACTIVE, except CELLS_DISCARDED, CELLS_ACCEPTED and
+CELLS_DELIVERED, which count in every state.
 
 ====== ==================== ======================================================
 Offset Counter              Counts
@@ -2186,7 +2220,8 @@ Offset Counter              Counts
 0x058  SEQ_ERRORS           Good data frames ahead of the expected number
 0x05C  DUPLICATES           Good data frames behind the expected number
 0x060  NAKS_SENT            Frames chosen with ``nak`` set
-0x064  NAKS_RECEIVED        Good frames handled in ACTIVE with ``nak`` set,
+0x064  NAKS_RECEIVED        Good frames handled as in ACTIVE (in ACTIVE, or the
+                            frame that takes INIT to ACTIVE) with ``nak`` set,
                             applied or ignored
 0x068  TIMER_EXPIRIES       Replay timer expiries
 0x06C  LINK_RESETS          Exits from ACTIVE
