@@ -19,10 +19,6 @@ package mps_link_pkg;
   localparam int LINK_LIMIT_W = 8;
   localparam int LINK_COUNTER_W = 32;
 
-  // Half of the sequence space: offsets from the expected number below it are
-  // ahead, the rest behind
-  localparam int LINK_SEQ_HALF = 1 << (LINK_SEQ_W - 1);
-
   // CRC-32, polynomial 0x04C11DB7, MSB first, no reflection
   localparam logic [LINK_CRC_W-1:0] LINK_CRC_POLY = 32'h04C1_1DB7;
   localparam logic [LINK_CRC_W-1:0] LINK_CRC_INIT = 32'hFFFF_FFFF;
