@@ -2166,7 +2166,9 @@ Entering INIT and the core taking beat 7         The credit count is the free sp
 Leaving ACTIVE and beat 7 taken at ``cell_in``   The cell is accepted, then discarded with the
                                                  replay buffer
 Register write and the event it configures       The event of that cycle uses the old value
-Counter event and a read of that counter         The read returns the value before the event
+Counter event and a read of that counter         The counter takes the event at the end of the
+                                                 next cycle, so a read in the event's cycle or
+                                                 the next returns the value before it
 ================================================ ==============================================
 
 15.10 Registers

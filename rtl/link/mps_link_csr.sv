@@ -215,11 +215,26 @@ module mps_link_csr
     count_event[CNT_STALE_FRAMES]    = events.stale_frame;
   end
 
+  // The events are registered before the adders, because the PHY ready and
+  // the replay pointers reach them through the event logic of the units
+  logic [LINK_NUM_COUNTERS-1:0] count_event_q;
+  logic [         LINK_SEQ_W:0] discard_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_event_q   <= '0;
+      discard_count_q <= '0;
+    end else begin
+      count_event_q   <= count_event;
+      discard_count_q <= events.discard_count;
+    end
+  end
+
   for (genvar index = 0; index < LINK_NUM_COUNTERS; index++) begin : g_counter
     logic [LINK_COUNTER_W-1:0] step;
 
     if (index == CNT_CELLS_DISCARDED) begin : g_discard
-      assign step = LINK_COUNTER_W'(events.discard_count);
+      assign step = LINK_COUNTER_W'(discard_count_q);
     end else begin : g_single
       assign step = LINK_COUNTER_W'(1);
     end
@@ -227,7 +242,7 @@ module mps_link_csr
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         counter_q[index] <= '0;
-      end else if (count_event[index]) begin
+      end else if (count_event_q[index]) begin
         counter_q[index] <= counter_q[index] + step;
       end
     end
