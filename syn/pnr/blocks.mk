@@ -9,7 +9,7 @@
 # cells in synthesis), and the shared units at reduced port counts.
 # Each shared unit runs once small and once at the most ports that stay
 # under about 60,000 cells in synthesis.
-PNR_BLOCKS ?= ing vbm vbm64 egr xbar xbar12 sched csr csr16
+PNR_BLOCKS ?= ing vbm vbm64 egr xbar xbar12 sched csr csr16 link
 
 #                  wrapper            parameters
 PNR_TOP_ing      = mps_syn_ing
@@ -30,9 +30,12 @@ PNR_TOP_csr      = mps_syn_csr
 PNR_PARAMS_csr   = NUM_PORTS=4 NUM_SEARCHERS=4 NUM_CELLS=512
 PNR_TOP_csr16    = mps_syn_csr
 PNR_PARAMS_csr16 = NUM_PORTS=16 NUM_SEARCHERS=4 NUM_CELLS=512
+PNR_TOP_link     = mps_syn_link
+PNR_PARAMS_link  = REPLAY_CELLS=128 RX_CREDITS=128
 
 # Core utilization and placement density in percent and as a fraction
 PNR_UTIL_DEFAULT    = 40
 PNR_DENSITY_DEFAULT = 0.60
 PNR_UTIL_vbm        = 30
 PNR_UTIL_vbm64      = 30
+PNR_UTIL_link       = 30
