@@ -357,7 +357,8 @@ module mps_link_rx
     end
   end
 
-  assign ack.adv_credit = credit_q;
+  // A frame chosen in the first cycle of INIT already carries the free space
+  assign ack.adv_credit = link_state.enter_init ? CREDITS - LINK_CREDIT_W'(held_q) : credit_q;
 
   // --------------------------------------------------------------------------
   // Cell output

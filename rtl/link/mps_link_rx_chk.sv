@@ -200,6 +200,7 @@ module mps_link_rx_chk
   // The peer's first transmissions since this end entered INIT are not seen
   // here. Every one that commits takes a credit, so the count less the commits
   // since entering INIT must equal the free space, which is never negative.
+  // In the first cycle of INIT the count sent is already the free space.
   logic [LINK_CREDIT_W-1:0] commits_q;
 
   always_ff @(posedge clk) begin
@@ -214,7 +215,8 @@ module mps_link_rx_chk
 
   a_credit_account :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (adv_credit - commits_q) == (LINK_CREDIT_W'(RX_CREDITS) - LINK_CREDIT_W'(held)))
+    (adv_credit - (enter_init ? '0 : commits_q)) ==
+    (LINK_CREDIT_W'(RX_CREDITS) - LINK_CREDIT_W'(held)))
   else
     $error(
       "credit count %0d less %0d commits differs from free space %0d",
