@@ -1,0 +1,9 @@
+-f rtl/mps_link.f
+-f rtl/mps_link_sva.f
+dv/link/mps_link_tb_pkg.sv
+dv/link/mps_link_channel.sv
+dv/link/mps_link_source.sv
+dv/link/mps_link_sink.sv
+dv/link/mps_link_scoreboard.sv
+dv/link/mps_link_cover.sv
+dv/link/tb_link.sv
