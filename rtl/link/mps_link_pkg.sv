@@ -116,26 +116,6 @@ package mps_link_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
-  // CRC of one beat
-  // --------------------------------------------------------------------------
-  // The beat word is {side, data}, fed from bit 287 down to bit 0. The last
-  // beat of a frame is fed with its side at zero.
-  function automatic logic [LINK_CRC_W-1:0] crc_beat(input logic [LINK_CRC_W-1:0] crc,
-                                                     input logic [LINK_BEAT_W-1:0] word);
-    logic [LINK_CRC_W-1:0] next;
-    logic                  feedback;
-    next = crc;
-    for (int bit_index = LINK_BEAT_W - 1; bit_index >= 0; bit_index--) begin
-      feedback = next[LINK_CRC_W-1] ^ word[bit_index];
-      next     = {next[LINK_CRC_W-2:0], 1'b0};
-      if (feedback) begin
-        next = next ^ LINK_CRC_POLY;
-      end
-    end
-    return next;
-  endfunction
-
-  // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
   localparam int LINK_ADDR_W = 12;
