@@ -16,8 +16,8 @@ import re
 import subprocess
 
 TABLE = "dv/mutants/mutants.tsv"
-NOTE = ("# Deliberate test bugs. Each row is applied to its own copy of rtl/, never to the "
-        "design, and run against the named test.\n")
+NOTE = ("# Deliberate test bugs. Each row is applied to a copy of rtl/, never to the design, "
+        "behind a run-time selector where its line allows, and run against the named test.\n")
 HEADER = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n"
 
 # Fixed operator list: name, pattern, replacement
@@ -54,6 +54,7 @@ UNITS = {
     "egr":    "egr/mixed_s1",
     "csr":    "csr/random_s1",
     "common": "ram/random_s1",
+    "link":   "link/mixed_s1",
 }
 FILE_TESTS = {
     "rtl/sched/mps_rnd.sv": "rnd/seeds_s1",
