@@ -16,6 +16,12 @@ module mps_link_tx_chk
   input logic                     step,
   input logic                     choose,
   input logic                     first_send,
+  input logic                     start_replay,
+  input logic                     advance,
+  input logic                     expire,
+  input logic                     nak_ignored,
+  input logic                     cell_taken,
+  input logic                     cell_realigned,
   input logic [     SEQ_BITS-1:0] una,
   input logic [     SEQ_BITS-1:0] rd,
   input logic [     SEQ_BITS-1:0] nxt,
@@ -174,34 +180,65 @@ module mps_link_tx_chk
   )))
   else $error("unknown PHY or cell input control");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  cov_replay_meets_cell :
+  cover property (@(posedge clk) disable iff (!rst_n) start_replay && cell_taken);
+
+  cov_replay_meets_advance :
+  cover property (@(posedge clk) disable iff (!rst_n) start_replay && advance);
+
+  cov_expiry :
+  cover property (@(posedge clk) disable iff (!rst_n) expire);
+
+  cov_nak_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_ignored);
+
+  cov_replay_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_offset == CAPACITY);
+
+  cov_no_credit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    choose && !link_down && (credit == sent) && (fill != nxt));
+
+  cov_sop_realigned :
+  cover property (@(posedge clk) disable iff (!rst_n) cell_realigned);
+
 endmodule
 
 bind mps_link_tx mps_link_tx_chk #(
   .REPLAY_CELLS(REPLAY_CELLS),
   .SEQ_BITS    (SEQ_BITS)
 ) u_mps_link_tx_chk (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .link_down    (link_down),
-  .link_reset   (link_reset),
-  .step         (step),
-  .choose       (choose),
-  .first_send   (first_send),
-  .una          (una_q),
-  .rd           (rd_q),
-  .nxt          (nxt_q),
-  .fill         (fill_q),
-  .sent         (sent_q),
-  .credit       (credit_q),
-  .timer_running(timer_running_q),
-  .ram_wen      (ram_wen),
-  .write_slot   (ram_waddr[ADDR_W-1:LINK_BEAT_IDX_W]),
-  .read_cell    (read_valid_q && (read_kind_q == FRAME_DATA)),
-  .read_slot    (read_slot_q),
-  .cell_in_ready(cell_in.ready),
-  .phy_valid    (phy_tx.valid),
-  .phy_ready    (phy_tx.ready),
-  .phy_start    (phy_tx.start),
-  .phy_data     (phy_tx.data),
-  .phy_side     (phy_tx.side)
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .link_down     (link_down),
+  .link_reset    (link_reset),
+  .step          (step),
+  .choose        (choose),
+  .first_send    (first_send),
+  .start_replay  (start_replay),
+  .advance       (advance),
+  .expire        (expire),
+  .nak_ignored   (nak_ignored),
+  .cell_taken    (in_taken),
+  .cell_realigned(in_stray || in_restart),
+  .una           (una_q),
+  .rd            (rd_q),
+  .nxt           (nxt_q),
+  .fill          (fill_q),
+  .sent          (sent_q),
+  .credit        (credit_q),
+  .timer_running (timer_running_q),
+  .ram_wen       (ram_wen),
+  .write_slot    (ram_waddr[ADDR_W-1:LINK_BEAT_IDX_W]),
+  .read_cell     (read_valid_q && (read_kind_q == FRAME_DATA)),
+  .read_slot     (read_slot_q),
+  .cell_in_ready (cell_in.ready),
+  .phy_valid     (phy_tx.valid),
+  .phy_ready     (phy_tx.ready),
+  .phy_start     (phy_tx.start),
+  .phy_data      (phy_tx.data),
+  .phy_side      (phy_tx.side)
 );
