@@ -92,8 +92,10 @@ module mps_link_chk
   assert property (@(posedge clk) pslverr |-> pready)
   else $error("pslverr without pready");
 
+  // The reset is sampled with the access, because a disable would act on its
+  // value after the edge that releases it
   a_no_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready)
+  assert property (@(posedge clk) rst_n && psel && penable |-> pready)
   else $error("access phase with a wait state");
 
   a_read_known :
