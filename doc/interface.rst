@@ -2178,8 +2178,11 @@ The registers are 32 bits wide at word addresses on a 12-bit APB4 address. An
 access completes in its access phase with ``pready`` high and no wait state.
 A read of an unmapped address returns 0, and a write to it or to a read-only
 register is ignored; both complete with ``pslverr`` high. ``pstrb`` selects the
-bytes written, and ``pprot`` is ignored. An access in the first cycle after
-reset completes as any other, and a read returns the reset value.
+bytes written, and ``pprot`` is ignored. ``rst_n`` is synchronized as in
+section 10.4. Counting the rising edges at which ``rst_n`` is sampled high
+again from 1, the synchronized reset ends after edge 2. An access presented
+earlier waits with ``pready`` low, and the first access completes at edge 3 at
+the earliest, as any other, with a read returning the reset value.
 
 ====== ================ ==== ========= ============================================
 Offset Name             Type Reset     Fields
