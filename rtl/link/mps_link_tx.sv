@@ -322,7 +322,9 @@ module mps_link_tx
   logic               ready_next;
   logic  [ADDR_W-1:0] ram_waddr;
 
-  assign in_taken   = cell_in.valid && cell_in.ready;
+  // The reset gates only the port. Inside, every register it reaches is reset
+  // in the same cycle, so the long path from the synchronizer is left out.
+  assign in_taken   = cell_in.valid && in_ready_q && ((in_beat_q != '0) || link_active);
   assign in_stray   = in_taken && (in_beat_q == '0) && !cell_in.sop;
   assign in_restart = in_taken && (in_beat_q != '0) && cell_in.sop;
   assign in_beat    = in_restart ? '0 : in_beat_q;
