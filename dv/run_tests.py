@@ -3,7 +3,10 @@
 # run_tests.py : build and run the testbenches, count results
 # ============================================================================
 """Builds every listed testbench, runs each line of its runs.txt and prints
-one result line per run and a closing 'N passed, N failed' line.
+one result line per run and a closing 'N passed, N failed' line. With
+--regress the lines of each testbench's regress.txt run as well, the extra
+seeds and long runs that only the full regression takes. --only picks runs
+from both lists.
 
 A run passes when the simulation exits with 0 and prints TEST PASSED. Runs
 named in dv/known_failures.txt are reported as known failures and do not
@@ -12,7 +15,8 @@ take --coverage-flags unless all their runs are listed in --coverage-skip,
 and with --coverage-dir each run of an instrumented build writes its coverage
 data to a file of its own there, and results.txt in the build folder keeps the
 result lines for make coverage. A testbench's build_options.txt adds
-options to its build in the first simulator."""
+options to its builds in the first simulator. A line that starts with -G
+parameters adds its options only to the builds that set all of them."""
 
 import argparse
 import contextlib
@@ -135,6 +139,15 @@ def stop_all(signum, frame):
     sys.exit(128 + signum)
 
 
+def read_runs(test, regress):
+    """Run lines of a testbench, those of regress.txt after runs.txt when
+    regress is set."""
+    lines = read_lines(os.path.join(ROOT, "dv", test, "runs.txt"))
+    if regress:
+        lines += read_lines(os.path.join(ROOT, "dv", test, "regress.txt"))
+    return [split_run(line) for line in lines]
+
+
 def split_run(line):
     words = shlex.split(line)
     compile_args = [word for word in words[1:] if word.startswith("-G")]
@@ -152,8 +165,13 @@ def build(args, test, compile_args, build_dir, instrument):
         "-Mdir", obj_dir,
         "-o", "sim",
     ] + list(compile_args) + args.build_params.get(test, [])
+    params = set(compile_args) | set(args.build_params.get(test, []))
     for line in read_lines(os.path.join(ROOT, "dv", test, "build_options.txt")):
-        command += shlex.split(line)
+        words = shlex.split(line)
+        count = next((index for index, word in enumerate(words) if not word.startswith("-G")),
+                     len(words))
+        if set(words[:count]) <= params:
+            command += words[count:]
     for file_list in args.file_lists + [os.path.join("dv", test, "tb.f")]:
         command += ["-f", file_list]
     code, _, _ = run(command, os.path.join(build_dir, "logs", test, "build_" + tag + ".log"),
@@ -257,7 +275,10 @@ def main():
     parser.add_argument("--run-timeout", type=int, default=1800)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--plusargs", nargs="*", default=[], help="added to every run")
-    parser.add_argument("--only", nargs="*", default=[], help="run only these test/run names")
+    parser.add_argument("--only", nargs="*", default=[], help="run only these test/run names, "
+                        "taken from both lists")
+    parser.add_argument("--regress", action="store_true", help="also run each testbench's "
+                        "regress.txt")
     parser.add_argument("--coverage-dir", help="coverage data folder of an instrumented build")
     parser.add_argument("--coverage-flags", default="", help="simulator build options that "
                         "instrument a build for coverage")
@@ -279,8 +300,14 @@ def main():
     # soon as its build and vectors are done, and the largest builds start
     # first, so that the long runs do not wait behind the other builds.
     plan = {}
+    doubled = []
     for test in args.tests:
-        runs = [split_run(line) for line in read_lines(os.path.join(ROOT, "dv", test, "runs.txt"))]
+        runs = read_runs(test, args.regress or bool(args.only))
+        # A name given twice fails and only its first line runs
+        names = [run_line[0] for run_line in runs]
+        doubled += sorted({test + "/" + name for name in names if names.count(name) > 1})
+        runs = [run_line for index, run_line in enumerate(runs)
+                if run_line[0] not in names[:index]]
         if args.only:
             runs = [run_line for run_line in runs if test + "/" + run_line[0] in args.only]
         plan[test] = runs
@@ -368,6 +395,7 @@ def main():
     for test in args.tests:
         if not plan[test]:
             results.append((test + "/runs", False, "no runs listed"))
+    results += [(name, False, "run name listed twice") for name in doubled]
     results += [outcomes[key] for _, key, _, _ in steps if key[0] == "run"]
 
     passed = failed = expected = 0
