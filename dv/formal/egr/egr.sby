@@ -20,6 +20,9 @@ seqkind: mode prove
 seqkind: depth 1
 cover: mode cover
 cover: depth 20
+# Traces go to VCD through the witness files, because the solver's own VCD
+# writer took more than half of the reach task's time
+vcd_sim on
 
 [engines]
 kind: smtbmc bitwuzla
@@ -42,6 +45,11 @@ ends_rest: read_slang --top fv_egr -D PROVE_ENDS -D PART=3 mps_pkg.sv mps_slot_i
 cover: read_slang --top fv_egr mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
 prep -flatten -top fv_egr
 setundef -undriven -anyseq
+# The covers use only some bits of the groups' past register, so it is split
+# and the slot, pair and arrival-number checks that only the other bits read
+# are removed
+cover: splitcells
+cover: opt_clean
 
 [files]
 ../../../rtl/mps_pkg.sv
