@@ -198,11 +198,15 @@ def main():
     parser.add_argument("--coverage-flags", default="")
     parser.add_argument("--coverage-skip", default="dv/coverage/skipped.txt")
     for option, default in (("--sim-build", ""), ("--top-params", ""), ("--jobs", "2"),
-                            ("--build-dir", "build/coverage"), ("--rtl-list", "rtl/mps_rtl.f"),
+                            ("--build-dir", "build/coverage"),
                             ("--exclusions", "dv/coverage/exclusions.txt"),
                             ("--plan", "dv/coverage/cover_plan.txt")):
         parser.add_argument(option, default=default)
+    parser.add_argument("--rtl-list", dest="rtl_lists", action="append",
+                        help="file lists of the RTL whose lines count (default: the switch "
+                        "and the cell link)")
     args = parser.parse_args()
+    args.rtl_lists = args.rtl_lists or ["rtl/mps_rtl.f", "rtl/mps_link.f"]
     build_dir = os.path.join(ROOT, args.build_dir)
     os.makedirs(build_dir, exist_ok=True)
     exclusions = read_exclusions(args.exclusions)
@@ -232,14 +236,21 @@ def main():
         return 1
     results = read_lines(results_path)
 
-    # Every run of the list must have run, and every passing run must have left
-    # data; failing runs stop before writing it
+    # Every run of the per-landing list must have run, and every passing run
+    # must have left data; failing runs stop before writing it. Runs of the
+    # regression lists count when the results hold them.
     checks = []
     data = []
-    at_64_ports = {test + "/" + line.split()[0]: "-GNUM_PORTS=64" in line.split()
-                   for test in args.tests
-                   for line in read_lines(os.path.join("dv", test, "runs.txt"))}
-    listed = set(at_64_ports)
+    at_64_ports = {}
+    listed = set()
+    for test in args.tests:
+        for kind in ("runs", "regress"):
+            path = os.path.join("dv", test, kind + ".txt")
+            for line in read_lines(path) if os.path.exists(path) else []:
+                name = test + "/" + line.split()[0]
+                at_64_ports[name] = "-GNUM_PORTS=64" in line.split()
+                if kind == "runs":
+                    listed.add(name)
     missing = sorted(listed - skipped - {line.split()[0] for line in results})
     for line in results:
         words = line.split()
@@ -267,7 +278,8 @@ def main():
         records = read_records(merged)
 
     # Figures per unit over the RTL list only, then the cover plan
-    sources = [name for name in read_lines(args.rtl_list) if name.endswith(".sv")]
+    sources = [name for rtl_list in args.rtl_lists for name in read_lines(rtl_list)
+               if name.endswith(".sv")]
     checks += check_code(code_points(records), sources, exclusions, build_dir)
 
     # The checks take every run together, so a point is hit when a run of
