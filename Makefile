@@ -23,13 +23,17 @@ MACRO_MODELS  = $(shell grep -v '^\s*//' rtl/mps_macros.f)
 VERILATOR     = verilator
 # Lint writes no model, so the optimizer is off: at 64 ports it spent most of
 # the lint time on the unrolled loops and the bound checkers' assertions
-LINT_FLAGS    = --lint-only -Wall -O0 --top-module mps_top rtl/lint_waivers.vlt
+LINT_FLAGS    = --lint-only -Wall -O0 rtl/lint_waivers.vlt
 # A build compiles its four C++ groups SIM_BUILD_JOBS at a time. The groups
 # are fixed, so the model and the compiler's work do not change with the
 # cores, and Verilator itself runs on one thread, which took it as long as
 # four did. The model's hot code is compiled with -O1 in place of the -Os
 # default: the 64-port scheduler testbench then built in 1,051 CPU s
-# against 1,541, and its three runs took 17% less CPU time.
+# against 1,541, and its three runs took 17% less CPU time. At -O0 it built
+# in 281 CPU s against 518 but its three runs took 704 against 69, so only
+# the 64-port fill takes -O0 (dv/fill/build_options.txt). The simulator's
+# runtime library stays at its -Os default, because -O0 saved only 1.3 CPU s
+# of its 11.4 in every build.
 SIM_BUILD_JOBS ?= 4
 SIM_FLAGS     = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 -MAKEFLAGS OPT_FAST=-O1 \
@@ -38,7 +42,7 @@ COV_OPTIONS   = --coverage-flags "--coverage-line --coverage-user" \
                 --coverage-skip dv/coverage/skipped.txt
 SIM_LISTS     = --file-list rtl/mps_rtl.f --file-list rtl/mps_macros.f --file-list rtl/mps_sva.f
 
-TESTS ?= top sched fill vbm egr ing srch rnd grd wgt csr xbar ram
+TESTS ?= top sched fill vbm egr ing srch rnd grd wgt csr xbar ram link
 
 # CI keeps one lock file per core in the folder CI_SLOTS, and every lint run,
 # build, simulation and proof holds one while it runs, so that the stages
@@ -46,24 +50,35 @@ TESTS ?= top sched fill vbm egr ing srch rnd grd wgt csr xbar ram
 take_slot = if [ -n "$${CI_SLOTS:-}" ]; then while :; do for slot in $$CI_SLOTS/*; do \
               exec 9>> $$slot; flock -n 9 && break 2; done; sleep 1; done; fi
 
-.PHONY: lint elab model-test model test test-alt coverage formal quality quality-study mutants synth gls format clean
+.PHONY: lint elab model-test model test regress test-alt coverage formal quality quality-study mutants synth gls format clean
 
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-# Both linters on both builds run side by side, each into its own log
-lint_verilator = $(VERILATOR) $(LINT_FLAGS) -f rtl/mps_$(1).f -f rtl/mps_macros.f -f rtl/mps_sva.f \
+# Both linters on both builds and on the cell link run side by side, each
+# into its own log. The link is linted at its default sizes.
+LINT_TOP_small  = mps_top
+LINT_TOP_large  = mps_top
+LINT_TOP_link   = mps_link
+LINT_LISTS_small = -f rtl/mps_small.f -f rtl/mps_macros.f -f rtl/mps_sva.f
+LINT_LISTS_large = -f rtl/mps_large.f -f rtl/mps_macros.f -f rtl/mps_sva.f
+LINT_LISTS_link  = -f rtl/mps_rtl.f -f rtl/mps_macros.f -f rtl/mps_link.f -f rtl/mps_link_sva.f
+LINT_WAIVERS_link = rtl/link/lint_waivers_link.vlt
+LINT_TARGETS    = $(BUILDS) link
+
+lint_verilator = $(VERILATOR) $(LINT_FLAGS) --top-module $(LINT_TOP_$(1)) \
+                   $(LINT_WAIVERS_$(1)) $(LINT_LISTS_$(1)) \
                    > build/lint_verilator_$(1).log 2>&1; echo $$? > build/lint_verilator_$(1).rc
-lint_slang     = slang --top mps_top -f rtl/mps_$(1).f -f rtl/mps_macros.f -f rtl/mps_sva.f \
+lint_slang     = slang --top $(LINT_TOP_$(1)) $(LINT_LISTS_$(1)) \
                    > build/lint_slang_$(1).log 2>&1 && grep -q ' 0 errors, 0 warnings' build/lint_slang_$(1).log; \
                  echo $$? > build/lint_slang_$(1).rc
 
 lint:
 	@rm -f build/lint_*.rc
-	@$(foreach b,$(BUILDS),($(take_slot); $(call lint_verilator,$(b))) & \
+	@$(foreach b,$(LINT_TARGETS),($(take_slot); $(call lint_verilator,$(b))) & \
 	  ($(take_slot); $(call lint_slang,$(b))) &) wait
 	@pass=0; fail=0; \
-	for b in $(BUILDS); do \
+	for b in $(LINT_TARGETS); do \
 	  for tool in verilator slang; do \
 	    if [ "$$(cat build/lint_$${tool}_$$b.rc 2> /dev/null)" = 0 ]; \
 	    then echo "lint $$tool $$b PASS"; pass=$$((pass+1)); \
@@ -72,21 +87,27 @@ lint:
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-lint elab test test-alt coverage formal quality mutants: | build
+lint elab test regress test-alt coverage formal quality mutants: | build
 build:
 	@mkdir -p build
 
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
+ELAB_TOP_small   = mps_top
+ELAB_TOP_large   = mps_top
+ELAB_TOP_link    = mps_link
+ELAB_LISTS_small = -f rtl/mps_small.f
+ELAB_LISTS_large = -f rtl/mps_large.f
+ELAB_LISTS_link  = -f rtl/mps_rtl.f -f rtl/mps_link.f
+
 elab:
 	@$(take_slot); pass=0; fail=0; \
-	for b in $(BUILDS); do \
-	  if $(ELAB_LINT) --top mps_top $(foreach f,$(MACRO_MODELS),$(ELAB_TRUSTED) $(f)) \
-	       -f rtl/mps_$$b.f > build/elab_$$b.log 2>&1; \
+	$(foreach b,$(LINT_TARGETS),b=$(b); \
+	  if $(ELAB_LINT) --top $(ELAB_TOP_$(b)) $(foreach f,$(MACRO_MODELS),$(ELAB_TRUSTED) $(f)) \
+	       $(ELAB_LISTS_$(b)) > build/elab_$$b.log 2>&1; \
 	  then echo "elab $$b PASS"; pass=$$((pass+1)); \
-	  else echo "elab $$b FAIL"; tail -40 build/elab_$$b.log; fail=$$((fail+1)); fi; \
-	done; \
+	  else echo "elab $$b FAIL"; tail -40 build/elab_$$b.log; fail=$$((fail+1)); fi;) \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
 # ----------------------------------------------------------------------------
@@ -103,11 +124,19 @@ model-test: | build
 # writes its data under the build folder, so make coverage can count make
 # test's runs (COVERAGE_FROM=build/test_small) instead of building and running
 # them again.
+run_tests = python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) --build-jobs $(BUILD_JOBS) \
+              --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) \
+              --top-params "$(PARAMS_$(BUILD))" --build-dir build/$(1)_$(BUILD) \
+              $(if $(filter small,$(BUILD)),$(COV_OPTIONS) --coverage-dir build/$(1)_small/coverage)
+
 test: model-test
-	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) --build-jobs $(BUILD_JOBS) \
-	  --sim-build "$(VERILATOR) $(SIM_FLAGS)" $(SIM_LISTS) \
-	  --top-params "$(PARAMS_$(BUILD))" --build-dir build/test_$(BUILD) \
-	  $(if $(filter small,$(BUILD)),$(COV_OPTIONS) --coverage-dir build/test_small/coverage)
+	$(call run_tests,test)
+
+# The full regression adds the extra seeds and long runs of every
+# dv/*/regress.txt to the runs of make test, with the same builds and pass
+# rules. Its coverage data can be counted with COVERAGE_FROM=build/regress_small.
+regress: model-test
+	$(call run_tests,regress) --regress
 
 test-alt:
 	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
