@@ -677,16 +677,17 @@ following table lists the faults found and what was done.
 8. Review of the Cell Link Protocol Models
 ==========================================
 
-The cell link (architecture section 12) is not built. Its retry and init
-protocol was first checked in two Murphi models (``model/link``, ``make
+The retry and init protocol of the cell link (architecture section 12) was
+checked in two Murphi models (``model/link``, ``make
 model``): one of the two ends and a channel that corrupts, drops and delays
 frames, with restarts, and one of the transmitter's replay control cycle by
 cycle. The models found the faults F1 and F2 in the rules of the plan. A
 reviewer with no part in the models then worked cases through their two
 documents and found G1 to G5. The following table lists the findings, the
-fix and the run that covers it. Findings L1 to L5 of the plan's review are
-covered by copies of the models with the fix undone (``model/link/bugs``), and
-get their link runs with the link testbench.
+fix and the run that covers it. The runs named ``link/...`` are runs of the
+link testbench (``dv/link``). Findings L1 to L5 of the plan's review are
+covered by copies of the models with the fix undone (``model/link/bugs``) and
+by the link runs of section 8.1.
 
 .. list-table::
    :header-rows: 1
@@ -736,49 +737,232 @@ get their link runs with the link testbench.
        Found at P = R = 3 with two errors; at P = R = 2 no more than two
        frames are ever outstanding and the meeting cannot occur.
      - medium
-     - Open. The rule of the replay model is to be used in both models: a NAK
-       is ignored only when its acknowledgement does not advance and a replay
-       is in progress. A copy of the protocol model with that rule passed at
-       P = R = 3 with two errors (5,791,270 states) and reached the meeting.
-     - To be added: a cover of the meeting in both models at R = 3, and a
-       link run that corrupts D(k) and then the second frame of its replay
+     - The rule of the replay model is the rule of the specification
+       (section 15.4): a NAK is ignored only when its acknowledgement does not
+       advance and a rewind is pending or a replay is in progress. A copy of
+       the protocol model with that rule passed at P = R = 3 with two errors
+       (5,791,270 states). The committed protocol model keeps the older rule.
+     - ``link/g1_replay_error``: D(k) corrupted, then the second frame of its
+       replay
    * - G2
      - A has taken beats 0 to 3 of a cell from the core when an init frame of
        a restarted peer sends it to INIT. The input stops accepting, so the
        cell's last beats wait. Back in ACTIVE, either beat 4 is taken as a
        header beat or the tail completes a cell whose head was discarded.
      - medium
-     - Open, for the specification: the cell input stops only at a cell
-       boundary; a started cell is taken to its last beat, discarded and
-       counted with the link-reset discards, also on a disable by register.
-     - To be added: link runs that restart the peer and that clear the
-       enable with the core input inside a cell
+     - The cell input stops only at a cell boundary. A started cell is taken
+       to its last beat, not written, discarded and counted with the
+       link-reset discards, also on a disable (specification section 15.7).
+     - ``link/g2_inside_cell``: a restart of the peer and a disable with the
+       core input inside a cell
    * - G3
      - The receive core takes beat 0 of C(0) and stalls. If the slot counts
        as free at that beat, a new frame can be written over the unread
        beats 1 to 7 of C(0).
      - low
-     - Open, for the specification: a receive slot is freed, and its credit
-       counted, when the core takes the cell's last beat.
-     - To be added: a link run with the receive core's ready toggling inside
-       cells while the buffer is full
+     - A receive slot is freed, and its credit counted, when the core takes
+       the cell's beat 7 (section 15.5).
+     - ``link/g3_ready_toggle``
    * - G4
      - A committed frame fills the buffer, and the next frame's start flag is
        corrupted, so more than eight beats arrive. Where beats after the
        eighth are written is not stated, and a wrapping beat index would
        overwrite the committed cell.
      - low
-     - Open, for the specification: such beats are written into the free
-       slot or not at all.
-     - To be added: a link run that flips that start flag with the buffer
-       full
+     - Beats after the eighth are not written, and a run of them is one bad
+       frame (sections 15.3 and 15.5).
+     - ``link/g4_start_flip_full``
    * - G5
      - B holds R acknowledged cells and is reset. The reset empties its
        receive buffer, and neither end counts the lost cells, while the
        model's rule keeps the held cells over a restart.
      - low
-     - Open, for the specification: a reset empties the receive buffer; the
-       held cells are kept only over a disable by register and a loss of
-       rx_up, and the cells lost at a reset are stated as uncounted.
-     - To be added: link runs with the receive buffer full, one resetting
-       the end and one clearing its enable
+     - A reset empties the receive buffer, and the cells it held are lost
+       uncounted. The held cells are kept over a disable and a loss of
+       ``rx_up`` (section 15.7).
+     - ``link/g5_reset_full``, ``link/g5_disable_full``
+
+8.1 Findings of the Plan's Review
+---------------------------------
+
+The plan of the cell link was reviewed before the models by a reviewer with
+no part in it. The following table lists its five findings, each fixed in
+the plan and in the specification, and the runs that cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - An idle frame before D(e) is corrupted and the receiver sends NAK(e).
+       D(e) arrives good and re-arms the NAK, the rewind replays D(e), which
+       is now behind the expected number x and draws NAK(x), and so on, at
+       one NAK per round trip and half the goodput on a clean channel.
+     - high
+     - A data frame behind the expected number is dropped without a NAK
+       (section 15.5).
+     - ``make model``: ``protocol_L1``; ``link/idle_error_l1`` (no further
+       replay after the recovery, one cell per slot)
+   * - L2
+     - B restarts. A goes to INIT, B enters ACTIVE and stops sending init
+       frames, and A waits for ever for an init frame that shows B has seen
+       it, or trailing init frames pull the ends back to INIT in turn.
+     - high
+     - An end in INIT that has seen the peer enters ACTIVE on a good init
+       frame with ``seen`` or on a good idle or data frame; in ACTIVE only an
+       init frame of a new epoch is a restart (section 15.6).
+     - ``make model``: ``protocol_L2``, ``protocol_L2_trailing``;
+       ``link/restart_disable_l5``, ``link/restart_reset_l5``,
+       ``link/restart_both``, ``link/early_restart_f1``
+   * - L3
+     - The core stalls with R - 1 cells held, an idle frame is corrupted,
+       D(R - 1) commits on the last credit, and its replay is written over
+       D(0) before it is found a duplicate.
+     - high
+     - R credits and R + 1 slots (section 15.5).
+     - ``make model``: ``protocol_L3``; ``link/stall_full_l3``,
+       ``link/small_stall_full_l3``
+   * - L4
+     - A timer that restarts only on progress expires on the first frame of
+       a burst after an idle period, and one that stops on an expiry with
+       nothing outstanding never recovers a lost NAK.
+     - medium
+     - The timer runs only while frames are outstanding, is loaded on a first
+       send with none outstanding, an advance and a replay start, and stops
+       when all are acknowledged (section 15.4).
+     - Replay model and its copy ``replay_L4``; ``link/burst_idle_l4`` (no
+       expiry), ``link/lost_nak_l4``
+   * - L5
+     - A holds 100 of 128 cells with the core stalled when B restarts. B
+       enters ACTIVE on A's init frame and sends up to 128 cells against 28
+       free slots.
+     - medium
+     - Init frames carry the receiver's free space, and a transmitter clears
+       its credits on entering INIT and takes counts only from the new
+       handshake (sections 15.5 and 15.6).
+     - ``make model``: ``protocol_L5``; ``link/restart_disable_l5``,
+       ``link/restart_reset_l5``, ``link/small_restart_l5``
+
+9. Review of the Cell Link Specification
+========================================
+
+The link specification (section 15) adds rules that the models do not hold:
+the beats, the CRC, the silence rule, the hold-off after reset, the
+registers and the counters. It was reviewed before its RTL was run by a
+reviewer with no part in it, who had the requirements and the new section,
+worked cases through it and checked K4 in a small frame-level model of the
+frame choice. The following table lists the twelve findings. Each was fixed
+in the specification before the link testbench was run against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - Only ack, nak and credit were fixed at the frame choice. A chooses
+       D(n) with both epochs 0, enters INIT on B's restart in the next cycle,
+       and D(n) leaves with A's new epoch and echo. B takes it as the first
+       frame of the new handshake, commits the old cell as cell 0 and takes
+       A's old credit count, which can overflow its buffer.
+     - high
+     - Every field of a frame is fixed in the cycle it is chosen (section
+       15.4).
+     - ``link/restart_disable_l5``, ``link/restart_both``,
+       ``link/mixed_s1`` to ``s3``; checker of the transmitter (beat 0 three
+       cycles after its choice)
+   * - K2
+     - The cell input counted beats and took a beat whose sop disagreed as
+       the count said. After a reset of the link alone with the core inside
+       a cell, every later cell is shifted by four beats and delivered with a
+       good CRC.
+     - high
+     - The input realigns to sop: a beat without sop outside a cell is
+       dropped, and a beat with sop inside a cell starts a new cell (section
+       15.2).
+     - ``link/sop_error``
+   * - K3
+     - The silence rule fires while A reads D(n) from slot 0 and its core is
+       at beat 3 of a new cell. The pointers are cleared, the tail beats are
+       written into slot 0 and D(n) leaves altered with a good CRC.
+     - high
+     - Beats taken after the end left ACTIVE are not written into the replay
+       buffer (section 15.7).
+     - ``link/g2_inside_cell``, ``link/disable_mid``
+   * - K4
+     - Rule 3 of the frame choice did not advance ``rd``, so every new frame
+       was sent twice (2,001 frames for 1,000 cells in the model).
+     - medium
+     - ``rd``, ``nxt`` and ``sent`` advance on a first send (section 15.4).
+     - ``link/clean`` (one cell per slot, no replay)
+   * - K5
+     - A loss of ``rx_up`` shorter than LOSS_TIME could still end ACTIVE by
+       the silence rule, against the sentence that it only makes frames bad.
+     - medium
+     - A loss ends ACTIVE only when LOSS_TIME cycles pass without a beat;
+       DOWN follows once ``rx_up`` has been low for more than LOSS_TIME
+       (sections 15.6 and 15.7).
+     - ``link/rx_up_short``, ``link/rx_up_long``
+   * - K6
+     - Entering INIT kept the retry count, RETRY_OVER, a pending rewind and a
+       waiting NAK, so RETRY fired after one error of the next period and
+       D(0) could be replayed at once.
+     - medium
+     - Entering INIT clears them (section 15.6).
+     - ``link/error_burst`` then ``link/restart_disable_l5``; checkers of
+       the transmitter and receiver
+   * - K7
+     - Entering INIT in the cycle the core takes beat 7 of a full buffer
+       could count the delivery twice, and the peer then overflows the
+       buffer.
+     - medium
+     - The count is the free space after the delivery, counted once (section
+       15.6 and the meetings of 15.9).
+     - ``link/g5_disable_full``, ``link/restart_disable_l5``; receiver
+       checker (credit account)
+   * - K8
+     - HOLDOFF resets with the block, so a peer LOSS_TIME or a link longer
+       than the reset value cannot be covered, and a stall of the peer's PHY
+       ready can delay an old frame past the hold-off.
+     - medium
+     - The rule counts the peer's longest ready stall, and ``HOLDOFF_RESET``
+       is an integration parameter (sections 15.1 and 15.7).
+     - ``link/reset_b_holdoff``, ``link/reset_a``, ``link/reset_b``
+   * - K9
+     - A run of stray beats (a cleared start flag) was not a bad frame, so it
+       drew no NAK and recovery waited for the timer.
+     - medium
+     - A run of stray beats is one bad frame (section 15.3).
+     - ``link/mixed_s1`` to ``s3`` (start flags flipped), ``link/small_errors``
+   * - K10
+     - Entering DOWN while ``phy_tx`` was stalled met the rule that a held
+       beat stays unchanged.
+     - low
+     - Entering DOWN withdraws the held beat and the rest of its frame
+       (section 15.2).
+     - ``link/disable_mid``; checker of the top level
+   * - K11
+     - A missing beat 7 followed by a start flag, a stray run split by
+       ``rx_up`` and a frame open at DOWN left the error counts open.
+     - low
+     - A start flag always starts a new frame, ``rx_up`` low ends a stray run
+       and DOWN closes an open frame unjudged (section 15.3).
+     - ``link/drop_data``, ``link/mixed_s1`` to ``s3``
+   * - K12
+     - Counters and registers: the states in which CELLS_DISCARDED and
+       CELLS_DELIVERED count, NAKS_RECEIVED for the frame that ends INIT,
+       beat 7 taken as ACTIVE ends, a replay start with an advance, reset
+       values of STATUS, LOSS_TIME of 0, the width of the retry count and
+       the cycle of an expiry.
+     - low
+     - Each stated (sections 15.4, 15.6, 15.9 and 15.10).
+     - The counter comparisons of every link run
