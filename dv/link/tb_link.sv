@@ -307,6 +307,60 @@ module tb_link;
   );
 
   // --------------------------------------------------------------------------
+  // End-to-end properties of the proof, as assertions, one per direction
+  // --------------------------------------------------------------------------
+  // They hold only where the proof's assumptions do: no disable, restart or
+  // loss of rx_up that takes an end out of ACTIVE, and sop on every beat 0.
+  // Runs that break them pass +e2e_off, which holds the checkers in reset.
+  logic e2e_on;
+
+  initial e2e_on = !$test$plusargs("e2e_off");
+
+  mps_link_e2e_chk #(
+    .REPLAY_CELLS(REPLAY_CELLS),
+    .RX_CREDITS  (RX_CREDITS)
+  ) e2e_ab (
+    .clk           (clk),
+    .tx_rst_n      (rst_n[A] && e2e_on),
+    .rx_rst_n      (rst_n[B] && e2e_on),
+    .cell_in_valid (cell_in_valid[A]),
+    .cell_in_ready (cell_in_ready[A]),
+    .cell_in_sop   (cell_in_sop[A]),
+    .cell_in_data  (cell_in_data[A]),
+    .phy_tx_valid  (phy_tx_valid[A]),
+    .phy_tx_ready  (phy_tx_ready[A]),
+    .phy_tx_start  (phy_tx_start[A]),
+    .phy_tx_data   (phy_tx_data[A]),
+    .phy_tx_side   (phy_tx_side[A]),
+    .cell_out_valid(cell_out_valid[B]),
+    .cell_out_ready(cell_out_ready[B]),
+    .cell_out_sop  (cell_out_sop[B]),
+    .cell_out_data (cell_out_data[B])
+  );
+
+  mps_link_e2e_chk #(
+    .REPLAY_CELLS(REPLAY_CELLS),
+    .RX_CREDITS  (RX_CREDITS)
+  ) e2e_ba (
+    .clk           (clk),
+    .tx_rst_n      (rst_n[B] && e2e_on),
+    .rx_rst_n      (rst_n[A] && e2e_on),
+    .cell_in_valid (cell_in_valid[B]),
+    .cell_in_ready (cell_in_ready[B]),
+    .cell_in_sop   (cell_in_sop[B]),
+    .cell_in_data  (cell_in_data[B]),
+    .phy_tx_valid  (phy_tx_valid[B]),
+    .phy_tx_ready  (phy_tx_ready[B]),
+    .phy_tx_start  (phy_tx_start[B]),
+    .phy_tx_data   (phy_tx_data[B]),
+    .phy_tx_side   (phy_tx_side[B]),
+    .cell_out_valid(cell_out_valid[A]),
+    .cell_out_ready(cell_out_ready[A]),
+    .cell_out_sop  (cell_out_sop[A]),
+    .cell_out_data (cell_out_data[A])
+  );
+
+  // --------------------------------------------------------------------------
   // Run settings
   // --------------------------------------------------------------------------
   int unsigned seed                   = 1;
