@@ -206,7 +206,8 @@ FORMAL_JOBS    ?= dv/formal/fill/fill.sby \
                   dv/formal/sel/sel.sby \
                   dv/formal/vbm/vbm_list.sby \
                   dv/formal/mark/mark.sby \
-                  dv/formal/egr/egr.sby
+                  dv/formal/egr/egr.sby \
+                  dv/formal/link/link.sby
 
 define formal_task
 job=$$1; task=$$2; name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
