@@ -226,12 +226,12 @@ endef
 formal:
 	@rm -f build/formal_*.result
 	@for job in $(FORMAL_JOBS); do \
-	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
+	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF && !/^#/ {print $$1}' $$job); \
 	  for task in $${tasks:-single}; do echo "$$job $$task"; done; \
 	done | xargs -P $(JOBS) -L 1 sh -c '$(formal_task)' formal
 	@pass=0; fail=0; \
 	for job in $(FORMAL_JOBS); do \
-	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF {print $$1}' $$job); \
+	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF && !/^#/ {print $$1}' $$job); \
 	  for task in $${tasks:-single}; do \
 	    name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
 	    read -r _ state seconds cpu < build/formal_$$name.result 2> /dev/null || { state=FAIL; seconds=-; cpu=-; }; \

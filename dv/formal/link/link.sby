@@ -1,7 +1,7 @@
-[tasks]
 # Depths are in cycles, with 8 cycles to a frame. The handshake ends by cycle
 # 47, and cell P + 1 of a run with a replay leaves the far end at cycle 110.
 # The cover of that cell needs over ten minutes and is left out.
+[tasks]
 order
 backpressure
 stalls
