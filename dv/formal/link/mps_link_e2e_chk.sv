@@ -55,17 +55,6 @@ module mps_link_e2e_chk #(
   // Packed, because the simulator cannot index a queue of unpacked cells
   typedef logic [BEATS-1:0][255:0] cell_t;
 
-  function automatic logic [31:0] crc_beat(input logic [31:0] crc, input logic [287:0] word);
-    logic [31:0] next;
-    logic        feedback;
-    next = crc;
-    for (int i = 287; i >= 0; i--) begin
-      feedback = next[31] ^ word[i];
-      next     = {next[30:0], 1'b0} ^ (feedback ? 32'h04C1_1DB7 : 32'h0);
-    end
-    return next;
-  endfunction
-
   logic both_rst_n;
   logic in_fire;
   logic out_fire;
@@ -120,7 +109,7 @@ module mps_link_e2e_chk #(
     if (kind != KIND_DATA && phy_tx_data != '0) begin
       tx_format_ok = 1'b0;
     end
-    tx_crc_ok = tx_beat != 7 || phy_tx_side == ~crc_beat(tx_crc, {32'h0, phy_tx_data});
+    tx_crc_ok = tx_beat != 7 || phy_tx_side == ~fv_link_pkg::crc_beat(tx_crc, {32'h0, phy_tx_data});
   end
 
   always_ff @(posedge clk) begin
@@ -131,7 +120,7 @@ module mps_link_e2e_chk #(
       tx_active_seen <= 1'b0;
     end else if (tx_fire) begin
       tx_beat <= (tx_beat + 1) % BEATS;
-      tx_crc  <= (tx_beat == 7) ? '1 : crc_beat(tx_crc, {phy_tx_side, phy_tx_data});
+      tx_crc  <= (tx_beat == 7) ? '1 : fv_link_pkg::crc_beat(tx_crc, {phy_tx_side, phy_tx_data});
       if (tx_beat == 0) begin
         tx_kind <= header_kind;
         if (header_kind != KIND_INIT) begin
