@@ -2240,3 +2240,223 @@ Offset Counter              Counts
 In any state, CELLS_ACCEPTED minus the cells sent and acknowledged, minus
 CELLS_DISCARDED other than those discarded at beat 7, equals the cells in the
 replay buffer.
+
+16. Two Crossbar Planes
+=======================
+
+16.1 Operation
+--------------
+
+``mps_sched`` and ``mps_top`` take a parameter ``PLANES`` of 1 or 2. With 1,
+sections 5 to 12 hold as written. With 2, the scheduler runs two matching
+pipelines, plane 0 and plane 1, each with its own searchers, random and greedy
+candidates, selector and crossbar, around one weight unit and one fill state.
+Every input can then send and every output receive up to two cells per slot.
+This section gives the scheduler, the crossbars and the registers at
+``PLANES`` = 2. The buffer manager and the egress do not yet take two cells
+per slot, so ``mps_top`` is built with ``PLANES`` = 1, and ``mps_sched`` runs
+with two planes in the slot-level harness of section 12.
+
+16.2 Plane time
+---------------
+
+Plane 0 keeps the phase and slot counter of section 5.1. Plane 1 runs four
+cycles later. Its units leave reset four cycles after the internal reset
+ends, in phase 4 of slot 0, and enter reset in the same cycle as plane 0. From
+then on its phase is (phase + 4) mod 8 and its slot counter T1 is T in phases 4
+to 7 and T - 1 in phases 0 to 3, modulo 2^16. Every step of sections 5.2, 7
+and 8 that is timed in a phase or a slot is timed for plane 1 in its own phase
+and slot, so its cycle table is that of section 5.2.
+
+Computations are numbered in grant order. Computation k of plane p is
+computation c = 2k + p, and its cycle x is cycle 4c + x counted from the
+first cycle of slot 0. The following table gives the cycles of computation c.
+
+=========== ================================================ =====================
+Cycle       Step                                             Plane 0, plane 1
+=========== ================================================ =====================
+4c - 1      Snapshot (k, p) loaded at the end                phase 7, phase 3
+4c + 2      Grants of computation c - 3 presented            phase 2, phase 6
+4c + 6      Grants of computation c - 2 presented, the       phase 6, phase 2
+            update that the fill of c reads
+4c + 8      Corrections, sums and argmax start               phase 0, phase 4
+4c + 9-13   Fill of computation c                            phases 1-5, 5-1
+4c + 10     Grants of computation c - 1 presented            phase 2, phase 6
+4c + 14     Grants of computation c presented                phase 6, phase 2
+4c + 24     Crossbar select with beat 0                      phase 0, phase 4
+=========== ================================================ =====================
+
+Grants are therefore presented every four cycles, in the order plane 0 of slot
+s, plane 1 of slot s, plane 0 of slot s + 1, and the distance from snapshot to
+crossbar select is 24 cycles in each plane.
+
+16.3 Ledger
+-----------
+
+The ledger updates at the end of phase 2 and at the end of phase 6. Each
+update applies the events of section 6.2 that are presented in its phase:
+enqueue, dequeue and flush events, eligible counts, the grants presented in
+that phase (plane 1's in phase 2, plane 0's in phase 6) and the credit
+returns received since the previous update. The configuration registers,
+PLANE_ENABLE among them, are sampled at the update of phase 6 only. The head
+age of section 6.3 uses the slot counter T of the slot of the update.
+
+Queue events come on the interfaces of section 12 in phases 2 and 6, each time
+with at most one enqueue, one dequeue and one flush per input and the eligible
+counts. The dequeue event of a grant presented in some phase of slot g is
+presented in the same phase of slot g + 1. After an update, gif therefore
+counts the grants of that update and of the one before, at most 2. The
+eligible count e saturates at 7 (3 at ``PLANES`` = 1) and edge (i, j) is
+eligible when e(i, j) > gif(i, j).
+
+The credit counter of every output is set to 128 by reset (64 at ``PLANES`` =
+1). A unicast grant and every output of a multicast grant take one credit in
+the update that applies the grant. TX_NO_CREDIT_SLOTS counts in phase 7, as
+in section 3.1, after the update of phase 6.
+
+16.4 Snapshots and candidates
+-----------------------------
+
+Snapshot (k, p) is loaded at the end of cycle 4c - 1 with the weights of
+section 6.3 under the ledger of the update in the cycle before. It therefore
+holds every grant up to computation c - 4. Snapshot (0, p) is all zero.
+Beside each weight it holds two bits per edge for the fill, under the same
+ledger: ``avail_nonzero`` (avail > 0 and e > gif) and ``avail_second``
+(avail > 1 and e > gif + 1).
+
+Each plane keeps its own chosen matchings C_p(k), with C_p(-1) = C_p(-2) the
+identity. The held candidate of computation (k, p) is C_p(k - 1), its
+searchers start from C_p(k - 2), and its greedy candidate is formed from
+snapshot (k, p). Plane 0 keeps the seeds of sections 7.2 and 7.4. The seed of
+searcher s of plane 1 is formed from SEARCH_SEED XOR (0x9E3779B9 (s + 17) mod
+2^32), and that of random stage t of plane 1 from RND_SEED XOR (0x9E3779B9
+(t + 17) mod 2^32), by the rules of those sections. The LFSRs of plane 1
+advance at the end of every plane 1 slot. A write of CONTROL.SEED_LOAD loads
+the seeds of each plane at the end of that plane's slot in which the write
+came. A write in the four cycles in which plane 1 is still in reset is not
+seen by plane 1. Random candidate 0 of each plane is the identity.
+
+16.5 Corrected weights
+----------------------
+
+Snapshot (k, p) does not hold the grants of computations c - 3 and c - 2,
+which are presented before the adder trees of computation c start. Every
+candidate of computation c is scored on corrected weights: for every edge
+with a unicast grant, as presented, of computation c - 3 or c - 2, the weight
+is that of snapshot (k + 1, p), which holds both, and every other edge keeps
+its weight in snapshot (k, p). Grants of computations below 0 do not exist.
+At ``PLANES`` = 1 computation c - 2 is computation k - 1 of the only plane,
+and this is the rule of section 8.2. The argmax and the tie rule of section
+8.3 are unchanged. The observation port of each plane reports, per input, the
+corrected edges of both computations, c - 3 first.
+
+16.6 Fill
+---------
+
+The credit counters, the residuals R(i, c), the loaded flags and the held age
+flags are shared by the planes. The pointers g(j), a(i), m(j) and p(i) are kept
+per plane. Computation c of plane p runs in four steps.
+
+1. **View.** It reads the ledger of the update at the end of cycle 4c + 6,
+   which applies the grants of computation c - 2. It takes the edges from
+   ``avail_nonzero`` and ``avail_second`` of snapshot (k + 1, p), and the
+   credits, the enables and MC_AGE_THRESHOLD from that ledger, the multicast
+   heads as presented after that update, the residuals and flags as left by
+   computation c - 2, the blocked copy B_k and T the slot counter of slot
+   k + 1, for both planes.
+2. **Computed grants.** Steps 1 to 8 of section 8.4 run on the view with the
+   plane's own pointers and give the computed grants of computation c. The
+   pointers of the plane move as section 8.4 states, on the computed grants.
+   The shared state is not written in this step.
+3. **Issue check.** The computed grants are checked against the grants
+   presented by computation c - 1, in this order:
+
+   a. A multicast or release grant of input i is dropped when computation
+      c - 1 presented a release grant of input i, or a multicast grant of
+      input i with free set, of the same class.
+   b. A multicast grant of input i and class d loses every output of the
+      multicast grant of input i presented by computation c - 1 when that
+      grant is of class d.
+   c. A unicast grant on edge (i, j) is dropped when computation c - 1
+      presented a unicast grant on (i, j) and ``avail_second`` of (i, j) is 0
+      in the view.
+   d. An output j that computation c takes, by a unicast grant or as an
+      output of a multicast grant, and that computation c - 1 took too, is
+      dropped when the credit of j is below 2 in the view. The unicast grant
+      is dropped, or j leaves the multicast grant.
+   e. A multicast grant left without an output is dropped.
+
+   The grants that remain are the presented grants of computation c, in
+   cycle 4c + 14. They enter the ledger (section 16.3), the corrections of
+   section 16.5 and the crossbar selects.
+4. **State write.** At the end of cycle 4c + 14 the shared state is written,
+   starting from the state as left by computation c - 1. Step 1 of section
+   8.4 (load of the residuals whose loaded flag is clear, drop of disabled
+   outputs, held age flags) runs on that state with the heads and the ledger
+   as they are after the update of cycle 4c + 10. Then every presented
+   multicast grant removes its outputs from its residual, and a presented
+   multicast grant with free set or release grant clears the residual, the
+   loaded flag and the held age flag of its class. The free bit of a presented
+   multicast grant is set when its residual, after the load and drop of this
+   step, holds no output outside the grant. The inputs that are disabled in
+   that ledger are cleared as section 8.4 states.
+
+A multicast head can take a grant from each plane of one slot, and a VOQ with
+two or more cells a unicast grant from each. Steps c and d keep the presented
+grants of computations c - 1 and c within the availability and the credits
+of the view of computation c, and steps a and b keep a head from being sent
+to one output twice. At ``PLANES`` = 1 computation c - 1 does not exist and
+step 3 drops nothing, so the fill is that of section 8.4.
+
+16.7 Plane enable
+-----------------
+
+Computation (k, p) runs with plane p disabled when bit p of PLANE_ENABLE is 0
+in the configuration sampled at the update of phase 6 of slot k, which both
+planes' computation k read. It then presents no grant, moves no pointer,
+writes no shared state and keeps its held matching: C_p(k) = C_p(k - 1). Its
+searchers, random and greedy candidates and sums still run and its LFSRs
+still advance. Grants presented before the change complete as usual. The
+crossbar of the plane keeps running with no select valid, and its lanes keep
+their stamps (section 16.8). Either plane can be the one left enabled.
+
+16.8 Crossbars and stamps
+-------------------------
+
+Each plane has its own ``mps_xbar``, which takes its selects and beats in the
+plane's own phases. The parameter ``XBAR_STAGES`` of each plane, 0 to 16, adds
+that many register stages, so beat b of a cell granted by computation (k, p)
+leaves the plane's crossbar 2 + ``XBAR_STAGES`` cycles after plane phase b of
+slot k + 3.
+
+Every output lane of a crossbar carries a 4-bit ``stamp`` and a
+``stamp_valid`` bit. ``stamp_valid`` is set in the cycle of beat 0 of every
+slot, whether or not the output is selected, and ``stamp`` then holds
+(2 (T_p - 3) + p) mod 16, where T_p is the plane's slot counter of the
+select. This is the number of the computation whose select the slot carries,
+modulo 16, so the stamps of both planes follow the grant order. The lanes
+from the buffer managers drive both fields 0.
+
+16.9 Registers and harness ports
+--------------------------------
+
+The following register is added to the map of section 3.1.
+
+========== ==================== ====== ============ ===================================================
+Offset     Name                 Access Reset        Fields
+========== ==================== ====== ============ ===================================================
+0x002C     PLANE_ENABLE         RW     0x3          [0] plane 0, [1] plane 1 enabled
+========== ==================== ====== ============ ===================================================
+
+At ``PLANES`` = 1 PLANE_ENABLE reads 0x1 and ignores writes.
+
+At ``PLANES`` = 2 the harness ports of section 12 change as follows. The other
+ports are shared by the planes.
+
+=================== ========================= ================================================
+Port                Interface and modport     Use
+=================== ========================= ================================================
+``grant[2N]``       ``mps_grant_if.sched``    Grant of plane p to input i at index pN + i
+``xsel[2]``         ``mps_xsel_if.sched``     Crossbar selects of each plane
+``obs[2]``          ``mps_sched_obs_if``      Observation of each plane
+=================== ========================= ================================================
