@@ -2253,9 +2253,9 @@ pipelines, plane 0 and plane 1, each with its own searchers, random and greedy
 candidates, selector and crossbar, around one weight unit and one fill state.
 Every input can then send and every output receive up to two cells per slot.
 This section gives the scheduler, the crossbars and the registers at
-``PLANES`` = 2. The buffer manager and the egress do not yet take two cells
-per slot, so ``mps_top`` is built with ``PLANES`` = 1, and ``mps_sched`` runs
-with two planes in the slot-level harness of section 12.
+``PLANES`` = 2. It is not yet built: ``mps_top`` and ``mps_sched`` run with one
+plane, and the buffer manager and the egress take one cell per slot. The
+cycle formulas below in 4c hold at ``PLANES`` = 2 only.
 
 16.2 Plane time
 ---------------
