@@ -2303,15 +2303,20 @@ age of section 6.3 uses the slot counter T of the slot of the update.
 
 Queue events come on the interfaces of section 12 in phases 2 and 6, each time
 with at most one enqueue, one dequeue and one flush per input and the eligible
-counts. The dequeue event of a grant presented in some phase of slot g is
-presented in the same phase of slot g + 1. After an update, gif therefore
+counts. The eligible counts presented in phase 2 of slot s are formed with
+the blocked copy B_(s-1), as those of phase 6. The dequeue event of a grant
+presented in some phase of slot g is presented in the same phase of slot g + 1.
+The multicast head fields of section 9.1 change at the end of phase 2 and of
+phase 6, and a head that leaves by a grant presented in one of these phases is
+replaced from the update of that phase. After an update, gif therefore
 counts the grants of that update and of the one before, at most 2. The
 eligible count e saturates at 7 (3 at ``PLANES`` = 1) and edge (i, j) is
 eligible when e(i, j) > gif(i, j).
 
 The credit counter of every output is set to 128 by reset (64 at ``PLANES`` =
 1). A unicast grant and every output of a multicast grant take one credit in
-the update that applies the grant. TX_NO_CREDIT_SLOTS counts in phase 7, as
+the update that applies the grant. Where section 10.2 tests the counter for 64
+(``credit_full`` and OUTPUT_DONE), it tests it for its reset value. TX_NO_CREDIT_SLOTS counts in phase 7, as
 in section 3.1, after the update of phase 6.
 
 16.4 Snapshots and candidates
@@ -2347,8 +2352,10 @@ is that of snapshot (k + 1, p), which holds both, and every other edge keeps
 its weight in snapshot (k, p). Grants of computations below 0 do not exist.
 At ``PLANES`` = 1 computation c - 2 is computation k - 1 of the only plane,
 and this is the rule of section 8.2. The argmax and the tie rule of section
-8.3 are unchanged. The observation port of each plane reports, per input, the
-corrected edges of both computations, c - 3 first.
+8.3 are unchanged. At ``PLANES`` = 2 the observation interface carries a second set of
+correction fields (valid, output, weight per input), and the port of each
+plane reports the corrected edges of computation c - 3 in the first set and
+those of c - 2 in the second. At ``PLANES`` = 1 the second set is absent.
 
 16.6 Fill
 ---------
@@ -2363,7 +2370,9 @@ per plane. Computation c of plane p runs in four steps.
    credits, the enables and MC_AGE_THRESHOLD from that ledger, the multicast
    heads as presented after that update, the residuals and flags as left by
    computation c - 2, the blocked copy B_k and T the slot counter of slot
-   k + 1, for both planes.
+   k + 1, for both planes. Plane 1 reads B_k after the top has replaced it
+   (section 13.2), so it reads a copy of B_k held from phase 6 of slot k + 1
+   through phase 1 of slot k + 2.
 2. **Computed grants.** Steps 1 to 8 of section 8.4 run on the view with the
    plane's own pointers and give the computed grants of computation c. The
    pointers of the plane move as section 8.4 states, on the computed grants.
@@ -2413,8 +2422,10 @@ step 3 drops nothing, so the fill is that of section 8.4.
 
 Computation (k, p) runs with plane p disabled when bit p of PLANE_ENABLE is 0
 in the configuration sampled at the update of phase 6 of slot k, which both
-planes' computation k read. It then presents no grant, moves no pointer,
-writes no shared state and keeps its held matching: C_p(k) = C_p(k - 1). Its
+planes' computation k read. It then presents no grant, moves no pointer and
+keeps its held matching: C_p(k) = C_p(k - 1). Its state write (step 4 of
+section 16.6) still runs, with no grant, so residuals are loaded, disabled
+outputs dropped and disabled inputs cleared while both planes are disabled. Its
 searchers, random and greedy candidates and sums still run and its LFSRs
 still advance. Grants presented before the change complete as usual. The
 crossbar of the plane keeps running with no select valid, and its lanes keep
