@@ -380,7 +380,7 @@ specification and the runs that cover each fix.
      - medium
      - A source that honours XOFF delivers every further 240 bytes of the
        packet it has started within PACK_TIMEOUT cycles. The headroom of
-       T_off(c) + 53 cells is stated for such sources, and the cost of slower
+       T_off(c) + 55 cells is stated for such sources, and the cost of slower
        ones is stated for software that sizes the thresholds (section 13.9).
      - ``top/pfc_isolation``: sources that honour XOFF at that rate, XOFF of
        the paused class only, BUF_HWM of those inputs below the buffer size
@@ -412,9 +412,10 @@ specification and the runs that cover each fix.
        the end of phase 7 of slot 0, in which no cell reaches the buffer
        manager.
      - low
-     - XOFF falls at the first phase-7 load after the input becomes
-       inactive, at most eight cycles after ACTIVE falls, and can first rise
-       after reset at the end of phase 7 of slot 1 (sections 13.9 and 13.11).
+     - XOFF is cleared at the end of the first cycle in which the input is
+       inactive, so ``pfc_xoff`` falls two cycles after ACTIVE falls, and XOFF
+       can first rise after reset at the end of phase 7 of slot 1 (sections
+       13.9 and 13.11).
      - ``top/pfc_disable_paused``, ``top/pfc_reset`` and every run with
        ``+pfc``: XOFF of an inactive input checked low nine cycles after the
        disable

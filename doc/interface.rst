@@ -97,8 +97,15 @@ are taken in order of increasing byte lane. A beat that breaks these rules is a
 format error (section 10.1).
 
 ``s_axis_tready`` may be low in any cycle. It is low throughout reset and while
-the input's cell FIFO is full. There is no minimum input rate. The input can
-accept one beat per cycle while cell FIFO space lasts.
+the input register is full. There is no minimum input rate. The input can
+accept one beat per cycle while the ingress has a free place for a cell.
+
+Every beat passes through an input register of two beats. The ingress takes
+the beats from it in order, from the cycle after the handshake, except in
+cycles in which it takes none (section 4.2). Every rule of sections 4.2, 10.1
+and 10.2 and the byte count of RX_BYTES apply to a beat in the cycle in which
+it is taken. Outside reset ``s_axis_tready`` is low in a cycle exactly when the
+register held two beats at the end of the cycle before.
 
 2.3 Output stream
 -----------------
@@ -133,7 +140,8 @@ tuser are 0 while tvalid is 0, and tdata, tkeep and tid are then undefined.
 The APB slave follows AMBA APB4. ``pready`` is high in the access phase of every
 access once reset has ended, so accesses have no wait states. It is low while
 the block is in reset, so no access completes then. Register accesses are 32
-bits wide at word-aligned addresses. Writes use ``pstrb`` per byte. An access to
+bits wide at word-aligned addresses. Writes use ``pstrb`` per byte. A read
+returns the register as it is in the setup cycle of the access. An access to
 an address that section 3 does not list completes with ``pslverr`` high, reads
 then return zero and writes change nothing. Writes to read-only registers are
 ignored without an error.
@@ -222,7 +230,9 @@ counters count at input p and output counters at output p.
 ====== ==================== ====== =====================================================================
 Offset Name                 Access Counts
 ====== ==================== ====== =====================================================================
-0x00   RX_BYTES_LO          RC     Bits [31:0] of the payload bytes placed into cells
+0x00   RX_BYTES_LO          RC     Bits [31:0] of the payload bytes placed into cells (beats taken
+                                   from the input register; beats that an input disable discards
+                                   there are not counted)
 0x04   RX_BYTES_HI          RC     Bits [63:32] of RX_BYTES, read through the holding register
 0x08   RX_MCAST_PACKETS     RC     Multicast packets accepted whole (also counted in RX_PACKETS)
 0x0C   RX_DROP_DEST         RC     Packets dropped for a destination the build does not have
@@ -241,17 +251,18 @@ Offset Name                 Access Counts
 0x3C   TX_NULL_CELLS        RC     Null cells that reached the egress, flushed or blocked edges
 ====== ==================== ====== =====================================================================
 
-RX_DROPS is the sum of the four drop counters. A packet with several drop
-causes is counted once, in the first of a format error on its first beat, DEST,
-GROUP and DISABLED that applies, and the beats discarded after a drop are not
-checked.
+RX_DROPS counts every packet dropped or truncated at the input, so it equals
+the sum of the four drop counters while they are cleared together. A packet
+with several drop causes is counted once, in the first of a format error on its
+first beat, DEST, GROUP and DISABLED that applies, and the beats discarded
+after a drop are not checked.
 
 3.2 Field behavior
 ------------------
 
 **CONTROL.SEED_LOAD.** Writing 1 requests that every random-candidate,
 searcher and marking LFSR reloads from its seed register at the end of the
-current slot (sections 7.4 and 14.3).
+slot in which the write acts (sections 7.4 and 14.3).
 
 **CLASS_WEIGHT.** A weight of 0 acts as 1.
 
@@ -296,7 +307,9 @@ in that cycle, so the enable waits for the sequence to complete.
 While it waits the enable bit reads 1 and the ACTIVE and DONE bits read 0. A
 write that clears the bit again cancels the wait. An ACTIVE change takes
 effect on the scheduler at the next ledger update (section 6.2). On the ingress
-a disable takes effect at once and an enable at the next packet boundary.
+a disable takes effect at once and an enable at the next packet boundary. The
+ingress sees the enables and the group masks of the cycle in which it takes a
+beat from its input register.
 
 **INPUT_DONE, OUTPUT_DONE.** A bit is 1 while its port is inactive and its
 disable sequence has completed, and 0 otherwise. It rises no earlier than 16
@@ -399,16 +412,24 @@ these occurs:
 2. It holds its fourth packet end.
 3. The next packet has a different flow key. The cell closes before any byte
    of that packet is placed.
-4. PACK_TIMEOUT cycles have passed since its first byte was placed. The count
-   starts in the cycle after the first byte is accepted and the cell closes when
-   it reaches PACK_TIMEOUT, including bytes of an unfinished packet.
+4. PACK_TIMEOUT cycles have passed since its first byte was placed, also when
+   it holds bytes of an unfinished packet. The count starts in the cycle after
+   the first byte is taken from the input register, and the cell closes in the
+   first cycle in which the count has reached PACK_TIMEOUT as it was in the
+   cycle before, so a lower value written while a cell is open closes that cell
+   as soon as its count has reached it. A PACK_TIMEOUT of 0 acts as 1.
 5. Its input is disabled. The cell is then discarded (section 10.2).
 
 A multicast cell whose cont bit is set also closes at its first packet end, so
 every multicast packet begins in a cell with cont clear.
 
-The ingress holds up to four closed cells. While they are all waiting it stops
-accepting beats.
+The ingress has four places for cells, and a closed cell keeps its place until
+the end of phase 4 of the slot of its handshake. In a cycle after one at whose
+end all four places are taken, the ingress takes no beat from its input
+register. A cell that reaches its timeout while all four places are taken
+closes in the first cycle with a free place, before any beat of that cycle is
+placed, so an input held back for longer than PACK_TIMEOUT sends cells of one
+beat.
 
 4.3 Throughput envelope
 -----------------------
@@ -625,9 +646,12 @@ the LFSR states r held in slot k - 1.
 One LFSR step with state s[L-1:0] and taps t1, t2, and so on computes
 f = s[t1 - 1] XOR s[t2 - 1] XOR ..., and the new state is {s[L-2:0], f}. At the
 end of every slot each random-candidate LFSR advances by N/2 steps, so every
-control word is made of new feedback bits. When CONTROL.SEED_LOAD was written in
-any cycle of the slot, every LFSR instead loads its seed state at the end of
-that slot. Reset loads the seed states of the reset value of the seed registers.
+control word is made of new feedback bits. In a slot in which a write of 1 to
+CONTROL.SEED_LOAD acts, every LFSR instead loads its seed state at the end of
+that slot. A SEED_LOAD write acts in the slot of the cycle after its access
+phase, so one whose access phase is phase 7 of slot s loads every LFSR at the
+end of slot s + 1. Reset loads the seed states of the reset value of the seed
+registers.
 
 The seed state of stage t is the low L bits of {u, u, u}, where u is
 RND_SEED XOR (0x9E3779B9 (t + 1) mod 2^32), with bit 0 set if those L bits are
@@ -855,7 +879,8 @@ zero after reset. Below, a class is available when it is nonempty and not
 blocked in B_g. On a grant, when class c is available and n is below its
 weight, class c is served and n increments. Otherwise the first available class
 in the order c + 1, c + 2, c + 3, c (mod 4) is served, c becomes that class and
-n becomes 1.
+n becomes 1. The class pick of a grant presented in slot g uses CLASS_WEIGHT as
+it is in phase 7 of slot g.
 
 Multicast cells go to the multicast queue of their class and present no queue
 events to the scheduler. The buffer manager presents to the fill one multicast
@@ -939,16 +964,18 @@ Format error on a later beat             Packet ends after its last good beat wi
 ======================================== ================================================= ===========
 
 The end of a truncated packet is marked in the cell that holds its last good
-byte while that cell is open. A full cell whose last byte ends no packet stays
-open until the next beat of its packet is taken, so a format error on that beat
-still marks the end there. When the timeout has closed the cell before the
-format error and no later byte of the packet was placed, the open cell is empty,
-and the ingress closes an error end cell in the cycle in which it takes the
-beat. This is a cell of the packet's flow key with cont set, byte_count 0,
-end_count 1, end_error bit 0 set and end_offset 0, and it is the only cell whose
-byte_count is 0. Its end follows the last byte of the earlier cells of its
-context, so the egress ends the open packet with the residue it holds, tlast and
-tuser[0] = 1, and with tkeep all zero when the residue is empty.
+byte while that cell is open. A format error on the beat taken in the cycle in
+which the timeout closes the cell marks the end in that cell. A full cell whose
+last byte ends no packet stays open until the next beat of its packet is taken,
+so a format error on that beat still marks the end there. When the timeout has
+closed the cell before the format error and no later byte of the packet was
+placed, the open cell is empty, and the ingress closes an error end cell in the
+cycle in which it takes the beat. This is a cell of the packet's flow key with
+cont set, byte_count 0, end_count 1, end_error bit 0 set and end_offset 0, and
+it is the only cell whose byte_count is 0. Its end follows the last byte of the
+earlier cells of its context, so the egress ends the open packet with the
+residue it holds, tlast and tuser[0] = 1, and with tkeep all zero when the
+residue is empty.
 
 A truncated packet therefore leaves its output as the bytes of its good beats
 with tuser[0] set on the last beat. The drop decision for dest, group and enables
@@ -969,9 +996,10 @@ bit, and the port becomes active again only after it (section 3.2).
    ``s_axis_tready`` high, discards the rest of a packet in progress up to its
    tlast and every later packet, and discards its open cell and the closed
    cells it holds. The packet in progress and every packet discarded count in
-   RX_DROP_DISABLED. A packet whose tlast was taken before the disable stays
-   counted in RX_PACKETS, although its cells may be discarded. When input i becomes active again, the
-   ingress takes the next beat that follows a tlast as a first beat.
+   RX_DROP_DISABLED. A packet whose tlast was taken from the input register
+   before the input became inactive stays counted in RX_PACKETS, although its
+   cells may be discarded. When input i becomes active again, the ingress
+   takes the next beat that follows a tlast as a first beat.
 2. The buffer manager flushes every unicast and multicast queue of the input
    by splicing it onto the free list, and presents a flush event for every
    unicast edge that holds a cell when it is flushed (an empty edge needs none,
@@ -1084,8 +1112,14 @@ APB write and increment of one counter in one cycle        Counter is cleared, t
 INT_STATUS set and clear of one bit in one cycle           Bit stays set.
 SEED_LOAD in the same slot as the LFSR step                Load wins.
 Credit return and grant of one output in one update        Both apply.
-Enable write and packet first beat in one cycle            The packet sees the old enable.
-Group write and multicast first beat in one cycle          The ingress drop check sees the old group mask.
+Enable write and packet first beat in one cycle            The packet sees the enable of the cycle in which its first beat
+                                                           is taken from the input register, so a write that completes in
+                                                           the cycle of the handshake or while the beat waits there is
+                                                           seen.
+Group write and multicast first beat in one cycle          The ingress drop check sees the group mask of the cycle in which
+                                                           the first beat is taken from the input register, so a write
+                                                           that completes in the cycle of the handshake or while the beat
+                                                           waits there is seen.
 Group write and a cell becoming a multicast head           The head latches the old fanout.
 Flush and unicast grant of one edge in one slot             The class pick sees the queues of the edge after the splice of that slot, and the grant is answered by a null dequeue event only when all four are then empty.
 Counter LO read and increment in one cycle                 The read and the holding register see the old value.
@@ -1458,10 +1492,11 @@ At the end of phase 7 of slot s the level XOFF(i, c) is loaded with
 where N(i, c) is the count after the update of slot s, A(i) the ACTIVE bit of
 input i, T_off(c) = XOFF_THRESHOLD[c] and T_on(c) = XON_THRESHOLD[c], all as
 they are in phase 7. XOFF therefore rises when the count reaches T_off, falls
-when it drops to T_on, falls as soon as the count is below T_off when
-T_on >= T_off, and falls at the first phase-7 load after the input becomes
-inactive, at most eight cycles after ACTIVE falls. ``pfc_xoff[i][c]`` follows
-XOFF(i, c) one cycle later, so the port changes only at the start of phase 1.
+when it drops to T_on, and falls as soon as the count is below T_off when
+T_on >= T_off. XOFF(i, c) is cleared at the end of the first cycle in which
+input i is inactive. ``pfc_xoff[i][c]`` follows XOFF(i, c) one cycle later, so
+the port changes at the start of phase 1, except that it falls two cycles after
+ACTIVE falls.
 
 The thresholds must leave headroom for the cells that a source still sends
 after XOFF rises. A source that honours XOFF, as the sources of the testbench
@@ -1479,16 +1514,17 @@ Source of cells                                                Cells
 Handshakes of slots s + 1 to s + 9, one per slot               9
 Closed cells in the ingress after the handshake of slot s + 9  4
 Open cell in the ingress                                       1
+Beats in the ingress input register (section 2.2)              2
 Further cells of a 9,216-byte packet, ceil(9,216 / 240)        39
 ============================================================== =====
 
-A class thus holds at most T_off(c) + 53 cells while its source honours XOFF
+A class thus holds at most T_off(c) + 55 cells while its source honours XOFF
 at that rate. A source that finishes its last packet more slowly can have each
 of its beats closed into a cell of its own by the timeout, up to 288 cells for
 a 9,216-byte packet instead of 39, and software that sizes the thresholds for
 such sources must allow for it. With sources that honour XOFF at that rate,
 the buffer of an input never fills when the sum over the four classes of
-T_off(c) + 53 is at most NUM_CELLS. XOFF_THRESHOLD resets to NUM_CELLS / 8 and
+T_off(c) + 55 is at most NUM_CELLS. XOFF_THRESHOLD resets to NUM_CELLS / 8 and
 XON_THRESHOLD to NUM_CELLS / 16 (64 and 32 cells in the small build, 128 and 64
 in the large), which meets the rule in both builds. A source that ignores XOFF
 is stopped by ``s_axis_tready`` as before, and nothing is dropped.
@@ -1501,8 +1537,9 @@ cycle in which P(o, c) is 0 and increases by 1, saturating at 65,536, in every
 phase-0 cycle in which P(o, c) is 1. In the first cycle of a pause in which
 WATCHDOG_SLOTS is not 0 and W(o, c) exceeds it, the watchdog of (o, c) fires
 once: WATCHDOG_STATUS bit 4q + c of word w = o div 8, q = o mod 8, is set, and
-so is INT_STATUS.WATCHDOG. A pause is a run of cycles in which P(o, c) is 1, so
-the watchdog fires again only after P(o, c) has been 0. W takes 17 bits, so a
+so is INT_STATUS.WATCHDOG. The WATCHDOG_STATUS bit reads 1 from the second
+cycle after the firing cycle. A pause is a run of cycles in which P(o, c) is 1,
+so the watchdog fires again only after P(o, c) has been 0. W takes 17 bits, so a
 WATCHDOG_SLOTS of 65,535 can still be exceeded. The watchdog changes no
 traffic. Software can end a pause by clearing the enable of the output or
 disable the output, which removes its cells as usual.
@@ -1634,8 +1671,8 @@ independent bits.
 
 The seed state of input i is u = MARK_SEED[15:0] XOR (0x9E37 (i + 1) mod
 2^16), with bit 0 set if u is zero. Reset loads the seed state of the reset
-value of MARK_SEED, so r(i, 0) is that state. When CONTROL.SEED_LOAD was
-written in any cycle of a slot, every marking LFSR loads its seed state from
+value of MARK_SEED, so r(i, 0) is that state. In a slot in which a write of 1
+to CONTROL.SEED_LOAD acts, every marking LFSR loads its seed state from
 MARK_SEED, as held in phase 7, at the end of that slot instead of stepping, in
 the same slot as the LFSRs of section 7.4.
 
@@ -1887,7 +1924,9 @@ of it is written. The run ends at the next start flag, at a cycle with
 ``rx_up`` low and on entering DOWN. A beat that arrives with ``rx_up`` low is
 ignored. A cycle without a valid beat changes nothing, so a frame may take
 more than eight cycles. Entering DOWN closes an open frame without judging
-it.
+it. Frames are delimited in every state and judged in the state of the cycle
+in which they are judged, so a frame whose eighth beat arrives in INIT is
+judged there although it began in DOWN.
 
 15.4 Transmitter
 ----------------
@@ -1934,8 +1973,10 @@ In INIT every frame is an init frame, and in DOWN no beat is sent
 (``phy_tx_valid`` is low). Every field of a frame (``kind``, ``seq``, ``ack``,
 ``nak``, ``epoch``, ``echo``, ``seen`` and ``credit``) is fixed in the cycle the
 frame is chosen, from the transmitter, the receiver and the link state of
-that cycle. A frame chosen with ``nak`` set clears the receiver's waiting NAK.
-A frame under way when the end enters INIT is sent to its end as chosen.
+that cycle. A frame judged in cycle J counts in the fields of the frames chosen
+from cycle J + 1 on. A frame chosen with ``nak`` set clears the receiver's
+waiting NAK. A frame under way when the end enters INIT is sent to its end as
+chosen.
 
 Acknowledgements, NAKs and credits come from the good frames of the peer
 (section 15.6 gives which frames count). An acknowledgement a with
@@ -1946,8 +1987,10 @@ applied after the acknowledgement of its own frame and asks for a rewind to
 ``una`` when frames remain outstanding. It is ignored when its
 acknowledgement does not advance ``una`` and a rewind is pending or a replay
 is in progress. A replay is in progress from a replay start until a frame
-choice finds ``rd`` = ``nxt`` or an acknowledgement advances. A rewind asked
-for in the cycle of a frame choice waits for the next choice.
+choice finds ``rd`` = ``nxt`` or an acknowledgement advances; a NAK in the
+cycle of that choice is still ignored. A rewind asked for in the cycle of a
+frame choice waits for the next choice. A pending rewind is dropped at a frame
+choice that finds no frame outstanding.
 
 The replay timer runs only while frames are outstanding. It is loaded with
 REPLAY_TIMER cycles when a data frame is sent for the first time with none
@@ -2020,16 +2063,17 @@ INIT     Init frames are sent, each with ``seen`` and the receiver's credit
 ACTIVE   Cells flow.
 ======== ======================================================================
 
-DOWN ends when none of its causes holds, and the end enters INIT. Every end has
-a 1-bit epoch, 0 after reset, which is inverted whenever the end leaves ACTIVE
-for any reason. It is kept over a disable, a loss of ``rx_up`` and every stay
-in INIT. The end also records the peer epoch. Entering INIT clears ``seen``,
-the transmitter's pointers, ``sent`` and ``credit`` (all to 0), a pending
-rewind, the replay in progress, the replay timer, the retry count and
-RETRY_OVER, and the receiver's expected number (to 0) and waiting NAK. It
-arms the NAK and sets the receiver's credit count to the free space after
-any delivery of that cycle, which is then not counted again. The replay
-buffer is discarded. Epoch, peer epoch and ``seen`` are 0 after reset.
+DOWN ends in the first cycle in which none of its causes holds, and the end is
+in INIT from the next cycle. Every end has a 1-bit epoch, 0 after reset, which
+is inverted whenever the end leaves ACTIVE for any reason. It is kept over a
+disable, a loss of ``rx_up`` and every stay in INIT. The end also records the
+peer epoch. Entering INIT clears ``seen``, the transmitter's pointers, ``sent``
+and ``credit`` (all to 0), a pending rewind, the replay in progress, the replay
+timer, the retry count and RETRY_OVER, and the receiver's expected number (to
+0) and waiting NAK. It arms the NAK and sets the receiver's credit count to the
+free space after any delivery of that cycle, which is then not counted again.
+The replay buffer is discarded. Epoch, peer epoch and ``seen`` are 0 after
+reset.
 
 The following table gives the action on every good frame in INIT and ACTIVE.
 
@@ -2166,9 +2210,14 @@ Entering INIT and the core taking beat 7         The credit count is the free sp
 Leaving ACTIVE and beat 7 taken at ``cell_in``   The cell is accepted, then discarded with the
                                                  replay buffer
 Register write and the event it configures       The event of that cycle uses the old value
-Counter event and a read of that counter         The counter takes the event at the end of the
-                                                 next cycle, so a read in the event's cycle or
-                                                 the next returns the value before it
+Counter event and a read of that counter         FRAMES_SENT, DATA_SENT, DATA_REPLAYED,
+                                                 NAKS_SENT, TIMER_EXPIRIES, CELLS_ACCEPTED and
+                                                 CELLS_DISCARDED take the event at the end of
+                                                 the next cycle, so a read in the event's cycle
+                                                 or the next returns the value before it. The
+                                                 other counters take it one cycle later, and
+                                                 the event of LINK_RESETS is in the last cycle
+                                                 in ACTIVE
 ================================================ ==============================================
 
 15.10 Registers
@@ -2176,6 +2225,7 @@ Counter event and a read of that counter         The counter takes the event at 
 
 The registers are 32 bits wide at word addresses on a 12-bit APB4 address. An
 access completes in its access phase with ``pready`` high and no wait state.
+A read returns the register as it is in the access phase of the access.
 A read of an unmapped address returns 0, and a write to it or to a read-only
 register is ignored; both complete with ``pslverr`` high. ``pstrb`` selects the
 bytes written, and ``pprot`` is ignored. ``rst_n`` is synchronized as in
@@ -2338,8 +2388,8 @@ searcher s of plane 1 is formed from SEARCH_SEED XOR (0x9E3779B9 (s + 17) mod
 (t + 17) mod 2^32), by the rules of those sections. The LFSRs of plane 1
 advance at the end of every plane 1 slot. A write of CONTROL.SEED_LOAD loads
 the seeds of each plane at the end of that plane's slot in which the write
-came. A write in the four cycles in which plane 1 is still in reset is not
-seen by plane 1. Random candidate 0 of each plane is the identity.
+acts (section 7.4). A write in the four cycles in which plane 1 is still in
+reset is not seen by plane 1. Random candidate 0 of each plane is the identity.
 
 16.5 Corrected weights
 ----------------------

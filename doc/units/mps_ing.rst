@@ -116,10 +116,12 @@ at offset 0 and end error bit 0 set.
 
 A counter holds the number of cycles since the first byte of the open cell was
 taken from the slice into the cell, counting 1 in the cycle after. A registered
-flag is set when the count reaches PACK_TIMEOUT, and the cell closes before the
-beat in that cycle, so a beat taken in the cycle in which the count reaches
-PACK_TIMEOUT starts the next cell. A PACK_TIMEOUT of 0 acts as 1. The count
-saturates at 65,535.
+flag is high in every cycle in which the count has reached PACK_TIMEOUT as it
+was in the cycle before, so a lower value that the count has already reached
+closes the cell in the cycle after the register holds it. The cell closes
+before the beat in the first such cycle with a free FIFO entry, and a beat
+taken in that cycle starts the next cell. A PACK_TIMEOUT of 0 acts as 1. The
+count saturates at 65,535.
 
 2.5 Cell output
 ---------------
@@ -193,9 +195,9 @@ marked for discard and gives one ``drop_disabled`` pulse, whether or not a beat
 arrives in that cycle. Its remaining beats up to tlast are discarded, also
 when the input becomes active again before its tlast. Every first beat taken
 while inactive is dropped and counted with the order of section 2.6. Bytes that
-are discarded do not enter ``rx_bytes``. A packet whose tlast was taken before
-the disable has already been counted in ``rx_packet``, and its bytes are lost
-with its cell.
+are discarded do not enter ``rx_bytes``. A packet whose tlast was taken from
+the slice before the input became inactive has already been counted in
+``rx_packet``, and its bytes are lost with its cell.
 
 In every inactive cycle the open cell is cleared and the FIFO head is set to
 the tail, which drops the closed cells and the offer of the current slot. The
