@@ -972,12 +972,11 @@ sel sums          Corrected weights are the previous slot's grants  ``mps_sel_ch
 sel sums          Every candidate sum is the sum of its weights     ``mps_sel_chk.a_sums``
                   under the snapshot of its slot, granted edges
                   corrected
-ing               An open cell closes within its timeout plus 11    ``mps_ing_chk.a_open_bound``
-                  cycles
+ing               A due open cell closes within 11 cycles           ``mps_ing_chk.a_open_bound``
 ing               A closed cell leaves within 31 cycles             ``mps_ing_chk.a_queue_bound``
 ing               The timeout flag agrees with an independent count ``mps_ing_chk.a_timer_exact``
-ing               Past its timeout a cell stays open only while no  ``mps_ing_chk.a_open_exact``
-                  FIFO entry is free
+ing               A cell due in the cycle before stays open only    ``mps_ing_chk.a_open_exact``
+                  while no FIFO entry is free
 ing               At most four cells in the FIFO                    ``mps_ing_chk.a_no_overflow``
 ing               One row write per cycle                           ``mps_ing_chk.a_one_row_write``
 ing               No cell from an inactive input                    ``mps_ing_chk.a_no_cell_inactive``

@@ -263,10 +263,12 @@ status.
 4. Timeout Bound
 ================
 
-With ready high in phase 0 of every slot, a partial cell leaves the open cell
-within PACK_TIMEOUT + 11 cycles of the cycle in which its first byte was
-taken from the slice, and every closed cell is handed over within 31 cycles of its close.
-A PACK_TIMEOUT of 0 counts as 1 in both bounds. Counted from the handshake of
+An open cell is due in every cycle in which its age has reached PACK_TIMEOUT as
+it was in the cycle before. With ready high in phase 0 of every slot, a partial
+cell leaves the open cell within 11 cycles of the first cycle in which it is
+due, so within PACK_TIMEOUT + 11 cycles of the cycle in which its first byte was
+taken from the slice while PACK_TIMEOUT is steady, and every closed cell is
+handed over within 31 cycles of its close. A PACK_TIMEOUT of 0 counts as 1. Counted from the handshake of
 that byte on the port, the first bound grows by one cycle for the slice, and by
 the time the byte waits there while no FIFO entry is free.
 
@@ -279,12 +281,13 @@ phase 1 and handed over three slots after the first handshake.
 
 Both bounds are maxima over PACK_TIMEOUT and are reached only at 1. Two
 further properties pin the timeout for every value. The timeout flag of the
-unit is set exactly when the independent age of the open cell has reached
-PACK_TIMEOUT, and a cell older than PACK_TIMEOUT is still open only when no FIFO
-entry was free in the cycle before (the ready register of the segmenter low).
+unit is set exactly when the open cell is due by its independent age, and a
+cell that was due in the cycle before is still open only when no FIFO entry was
+free in that cycle (the ready register of the segmenter low).
 
-The proof (``dv/formal/ing``) runs the unit at four ports with PACK_TIMEOUT held
-constant at any value from 0 to 4, reset in the first cycle only, ready assumed
+The proof (``dv/formal/ing``) runs the unit at four ports in two tasks, one
+with PACK_TIMEOUT held constant at any value from 0 to 4 and one with it free
+from 0 to 4 in every cycle, reset in the first cycle only, ready assumed
 high in phase 0, and every other input free except the beat data, which is tied
 to zero because no control decision reads it. The input enable is free in every
 cycle. Independent counters in the harness time the open cell from its first
@@ -292,7 +295,7 @@ byte and each closed cell from its close, and forget both when the input is
 inactive, since the cells are then discarded. The four properties, a fifth that
 the row RAM gets at most one write per cycle, and two for the inactive input (no
 cell offered or closed, and ``ing_quiet`` only when inactive with no open or
-closed cell) are proved unbounded by PDR in under a minute. Without the seal of
+closed cell) are proved unbounded by PDR in about a minute per task. Without the seal of
 the fourth end the fifth fails. With either bound lowered by one cycle the
 prover returns a counterexample, so both are exact at these sizes, and a timeout
 that fires one cycle early or late fails the timer properties. The checker
@@ -322,7 +325,13 @@ error mix, a reset in mid-traffic, the 64-port build, multicast keys with group
 writes, and error beats held back past the timeout. The multicast and error end
 runs fail when no cell was sealed or no error end cell was produced. Byte counts
 are compared from the end of the reset in the reset run, because beats held in
-the input slice are lost at the reset.
+the input slice are lost at the reset. The timeout write runs start PACK_TIMEOUT
+at 100 to 400 and write it 20 to 90 cycles after the first beat of a short
+packet, below the cell's age, above it or between the two, with a one-beat
+packet of the same key taken before, in or after the close cycle. The
+reference computes the close cycle of each cell from its log of the writes, and
+the runs fail unless every kind of write and both timings of the following beat
+occur.
 
 The disable runs clear and set the input enable at random beats and between
 packets. A change is made once the segmenter has taken every beat and outside

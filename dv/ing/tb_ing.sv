@@ -23,6 +23,9 @@ module tb_ing
   int          num_packets;
   int          ready_mode;
   int          timeout_setting;
+  int          timeout_min;
+  int          timeout_max;
+  bit          timeout_writes;
   int          long_percent;
   int          error_percent;
   int          reset_at;
@@ -34,6 +37,7 @@ module tb_ing
   bit          expect_seals;
   bit          expect_disables;
   bit          expect_first_offer;
+  bit          check_close;
   int          disable_percent;
   int          disable_permille;
   bit          verbose;
@@ -181,6 +185,53 @@ module tb_ing
     return (cfg.pack_timeout == '0) ? 1 : int'(cfg.pack_timeout);
   endfunction
 
+  // PACK_TIMEOUT in force from each write on, a value of 0 taken as 1
+  longint      timeout_since [$];
+  int          timeout_value [$];
+  longint      first_beat_cycle;
+  int          low_writes;
+  int          raise_writes;
+  int          cut_writes;
+  int          beats_before_close;
+  int          beats_at_close;
+  longint      last_transfer;
+
+  task automatic write_timeout(input int value);
+    cfg.pack_timeout = TIMEOUT_W'(value);
+    timeout_since.push_back(cycle);
+    timeout_value.push_back((value == 0) ? 1 : value);
+  endtask
+
+  function automatic int timeout_in(input longint at);
+    int index;
+    index = timeout_since.size() - 1;
+    while (index > 0 && timeout_since[index] > at) begin
+      index--;
+    end
+    return timeout_value[index];
+  endfunction
+
+  // Cycle in which section 4.2 closes a cell whose first byte was taken in
+  // cycle start: the first in which the count, 1 in the cycle after start, has
+  // reached PACK_TIMEOUT as it was in the cycle before. The result is -1 when
+  // that cycle lies after last.
+  function automatic longint timeout_close(input longint start, input longint last);
+    int index;
+    index = timeout_since.size() - 1;
+    while (index > 0 && timeout_since[index] > start) begin
+      index--;
+    end
+    for (longint at = start + 1; at <= last; at++) begin
+      while (index + 1 < timeout_since.size() && timeout_since[index+1] <= at - 1) begin
+        index++;
+      end
+      if (at - start >= longint'(timeout_value[index])) begin
+        return at;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic bit keep_is_full(input logic [KEEP_W-1:0] keep);
     return keep == '1;
   endfunction
@@ -250,6 +301,7 @@ module tb_ing
         packet_key.push_back(ref_key);
       end
       if (!ref_discard) begin
+        first_beat_cycle = cycle;
         count = keep_count(keep);
         exp_bytes += count;
         for (int lane = 0; lane < count; lane++) begin
@@ -330,7 +382,12 @@ module tb_ing
     bit mcast;
     ref_byte_t last_byte;
     ref_byte_t first_byte;
+    longint    closes;
+    longint    transfer_before;
+    bit        by_timeout;
 
+    transfer_before = last_transfer;
+    last_transfer   = transfer_cycle;
     bytes  = beats;
     header = cell_header_t'(beats[0][HEADER_W-1:0]);
     count  = int'(header.byte_count);
@@ -431,7 +488,7 @@ module tb_ing
           end
           end_index++;
         end else if (item.error && p == count - 1 &&
-                     item.error_cycle > first_byte.accept_cycle + effective_timeout()) begin
+                     timeout_close(first_byte.accept_cycle + 1, item.error_cycle) >= 0) begin
           // Closed by the timeout before the error beat came, so an error end
           // cell must follow
           unmarked_truncations++;
@@ -459,8 +516,10 @@ module tb_ing
     end
 
     // Close rule
-    last_byte = expected[key][count-1];
-    justified = 1'b0;
+    last_byte  = expected[key][count-1];
+    closes     = timeout_close(first_byte.accept_cycle + 1, transfer_cycle);
+    justified  = 1'b0;
+    by_timeout = 1'b0;
     if (mcast && header.cont && ends == 1 && int'(header.end_offset[0]) == count - 1) begin
       justified = 1'b1;
       seal_closes++;
@@ -474,14 +533,43 @@ module tb_ing
                  packet_key[last_byte.packet+1] != key) begin
       justified = 1'b1;
       key_closes++;
-    end else if (transfer_cycle > first_byte.accept_cycle + effective_timeout()) begin
-      justified = 1'b1;
+    end else if (closes >= 0) begin
+      justified  = 1'b1;
+      by_timeout = 1'b1;
       timeout_closes++;
     end
     if (!justified) begin
       $error("cell %0d: closed with %0d bytes and %0d ends by no rule (first byte cycle %0d, sent %0d)",
              cells_checked, count, ends, first_byte.accept_cycle, transfer_cycle);
       errors++;
+    end
+
+    // Exact timeout close. Runs that check it keep the FIFO from filling, so
+    // every byte is taken from the input register in the cycle after its
+    // handshake on the port.
+    if (check_close && closes >= 0) begin
+      if (last_byte.accept_cycle + 1 >= closes) begin
+        $error("cell %0d: holds a byte taken in cycle %0d, at or after its timeout close in cycle %0d",
+               cells_checked, last_byte.accept_cycle + 1, closes);
+        errors++;
+      end
+      if (by_timeout) begin
+        if (expected[key].size() > count && expected[key][count].accept_cycle + 1 < closes) begin
+          $error("cell %0d: closed before the byte taken in cycle %0d, its timeout close is in cycle %0d",
+                 cells_checked, expected[key][count].accept_cycle + 1, closes);
+          errors++;
+        end
+        // With ready high, a closed cell is handed over within two slots of
+        // its close or of the handshake of the cell ahead of it.
+        if (ready_mode == 0 &&
+            transfer_cycle > ((closes > transfer_before) ? closes : transfer_before) + 2 * SLOT_CYCLES) begin
+          $error("cell %0d: handed over in cycle %0d, its timeout close is in cycle %0d", cells_checked,
+                 transfer_cycle, closes);
+          errors++;
+        end
+        beats_before_close += int'(last_byte.accept_cycle + 2 == closes);
+        beats_at_close += int'(expected[key].size() > count && expected[key][count].accept_cycle + 1 == closes);
+      end
     end
 
     for (int p = 0; p < count; p++) begin
@@ -867,6 +955,86 @@ module tb_ing
   endtask
 
   // --------------------------------------------------------------------------
+  // PACK_TIMEOUT writes while a cell is open
+  // --------------------------------------------------------------------------
+  // One short unicast packet opens a cell, and PACK_TIMEOUT is written 20 to
+  // 90 cycles after its first beat: below the age of the cell, above its old
+  // value, or between the two. A single-beat packet of the same key may
+  // follow, taken in the cycle before the close, in the close cycle or after
+  // it. PACK_TIMEOUT returns to its range once every cell has left.
+  task automatic send_follow(input logic [TUSER_IN_W-1:0] user);
+    send_packet($urandom_range(BEAT_BYTES, 1), user, -1, 1'b0);
+  endtask
+
+  task automatic run_timeout_writes();
+    int                    dest;
+    int                    old_value;
+    int                    new_value;
+    int                    follow;
+    int                    choice;
+    longint                start;
+    longint                write_cycle;
+    longint                predicted;
+    logic [TUSER_IN_W-1:0] user;
+
+    for (int n = 0; n < num_packets; n++) begin
+      do begin
+        dest = $urandom_range(NUM_PORTS - 1);
+      end while (!cfg.output_enable[dest]);
+      user = {1'b0, 2'($urandom_range(NUM_CLASSES - 1)), 6'(dest)};
+      send_packet($urandom_range(100, 1), user, -1, 1'b0);
+      start       = first_beat_cycle + 1;
+      write_cycle = first_beat_cycle + longint'($urandom_range(90, 20));
+      old_value   = timeout_in(cycle);
+      choice      = $urandom_range(99);
+      follow      = $urandom_range(3);
+
+      if (choice < 55) begin
+        new_value = $urandom_range(19, 0);
+        low_writes++;
+      end else if (choice < 80) begin
+        new_value = old_value + $urandom_range(400, 1);
+        raise_writes++;
+      end else begin
+        new_value = $urandom_range(old_value - 1, int'(write_cycle - start) + 2);
+        cut_writes++;
+      end
+
+      // A beat taken before a close at once is offered ahead of the write
+      if (choice < 55 && follow == 1) begin
+        while (cycle < write_cycle - 1) @(negedge clk);
+        send_follow(user);
+      end else begin
+        while (cycle < write_cycle) @(negedge clk);
+      end
+      write_timeout(new_value);
+
+      predicted = timeout_close(start, start + 70000);
+      case (follow)
+        1: begin
+          if (choice >= 55) begin
+            while (cycle < predicted - 2) @(negedge clk);
+            send_follow(user);
+          end
+        end
+        2: begin
+          while (cycle < predicted - 1) @(negedge clk);
+          send_follow(user);
+        end
+        3: begin
+          while (cycle < predicted) @(negedge clk);
+          send_follow(user);
+        end
+        default: ;
+      endcase
+
+      while (!all_drained()) @(negedge clk);
+      write_timeout($urandom_range(timeout_max, timeout_min));
+      repeat ($urandom_range(20, 1)) @(negedge clk);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
   initial begin
@@ -874,6 +1042,10 @@ module tb_ing
     if (!$value$plusargs("packets=%d", num_packets)) num_packets = 2000;
     if (!$value$plusargs("ready_mode=%d", ready_mode)) ready_mode = 1;
     if (!$value$plusargs("timeout=%d", timeout_setting)) timeout_setting = -1;
+    if (!$value$plusargs("timeout_min=%d", timeout_min)) timeout_min = 1;
+    if (!$value$plusargs("timeout_max=%d", timeout_max)) timeout_max = 300;
+    timeout_writes = $test$plusargs("timeout_writes");
+    check_close    = timeout_writes;
     if (!$value$plusargs("long=%d", long_percent)) long_percent = 5;
     if (!$value$plusargs("errors=%d", error_percent)) error_percent = 4;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
@@ -893,6 +1065,7 @@ module tb_ing
     cycle              = 0;
     errors             = 0;
     cells_checked      = 0;
+    last_transfer      = 0;
     ref_in_packet      = 1'b0;
     ref_discard        = 1'b0;
     input_on           = 1'b1;
@@ -903,9 +1076,14 @@ module tb_ing
     enables_mid_packet = 0;
     flushed_bytes      = 0;
     offers_withdrawn   = 0;
+    low_writes         = 0;
+    raise_writes       = 0;
+    cut_writes         = 0;
+    beats_before_close = 0;
+    beats_at_close     = 0;
     cfg.input_enable   = '1;
     cfg.output_enable  = ~NUM_PORTS'(1 << $urandom_range(NUM_PORTS - 1));
-    cfg.pack_timeout   = (timeout_setting >= 0) ? TIMEOUT_W'(timeout_setting) : TIMEOUT_W'($urandom_range(300, 1));
+    write_timeout((timeout_setting >= 0) ? timeout_setting : $urandom_range(timeout_max, timeout_min));
     for (int k = 0; k < NUM_KEYS; k++) begin
       pushed[k]             = 0;
       consumed[k]           = 0;
@@ -923,7 +1101,11 @@ module tb_ing
     rst_n = 1'b1;
 
     fork
-      run_traffic();
+      if (timeout_writes) begin
+        run_timeout_writes();
+      end else begin
+        run_traffic();
+      end
       begin
         if (reset_at >= 0) begin
           repeat (reset_at) @(negedge clk);
@@ -965,6 +1147,15 @@ module tb_ing
     if (expect_error_ends && error_end_cells == 0) begin
       $error("no error end cell was produced");
       errors++;
+    end
+    if (timeout_writes) begin
+      $display("tb_ing: PACK_TIMEOUT writes %0d below the age, %0d raised, %0d between; beats taken before the close %0d, in the close cycle %0d",
+               low_writes, raise_writes, cut_writes, beats_before_close, beats_at_close);
+      if (low_writes == 0 || raise_writes == 0 || cut_writes == 0 || beats_before_close == 0 ||
+          beats_at_close == 0) begin
+        $error("PACK_TIMEOUT write cases not all reached");
+        errors++;
+      end
     end
     if (expect_seals && seal_closes == 0) begin
       $error("no multicast cell was closed at its first packet end");

@@ -176,20 +176,30 @@ module mps_ing_chk
   // Timeout bounds
   // --------------------------------------------------------------------------
   // Ages count cycles since the first byte of the open cell and since each
-  // close, independently of the design's own timer.
+  // close, independently of the design's own timer. The open cell is due once
+  // its age has reached PACK_TIMEOUT as it was in the cycle before.
   logic [16:0] open_age;
   logic        open_active;
   logic [ 5:0] queue_age   [FIFO_CELLS];
   logic [ 2:0] queue_count;
   logic [16:0] limit;
+  logic [16:0] limit_q;
+  logic        due;
+  logic [ 4:0] overdue;
   logic        ready_kept;
 
   assign limit = (pack_timeout == '0) ? 17'd1 : {1'b0, pack_timeout};
+  assign due   = open_active && open_age >= limit_q;
+
+  always_ff @(posedge clk) begin
+    limit_q <= limit;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_active <= 1'b0;
       open_age    <= '0;
+      overdue     <= '0;
       queue_count <= '0;
       ready_kept  <= 1'b1;
       for (int index = 0; index < FIFO_CELLS; index++) begin
@@ -213,6 +223,13 @@ module mps_ing_chk
         open_age <= open_age + 1'b1;
       end
 
+      // Cycles in a row in which the same open cell has been due
+      if (inactive || close_now || !due) begin
+        overdue <= '0;
+      end else if (overdue != '1) begin
+        overdue <= overdue + 1'b1;
+      end
+
       for (int index = 0; index < FIFO_CELLS; index++) begin
         if (transfer) begin
           queue_age[index] <= (index == FIFO_CELLS - 1) ? '0 : queue_age[index+1] + 1'b1;
@@ -228,18 +245,22 @@ module mps_ing_chk
   end
 
   // Both bounds hold while ready has been high in every phase 0 since reset.
+  // A due cell closes at most 11 cycles after it became due, which with
+  // PACK_TIMEOUT steady is an age of PACK_TIMEOUT + 11.
   a_open_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ready_kept && open_active |-> open_age <= limit + 17'(CLOSE_WAIT));
+    ready_kept && due |-> overdue <= 5'(CLOSE_WAIT));
 
   // The timeout flag of the unit agrees with the independent count.
   a_timer_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    expire == (open_active && open_age >= limit));
+  assert property (@(posedge clk) disable iff (!rst_n) expire == due);
 
-  // Past its timeout a cell stays open only while no FIFO entry is free.
+  // A cell still open after a cycle in which it was due found no FIFO entry
+  // free in that cycle.
   a_open_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) open_active && open_age > limit |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) open_active && open_age > 17'd1 && $past(
+    due
+  ) |-> !$past(
     beat_ready
   ));
 

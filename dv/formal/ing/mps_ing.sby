@@ -1,14 +1,16 @@
 [tasks]
 prove
+writes
 
 [options]
-prove: mode prove
+mode prove
 
 [engines]
-prove: abc pdr
+abc pdr
 
 [script]
-read_slang -DFORMAL mps_pkg.sv mps_slot_if.sv mps_cell_if.sv mps_cfg_if.sv mps_stat_if.sv mps_port_if.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv mps_ram_1r1w.sv mps_axis_slice.sv mps_ing.sv mps_ing_prop.sv mps_ing_formal.sv --top mps_ing_formal
+prove: read_slang -DFORMAL mps_pkg.sv mps_slot_if.sv mps_cell_if.sv mps_cfg_if.sv mps_stat_if.sv mps_port_if.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv mps_ram_1r1w.sv mps_axis_slice.sv mps_ing.sv mps_ing_prop.sv mps_ing_formal.sv --top mps_ing_formal
+writes: read_slang -DFORMAL -DTIMEOUT_WRITES mps_pkg.sv mps_slot_if.sv mps_cell_if.sv mps_cfg_if.sv mps_stat_if.sv mps_port_if.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv mps_ram_1r1w.sv mps_axis_slice.sv mps_ing.sv mps_ing_prop.sv mps_ing_formal.sv --top mps_ing_formal
 prep -top mps_ing_formal
 
 [files]

@@ -64,6 +64,7 @@ module mps_ing_formal
   assign cell_bus.ready       = cell_ready;
 
   // Reset in the first cycle, ready in every phase 0, and a constant timeout
+  // unless writes are allowed
   always_comb begin
     if (initial_cycle) begin
       assume (!rst_n);
@@ -76,11 +77,13 @@ module mps_ing_formal
     end
   end
 
+`ifndef TIMEOUT_WRITES
   always_ff @(posedge clk) begin
     if (!initial_cycle) begin
       assume (pack_timeout == $past(pack_timeout));
     end
   end
+`endif
 
   // Payload values do not reach any control decision, so the data is tied off.
   mps_ing #(

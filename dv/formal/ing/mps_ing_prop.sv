@@ -31,6 +31,10 @@ module mps_ing_prop
 
   logic        transfer;
   logic [16:0] limit;
+  logic [16:0] limit_q;
+  logic        due;
+  logic        due_before;
+  logic [4:0]  overdue;
   logic [16:0] open_age;
   logic        open_active;
   logic [5:0]  queue_age [FIFO_CELLS];
@@ -39,15 +43,21 @@ module mps_ing_prop
 
   assign transfer = cell_valid && cell_ready && (phase == PHASE_CELL_START);
   assign limit    = (pack_timeout == '0) ? 17'd1 : {1'b0, pack_timeout};
+  assign due      = open_active && open_age >= limit_q;
 
   // --------------------------------------------------------------------------
   // Ages of the open cell and of every closed cell
   // --------------------------------------------------------------------------
+  // The open cell is due once its age has reached PACK_TIMEOUT as it was in
+  // the cycle before.
   always_ff @(posedge clk) begin
     ready_before <= beat_ready;
+    limit_q      <= limit;
+    due_before   <= due;
     if (!rst_n) begin
       open_active <= 1'b0;
       open_age    <= '0;
+      overdue     <= '0;
       queue_count <= '0;
       for (int index = 0; index < FIFO_CELLS; index++) begin
         queue_age[index] <= '0;
@@ -65,6 +75,13 @@ module mps_ing_prop
         open_age    <= '0;
       end else if (open_active && open_age != '1) begin
         open_age <= open_age + 1'b1;
+      end
+
+      // Cycles in a row in which the same open cell has been due
+      if (inactive || close_now || !due) begin
+        overdue <= '0;
+      end else if (overdue != '1) begin
+        overdue <= overdue + 1'b1;
       end
 
       for (int index = 0; index < FIFO_CELLS; index++) begin
@@ -86,10 +103,10 @@ module mps_ing_prop
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      p_open_bound : assert (!open_active || open_age <= limit + 17'(CLOSE_WAIT));
+      p_open_bound : assert (!due || overdue <= 5'(CLOSE_WAIT));
       p_queue_bound : assert (queue_count == '0 || queue_age[0] <= 6'(QUEUE_BOUND));
-      p_timer_exact : assert (expire == (open_active && open_age >= limit));
-      p_open_exact : assert (!open_active || open_age <= limit || !ready_before);
+      p_timer_exact : assert (expire == due);
+      p_open_exact : assert (!open_active || open_age == 17'd1 || !due_before || !ready_before);
       p_queue_count : assert (queue_count <= 3'(FIFO_CELLS));
       p_one_row_write : assert (!(complete_write && partial_write));
       p_no_cell_inactive : assert (!inactive || (!cell_valid && !close_now));
