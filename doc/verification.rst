@@ -918,6 +918,8 @@ twelve in all, and a group over the slots is asserted for one slot or pair
 of slots that the solver chooses freely. A cover task reaches a discarded
 cell, a null cell removed in the cycle in which a read cell leaves, and a
 load that takes class 2 ahead of a nonempty class 0, each within 20 cycles.
+A thirteenth task compares the watchdog pulse, the paused bits, the pause time
+and the fired flag with a model of the rule of section 13.10.
 With one return dropped where a null cell and a read cell meet, the credit
 task fails, and a bounded run of 16 cycles finds the lost credit.
 
@@ -1000,6 +1002,11 @@ egr               Credit counter, cells in flight and cells held    ``mps_egr_ch
                   cell being loaded, and a cell arrives only with
                   a free slot (64-cell buffer, cell bytes and byte
                   stream free)
+egr watchdog      The watchdog pulses as section 13.10 of the       ``mps_egr_chk.a_watchdog_paused``,
+                  interface specification gives for any pause,      ``a_watchdog_once``,
+                  enable and WATCHDOG_SLOTS sequence, once per      ``a_watchdog_per_pause``
+                  pause, with W saturating at 65,536 (k-induction,
+                  depth 1)
 ================= ================================================= ======================================
 
 The assertions ``credit_conserved``, ``full_nothing_owed``,

@@ -471,11 +471,15 @@ from the new head.
 8.3 Watchdog and statistics
 ---------------------------
 
-A counter per class counts the phase-0 cycles in which the class is paused
-and is cleared in any cycle in which it is not. In the phase-0 cycle in which
-the count reaches ``cfg.watchdog_slots`` + 1, ``pfc.watchdog[c]`` is set for
-the following cycle only. The count then stops until the pause ends, so the
-pulse comes once per unbroken pause. A value of 0 turns the watchdog off.
+A counter per class counts the phase-0 cycles in which the class is paused,
+holds at 65,536, and is cleared with a fired flag in any cycle in which the
+class is not paused. The watchdog fires in the first paused cycle in which the
+flag is clear, ``cfg.watchdog_slots`` is not 0 and the pause time exceeds it.
+The pause time of a phase-0 cycle includes its own step, so there a count
+equal to ``cfg.watchdog_slots`` already fires. The fire sets the flag, and
+``pfc.watchdog[c]`` is high in the following cycle only, so the pulse comes
+once per unbroken pause whatever is written to the register meanwhile. A value
+of 0 turns the watchdog off.
 ``stat.paused_slot`` is high in a phase-0 cycle in which any bit of
 ``pfc.paused`` is set.
 
@@ -595,6 +599,7 @@ a_blocked            ``pfc.blocked`` is the registered B of every class
 a_head_seq           The arrival number kept for a class head is that of its slot
 a_watchdog_paused    A watchdog pulse follows a cycle in which its class was paused
 a_watchdog_once      A watchdog pulse lasts one cycle
+a_watchdog_per_pause A second watchdog pulse of a class follows a cycle without its pause
 ==================== ============================================================================
 
 11.2 Unit test
@@ -653,6 +658,7 @@ Plusarg            Meaning                                                      
 ``+pause_enable``  Pause enable of the output                                       1
 ``+limit``         Class limit in cells                                             64
 ``+watchdog``      Watchdog time in slots                                           0
+``+wdog_write``    Percentage of cells preceded by a watchdog write episode         0
 ``+pterm``         Percentage of cells preceded by a termination with a paused      0
                    class
 ``+limit_test``    Percentage of cells preceded by a class limit episode            0
@@ -707,6 +713,14 @@ high exactly in phase-0 cycles with a paused class, and ``pfc.watchdog`` to
 pulse exactly as section 8.3 gives. At most 40 beats of a class may leave
 while it stays paused, which covers the cell being sent, the loaded cell, the
 output queue and termination beats.
+
+A watchdog write episode (``+wdog_write``) pauses one class with the other
+classes released. In half of them the watchdog time is 40, and after 6 to 12
+slots of pause it is written to 1 to 4, below the pause time, so the watchdog
+must fire in the first cycle with the new value and pulse in the next. In the
+other half the time w is 1 to 4, the pause lasts w + 3 slots and fires once,
+and after a write of w + 6 it lasts 12 slots more without a second pulse. The
+runs fail unless both kinds occurred.
 
 A termination episode with a paused class c (``+pterm``) starts with the output
 empty. In one half c is paused first, one to four cells of a source in class c

@@ -113,6 +113,7 @@ module tb_egr;
   int          pause_en   = 1;
   int          class_limit = EGR_FIFO_CELLS;
   int          watchdog_slots = 0;
+  int          wdog_write_pct = 0;
   int          pterm_pct  = 0;
   int          limit_pct  = 0;
   int          pdis_pct   = 0;
@@ -681,6 +682,7 @@ module tb_egr;
     void'($value$plusargs("pause_enable=%d", pause_en));
     void'($value$plusargs("limit=%d", class_limit));
     void'($value$plusargs("watchdog=%d", watchdog_slots));
+    void'($value$plusargs("wdog_write=%d", wdog_write_pct));
     void'($value$plusargs("pterm=%d", pterm_pct));
     void'($value$plusargs("limit_test=%d", limit_pct));
     void'($value$plusargs("pdis=%d", pdis_pct));
@@ -697,7 +699,7 @@ module tb_egr;
     cfg.xon_threshold  = '1;
     cfg.group_mask     = '0;
     global_order = (disable_pct == 0) && (term_pct == 0) && (pterm_pct == 0) && (pdis_pct == 0) &&
-                   (walk_pct == 0) &&
+                   (walk_pct == 0) && (wdog_write_pct == 0) &&
                    ((pause_gap == 0) || (pause_en == 0));
     void'($urandom(seed));
 
@@ -746,6 +748,10 @@ module tb_egr;
       end
       if ((reset_pct != 0) && (directed.size() == 0) && pct(reset_pct)) begin
         reset_episode();
+      end
+      if ((wdog_write_pct != 0) && (pause_en != 0) && (directed.size() == 0) &&
+          pct(wdog_write_pct)) begin
+        watchdog_write_episode(pct(50));
       end
       if (directed.size() != 0) begin
         h       = directed.pop_front();
@@ -1418,13 +1424,20 @@ module tb_egr;
   logic [NUM_CLASSES-1:0] pulse_due  = '0;
   int                     outstanding_last = 0;
   int                     slot_count[NUM_CLASSES];
+  bit                     fired[NUM_CLASSES];
+  int                     class_pulses[NUM_CLASSES];
+  longint                 pulse_cycle[NUM_CLASSES];
   int                     paused_beats[NUM_CLASSES];
   int                     watchdogs = 0;
   int                     paused_slots = 0;
   int                     blocked_seen = 0;
   localparam int PAUSE_BEATS = 40;
+  localparam int PAUSE_SLOTS_MAX = 65536;
 
   initial foreach (slot_count[c]) slot_count[c] = 0;
+  initial foreach (fired[c]) fired[c] = 1'b0;
+  initial foreach (class_pulses[c]) class_pulses[c] = 0;
+  initial foreach (pulse_cycle[c]) pulse_cycle[c] = -1;
   initial foreach (paused_beats[c]) paused_beats[c] = 0;
 
   function automatic void check_pause();
@@ -1451,18 +1464,31 @@ module tb_egr;
       end
       if (!status[c] && pfc.blocked[c]) blocked_seen++;
 
-      // Slot starts of unbroken pause, a pulse once they exceed the limit
+      // Pause time W, stepped in the phase-0 cycles of the pause and cleared
+      // outside it. The watchdog fires in the first cycle of the pause in
+      // which W exceeds the watchdog time of that cycle, and its pulse
+      // follows one cycle later.
       if (pfc.watchdog[c] !== pulse_due[c]) begin
-        $error("watchdog of class %0d is %0b, expected %0b", c, pfc.watchdog[c], pulse_due[c]);
+        $error("watchdog of class %0d is %0b, expected %0b (pause time %0d, watchdog time %0d)",
+               c, pfc.watchdog[c], pulse_due[c], slot_count[c], cfg.watchdog_slots);
         errors++;
       end
-      if (pfc.watchdog[c]) watchdogs++;
+      if (pfc.watchdog[c]) begin
+        watchdogs++;
+        class_pulses[c]++;
+        pulse_cycle[c] = cycle;
+      end
       pulse_due[c] = 1'b0;
       if (!status[c]) begin
         slot_count[c] = 0;
-      end else if (phase_q == 3'd0) begin
-        slot_count[c]++;
-        if ((watchdog_slots != 0) && (slot_count[c] == watchdog_slots + 1)) pulse_due[c] = 1'b1;
+        fired[c]      = 1'b0;
+      end else begin
+        if ((phase_q == 3'd0) && (slot_count[c] < PAUSE_SLOTS_MAX)) slot_count[c]++;
+        if ((cfg.watchdog_slots != '0) && (slot_count[c] > int'(cfg.watchdog_slots)) &&
+            !fired[c]) begin
+          pulse_due[c] = 1'b1;
+          fired[c]     = 1'b1;
+        end
       end
 
       // Beats of a class after its pause: the cell being sent, the cell
@@ -1489,6 +1515,85 @@ module tb_egr;
   always @(posedge clk) begin
     if (rst_n) check_pause();
   end
+
+  // Watchdog time written during a pause
+  int wdog_lowered = 0;
+  int wdog_raised  = 0;
+
+  task automatic idle_cycles(int count);
+    repeat (count) begin
+      @(negedge clk);
+      idle_lane();
+    end
+  endtask
+
+  // Returns at the falling edge of the count-th phase-0 cycle from now
+  task automatic idle_slots(int count);
+    repeat (count) begin
+      do begin
+        @(negedge clk);
+        idle_lane();
+      end while (phase_q != 3'd0);
+    end
+  endtask
+
+  // Lowered: with a watchdog time of 40 a class is paused for 6 to 12 slots,
+  // and the time is then written to 1 to 4 in a random phase. W already
+  // exceeds it, so the watchdog must fire in the cycle of the write and
+  // pulse in the next. Raised: with a time w of 1 to 4 the pause lasts w + 3
+  // slots, which fires once, and then goes on for 12 slots after a write of
+  // w + 6, which must not fire again.
+  task automatic watchdog_write_episode(bit raise);
+    int     cls;
+    int     low;
+    int     pulses;
+    int     slots;
+    longint written;
+    release_pauses();
+    cls = int'(draw() % NUM_CLASSES);
+    low = 1 + int'(draw() % 4);
+    idle_cycles(1);
+    cfg.watchdog_slots = WATCHDOG_W'(raise ? low : 40);
+    idle_cycles(2);
+    pulses           = class_pulses[cls];
+    pause_drive[cls] = 1'b1;
+
+    if (!raise) begin
+      slots = 6 + int'(draw() % 7);
+      idle_slots(slots);
+      idle_cycles(int'(draw() % 8));
+      cfg.watchdog_slots = WATCHDOG_W'(low);
+      written            = cycle;
+      idle_slots(4);
+      if ((class_pulses[cls] != pulses + 1) || (pulse_cycle[cls] != written + 1)) begin
+        $error("watchdog time %0d written in cycle %0d after %0d slots of pause of class %0d: %0d pulses, the last in cycle %0d, expected one in cycle %0d",
+               low, written, slots, cls, class_pulses[cls] - pulses, pulse_cycle[cls], written + 1);
+        errors++;
+      end
+      wdog_lowered++;
+    end else begin
+      idle_slots(low + 3);
+      if (class_pulses[cls] != pulses + 1) begin
+        $error("watchdog time %0d, class %0d paused for %0d slots: %0d pulses, expected 1", low,
+               cls, low + 3, class_pulses[cls] - pulses);
+        errors++;
+      end
+      idle_cycles(int'(draw() % 8));
+      cfg.watchdog_slots = WATCHDOG_W'(low + 6);
+      idle_slots(12);
+      if (class_pulses[cls] != pulses + 1) begin
+        $error("watchdog time raised from %0d to %0d during a pause of class %0d: %0d pulses in the pause, expected 1",
+               low, low + 6, cls, class_pulses[cls] - pulses);
+        errors++;
+      end
+      wdog_raised++;
+    end
+
+    pause_drive[cls] = 1'b0;
+    idle_cycles(2);
+    cfg.watchdog_slots = WATCHDOG_W'(watchdog_slots);
+    pause_hold         = 1'b0;
+  endtask
 
 
   // --------------------------------------------------------------------------
@@ -1840,6 +1945,14 @@ module tb_egr;
     if (watchdog_slots != 0 && pause_en != 0 && watchdogs == 0) begin
       $error("watchdog never fired");
       errors++;
+    end
+    if (wdog_write_pct != 0) begin
+      $display("tb_egr: watchdog time written during a pause, %0d times lowered below W, %0d times raised after the fire",
+               wdog_lowered, wdog_raised);
+      if (wdog_lowered == 0 || wdog_raised == 0) begin
+        $error("watchdog write cases not all reached");
+        errors++;
+      end
     end
     if (pterm_pct != 0 && (pterm_idle == 0 || pterm_traffic == 0 || pterm_wait == 0)) begin
       $error("paused termination cases not all reached");

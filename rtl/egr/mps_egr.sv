@@ -560,6 +560,8 @@ module mps_egr
   // --------------------------------------------------------------------------
   logic [NUM_CLASSES-1:0]                  blocked_q;
   logic [NUM_CLASSES-1:0]                  watchdog_q;
+  logic [NUM_CLASSES-1:0]                  fired_q;
+  logic [NUM_CLASSES-1:0]                  watchdog_due;
   logic [NUM_CLASSES-1:0][COUNT_DOG_W-1:0] paused_slots_q;
   logic [NUM_CLASSES-1:0]                  paused_next;
   logic                                    paused_slot_q;
@@ -568,27 +570,43 @@ module mps_egr
   assign slot_start  = (slot.phase == PHASE_CELL_START);
   assign paused_next = pfc.pause & {NUM_CLASSES{cfg.pause_enable[port_id]}};
 
+  // The pause time of a cycle includes its own phase-0 step, so at a phase 0
+  // a count equal to the watchdog time already exceeds it. The fire is
+  // registered, and its pulse follows one cycle later.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      watchdog_due[c] = paused_q[c] && !fired_q[c] && (cfg.watchdog_slots != '0) &&
+                        ((paused_slots_q[c] > COUNT_DOG_W'(cfg.watchdog_slots)) ||
+                         (slot_start && (paused_slots_q[c] == COUNT_DOG_W'(cfg.watchdog_slots))));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       paused_q       <= '0;
       blocked_q      <= '0;
       watchdog_q     <= '0;
+      fired_q        <= '0;
       paused_slots_q <= '0;
       paused_slot_q  <= 1'b0;
     end else begin
       paused_q      <= paused_next;
       paused_slot_q <= (slot.phase == PHASE_CELL_START - PHASE_W'(1)) && (paused_next != '0);
+      watchdog_q    <= watchdog_due;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        blocked_q[c]  <= paused_next[c] || (class_count[c] >= FIFO_COUNT_W'(cfg.class_limit));
+        blocked_q[c] <= paused_next[c] || (class_count[c] >= FIFO_COUNT_W'(cfg.class_limit));
 
-        // Slots of unbroken pause, counted at each phase 0
-        watchdog_q[c] <= 1'b0;
+        // Slots of unbroken pause, held once the top bit is set at 2^16
         if (!paused_q[c]) begin
           paused_slots_q[c] <= '0;
-        end else if (slot_start && (paused_slots_q[c] <= COUNT_DOG_W'(cfg.watchdog_slots))) begin
-          paused_slots_q[c] <= paused_slots_q[c] + COUNT_DOG_W'(1);
-          watchdog_q[c]     <= (cfg.watchdog_slots != '0) &&
-                               (paused_slots_q[c] == COUNT_DOG_W'(cfg.watchdog_slots));
+          fired_q[c]        <= 1'b0;
+        end else begin
+          if (slot_start && !paused_slots_q[c][COUNT_DOG_W-1]) begin
+            paused_slots_q[c] <= paused_slots_q[c] + COUNT_DOG_W'(1);
+          end
+          if (watchdog_due[c]) begin
+            fired_q[c] <= 1'b1;
+          end
         end
       end
     end

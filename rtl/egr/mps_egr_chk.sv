@@ -349,6 +349,12 @@ module mps_egr_chk
     a_watchdog_once :
     assert property (@(posedge clk) disable iff (!rst_n) watchdog[c] |=> !watchdog[c])
     else $error("watchdog of class %0d longer than a cycle", c);
+
+    // A second pulse needs a cycle without pause in between
+    a_watchdog_per_pause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      watchdog[c] |=> (!watchdog[c] until (!paused[c] && !watchdog[c])))
+    else $error("watchdog of class %0d fired twice in one pause", c);
   end
 
   // --------------------------------------------------------------------------

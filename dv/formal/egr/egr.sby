@@ -11,6 +11,7 @@ ends_heads   kind
 ends_tails   kind
 ends_free    kind
 ends_rest    kind
+watchdog     kind
 reach        cover
 
 [options]
@@ -42,6 +43,7 @@ ends_heads: read_slang --top fv_egr -D PROVE_ENDS -D PART=0 mps_pkg.sv mps_slot_
 ends_tails: read_slang --top fv_egr -D PROVE_ENDS -D PART=1 mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
 ends_free: read_slang --top fv_egr -D PROVE_ENDS -D PART=2 mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
 ends_rest: read_slang --top fv_egr -D PROVE_ENDS -D PART=3 mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
+watchdog: read_slang --top fv_egr -D PROVE_WATCHDOG mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
 cover: read_slang --top fv_egr mps_pkg.sv mps_slot_if.sv mps_cfg_if.sv mps_lane_if.sv mps_credit_if.sv mps_stat_if.sv mps_port_if.sv mps_pfc_if.sv mps_egr_pkg.sv fv_ram_cut.sv fv_seq_cut.sv mps_egr_list.sv mps_egr.sv fv_egr.sv
 prep -flatten -top fv_egr
 setundef -undriven -anyseq

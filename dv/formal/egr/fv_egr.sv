@@ -507,6 +507,59 @@ module fv_egr
   assign instance_ok = (term_ok == '1) && (term_pair_ok == '1);
 
   // --------------------------------------------------------------------------
+  // Pause watchdog
+  // --------------------------------------------------------------------------
+  // The pause time of a cycle includes its own phase-0 step and is 0 outside
+  // a pause, and the fire of a cycle shows as the pulse of the next. The
+  // unit's pause counts and fired flags are compared with the registered
+  // pause times and flags, and no time is above its saturation value, which
+  // makes the comparison inductive.
+  localparam int PAUSE_TIME_W = WATCHDOG_W + 1;
+  localparam logic [PAUSE_TIME_W-1:0] PAUSE_TIME_MAX = PAUSE_TIME_W'(1) << WATCHDOG_W;
+
+  logic [NUM_CLASSES-1:0]                   paused_ref_q;
+  logic [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] pause_time_q;
+  logic [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] pause_time;
+  logic [NUM_CLASSES-1:0]                   fired_ref_q;
+  logic [NUM_CLASSES-1:0]                   fire;
+  logic [NUM_CLASSES-1:0]                   fire_q;
+  logic [NUM_CLASSES-1:0]                   time_ok;
+  logic                                     watchdog_ok;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (!paused_ref_q[c]) begin
+        pause_time[c] = '0;
+      end else if ((slot.phase == 3'd0) && (pause_time_q[c] != PAUSE_TIME_MAX)) begin
+        pause_time[c] = pause_time_q[c] + PAUSE_TIME_W'(1);
+      end else begin
+        pause_time[c] = pause_time_q[c];
+      end
+      fire[c] = paused_ref_q[c] && (watchdog_slots != '0) && !fired_ref_q[c] &&
+                (pause_time[c] > PAUSE_TIME_W'(watchdog_slots));
+      time_ok[c] = pause_time_q[c] <= PAUSE_TIME_MAX;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      paused_ref_q <= '0;
+      pause_time_q <= '0;
+      fired_ref_q  <= '0;
+      fire_q       <= '0;
+    end else begin
+      paused_ref_q <= pause & {NUM_CLASSES{pause_enable[PORT_ID]}};
+      pause_time_q <= pause_time;
+      fired_ref_q  <= paused_ref_q & (fired_ref_q | fire);
+      fire_q       <= fire;
+    end
+  end
+
+  assign watchdog_ok = (time_ok == '1) && (pfc.paused == paused_ref_q) &&
+                       (pfc.watchdog == fire_q) && (u_egr.paused_slots_q == pause_time_q) &&
+                       (u_egr.fired_q == fired_ref_q);
+
+  // --------------------------------------------------------------------------
   // Proof tasks
   // --------------------------------------------------------------------------
   // The input register and the arrival numbers hold on their own. The pick
@@ -551,6 +604,8 @@ module fv_egr
   localparam int GOAL = 4;
 `elsif PROVE_SEQ
   localparam int GOAL = 5;
+`elsif PROVE_WATCHDOG
+  localparam int GOAL = 6;
 `else
   localparam int GOAL = 0;
 `endif
@@ -582,7 +637,7 @@ module fv_egr
       2:       probe_ok = pair_check(probe_q, other_q);
       3:       probe_ok = (PART < 0) ? ends_ok : ends_part[(PART < 0) ? 0 : PART];
       5:       probe_ok = seq_check(probe_slot);
-      default: probe_ok = group_ok[(GOAL < 0) ? 0 : GOAL];
+      default: probe_ok = group_ok[((GOAL < 0) || (GOAL > 5)) ? 0 : GOAL];
     endcase
   end
 
@@ -590,6 +645,8 @@ module fv_egr
     if (checked) begin
       if (GOAL == -1) begin
         assert (lane_ok);
+      end else if (GOAL == 6) begin
+        assert (watchdog_ok);
       end else if (GOAL == 4) begin
         assume (lane_ok);
         assume (group_ok[3:0] == '1);
