@@ -318,10 +318,16 @@ next slot. The following table gives the rule, where n is the class count.
 ================ ============================== ==============================
 XOFF before      Condition                      XOFF after
 ================ ============================== ==============================
-low              n >= ``xoff_threshold[c]``     high
-high             n <= ``xon_threshold[c]``      low
+either           n >= ``xoff_threshold[c]``     high
+high             n > ``xon_threshold[c]``       high
+either           otherwise                      low
+either           threshold 0                    low
 either           input inactive in any cycle    low from the next cycle
 ================ ============================== ==============================
+
+With ``xon_threshold[c]`` at or above ``xoff_threshold[c]`` XOFF is therefore
+high exactly while n >= ``xoff_threshold[c]``, and it does not toggle while
+n stays put.
 
 ``pfc.xoff`` is the register itself. ``stat.xoff_slot`` pulses in phase 0 of
 every slot in which any XOFF of the input is high in that cycle. With the XOFF
@@ -867,11 +873,16 @@ Run                      Traffic
                          mixed, thresholds rewritten
 ``pfc_disable_s26``      Blocking and XOFF with input and output disables
 ``large_pfc_s27``        Blocking and XOFF at 64 ports and 1,024 cells
+``xon_above_xoff_s42``   Twelve slots of cells, then a steady count with XON thresholds
+                         at or above XOFF thresholds in two classes
 ======================== ================================================================
 
 A blocking run fails unless some grant finds only blocked classes and some
 e is reduced by blocking. An XOFF run fails unless XOFF both rises and
-falls.
+falls. In every slot whose count has not changed since the last load, with
+XON at or above XOFF, XOFF must equal n >= ``xoff_threshold[c]``, and the
+steady run fails unless at least half of its slots are such slots with XOFF
+high.
 
 For marking, the reference keeps the LFSR of every slot, stepped one bit at
 a time, and the seed rule with SEED_LOAD. It records each decision at the

@@ -197,6 +197,7 @@ module tb_vbm_env
   int           block_span;
   int           threshold_write_percent;
   int           xoff_base;
+  int           xon_base;
   int           blocked_nulls;
   int           blocked_picks;
   int           elig_masked;
@@ -211,6 +212,12 @@ module tb_vbm_env
   int           xoff_inactive_drops;
   int           xoff_cells [NUM_CLASSES];
   logic [NUM_CLASSES-1:0] xoff_expected;
+  int           fill_slots;
+  int           loaded_cells [NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] steady_due;
+  logic [NUM_CLASSES-1:0] steady_level;
+  int           steady_high_slots;
+  int           steady_low_slots;
   logic [NUM_PORTS-1:0][ELIG_W-1:0] elig_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] blocked_before;
 
@@ -553,13 +560,11 @@ module tb_vbm_env
   function automatic logic [NUM_CLASSES-1:0] xoff_rule(logic [NUM_CLASSES-1:0] level);
     logic [NUM_CLASSES-1:0] result;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (cfg.xoff_threshold[c] == 0) begin
-        result[c] = 1'b0;
-      end else if (level[c]) begin
-        result[c] = xoff_cells[c] > int'(cfg.xon_threshold[c]);
-      end else begin
-        result[c] = xoff_cells[c] >= int'(cfg.xoff_threshold[c]);
-      end
+      int off;
+      int on;
+      off       = int'(cfg.xoff_threshold[c]);
+      on        = int'(cfg.xon_threshold[c]);
+      result[c] = (off != 0) && ((xoff_cells[c] >= off) || (level[c] && (xoff_cells[c] > on)));
     end
     return result;
   endfunction
@@ -721,6 +726,13 @@ module tb_vbm_env
         free_percent        = 100;
         release_percent     = 0;
       end
+      "plateau": begin
+        // A few cells, then neither cells nor grants, so every count stays put
+        cell_percent        = (slot_index < fill_slots) ? 100 : 0;
+        grant_percent       = 0;
+        empty_grant_percent = 0;
+        mc_grant_percent    = 0;
+      end
       "full": begin
         // Fill past capacity, drain, and repeat
         if ((slot_index % (3 * NUM_CELLS)) < (3 * NUM_CELLS / 2)) begin
@@ -773,6 +785,21 @@ module tb_vbm_env
     check(stat.xoff_slot == ((phase == 0) && (xoff_expected != '0)),
           $sformatf("xoff slot pulse %0b", stat.xoff_slot));
     if (stat.xoff_slot) xoff_slot_pulses++;
+
+    // With XON at or above XOFF the level is the count against XOFF alone
+    if (phase == 0) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (steady_due[c]) begin
+          check(pfc.xoff[c] == steady_level[c],
+                $sformatf("class %0d xoff %0b with the count steady at %0d, XOFF %0d, XON %0d",
+                          c, pfc.xoff[c], loaded_cells[c], cfg.xoff_threshold[c],
+                          cfg.xon_threshold[c]));
+          if (steady_level[c]) steady_high_slots++;
+          else steady_low_slots++;
+        end
+      end
+      steady_due = '0;
+    end
 
     // Eligible counts change only at the start of phase 6
     if (phase != int'(PHASE_EVENT)) begin
@@ -1089,6 +1116,13 @@ module tb_vbm_env
         level = '0;
       end else if (phase == 7) begin
         level = xoff_rule(xoff_expected);
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          steady_due[c] = (cfg.xoff_threshold[c] != 0)
+                          && (cfg.xon_threshold[c] >= cfg.xoff_threshold[c])
+                          && (xoff_cells[c] == loaded_cells[c]);
+          steady_level[c] = xoff_cells[c] >= int'(cfg.xoff_threshold[c]);
+          loaded_cells[c] = xoff_cells[c];
+        end
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (level[c] && !xoff_expected[c]) begin
@@ -1350,6 +1384,7 @@ module tb_vbm_env
     accepted_slot    = 1'b0;
     transferring     = 1'b0;
     xoff_expected    = '0;
+    steady_due       = '0;
     elig_q           = '0;
     event_fields_q   = '0;
     input_seen_slot  = -1;
@@ -1525,6 +1560,10 @@ module tb_vbm_env
     end else begin
       xoff_base = NUM_CELLS / 4;
     end
+    if ($value$plusargs("xon=%d", xon_base)) begin
+      for (int c = 0; c < NUM_CLASSES; c++) cfg.xon_threshold[c] = THRESHOLD_W'(xon_base);
+    end
+    if (!$value$plusargs("fill=%d", fill_slots)) fill_slots = 16;
     if (!$value$plusargs("mark_enable=%h", mark_mask)) mark_mask = 0;
     if (!$value$plusargs("queue_min=%d", base_queue_min)) base_queue_min = 16;
     if (!$value$plusargs("queue_max=%d", base_queue_max)) base_queue_max = 64;
@@ -1553,6 +1592,10 @@ module tb_vbm_env
 
     xoff_expected = '0;
     elig_q        = '0;
+    steady_due    = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) loaded_cells[c] = -1;
+    steady_high_slots = 0;
+    steady_low_slots  = 0;
     input_seen_slot  = -1;
     last_deq_slot    = -10;
     last_enq_slot    = -10;
@@ -1662,6 +1705,14 @@ module tb_vbm_env
       check((xoff_rises != 0) && (xoff_falls != 0), "XOFF neither rose nor fell in an XOFF run");
       $display("[%0dx%0d] XOFF: %0d rises, %0d falls, %0d slots with XOFF, %0d drops by an inactive input",
                NUM_PORTS, NUM_CELLS, xoff_rises, xoff_falls, xoff_slot_pulses, xoff_inactive_drops);
+    end
+    if (mode == "plateau") begin
+      check(steady_high_slots >= total_slots / 2,
+            $sformatf("only %0d slots of a steady count at or above XOFF with XON at or above it",
+                      steady_high_slots));
+      $display("[%0dx%0d] plateau: %0d steady slots with XOFF expected high, %0d low, last counts %0d %0d %0d %0d",
+               NUM_PORTS, NUM_CELLS, steady_high_slots, steady_low_slots, loaded_cells[0],
+               loaded_cells[1], loaded_cells[2], loaded_cells[3]);
     end
     if (hold_slots != 0) begin
       check(grants_beside_hold != 0, "no multicast grant while the held head was valid");

@@ -160,17 +160,16 @@ module mps_vbm_pfc
   // XOFF
   // --------------------------------------------------------------------------
   logic [NUM_CLASSES-1:0] xoff_next;
+  logic [NUM_CLASSES-1:0] at_xoff;
+  logic [NUM_CLASSES-1:0] above_xon;
 
-  // A threshold of 0 keeps the class's XOFF low
+  // A threshold of 0 keeps the class's XOFF low. XOFF holds while the count is
+  // at or above the XOFF threshold, whatever the XON threshold.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (xoff_threshold[c] == '0) begin
-        xoff_next[c] = 1'b0;
-      end else if (xoff[c]) begin
-        xoff_next[c] = THRESHOLD_W'(class_cells[c]) > xon_threshold[c];
-      end else begin
-        xoff_next[c] = THRESHOLD_W'(class_cells[c]) >= xoff_threshold[c];
-      end
+      at_xoff[c]   = THRESHOLD_W'(class_cells[c]) >= xoff_threshold[c];
+      above_xon[c] = THRESHOLD_W'(class_cells[c]) > xon_threshold[c];
+      xoff_next[c] = (xoff_threshold[c] != '0) && (at_xoff[c] || (xoff[c] && above_xon[c]));
     end
   end
 

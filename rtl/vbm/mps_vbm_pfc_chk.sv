@@ -91,13 +91,9 @@ module mps_vbm_pfc_chk
     end
 
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (xoff_threshold[c] == '0) begin
-        xoff_rule[c] = 1'b0;
-      end else if (xoff[c]) begin
-        xoff_rule[c] = THRESHOLD_W'(class_cells[c]) > xon_threshold[c];
-      end else begin
-        xoff_rule[c] = THRESHOLD_W'(class_cells[c]) >= xoff_threshold[c];
-      end
+      xoff_rule[c] = (xoff_threshold[c] != '0) &&
+                     ((int'(class_cells[c]) >= int'(xoff_threshold[c])) ||
+                      (xoff[c] && (int'(class_cells[c]) > int'(xon_threshold[c]))));
     end
   end
 
