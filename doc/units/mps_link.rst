@@ -226,3 +226,7 @@ Assertion                 Checks
 ========================= ==================================================================
 
 The units carry checkers of their own for the pointers, credits and buffers.
+The transmitter's checker keeps its own replay-in-progress flag from the
+rule of specification section 15.4 and requires every NAK to be ignored
+exactly when it does not advance ``una`` and a rewind is pending or a replay
+is in progress (``a_nak_ignored``).

@@ -38,6 +38,8 @@ module mps_link_channel
   output logic              replay_event,
   output logic              init_event,
   output logic              up_event,
+  output logic              frame_event,
+  output header_t           frame_header,
 
   // The receiving end sends init frames
   input  logic              rx_init
@@ -140,6 +142,8 @@ module mps_link_channel
     replay_event = 1'b0;
     init_event   = 1'b0;
     up_event     = 1'b0;
+    frame_event  = 1'b0;
+    frame_header = '0;
     clear_tx();
     clear_rx();
     corrupt_kind = '{default: 0};
@@ -327,6 +331,7 @@ module mps_link_channel
     replay_event  = 1'b0;
     init_event    = 1'b0;
     up_event      = 1'b0;
+    frame_event   = 1'b0;
     if (rx_init) expected_seq = 0;
     if (!tx_rst_n) begin
       clear_tx();
@@ -346,6 +351,8 @@ module mps_link_channel
         in_header = decode_header(tx_side);
         in_crc    = 32'hFFFF_FFFF;
         in_first  = 1'b0;
+        frame_event  = 1'b1;
+        frame_header = in_header;
         check_header(in_header);
         frames_kind[in_header.kind]++;
         if (in_header.kind == KIND_INIT) begin

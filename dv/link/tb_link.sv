@@ -148,6 +148,8 @@ module tb_link;
   logic       replay_event[2];
   logic       init_event[2];
   logic       up_event[2];
+  logic       frame_event[2];
+  header_t    frame_header[2];
 
   mps_link_channel #(
     .NAME       ("A to B"),
@@ -178,6 +180,8 @@ module tb_link;
     .replay_event (replay_event[0]),
     .init_event   (init_event[0]),
     .up_event     (up_event[0]),
+    .frame_event  (frame_event[0]),
+    .frame_header (frame_header[0]),
     .rx_init      (init_event[1])
   );
 
@@ -210,6 +214,8 @@ module tb_link;
     .replay_event (replay_event[1]),
     .init_event   (init_event[1]),
     .up_event     (up_event[1]),
+    .frame_event  (frame_event[1]),
+    .frame_header (frame_header[1]),
     .rx_init      (init_event[0])
   );
 
@@ -261,6 +267,25 @@ module tb_link;
     .ready (cell_out_ready[B]),
     .sop   (cell_out_sop[B]),
     .data  (cell_out_data[B])
+  );
+
+  // --------------------------------------------------------------------------
+  // Frame choice models, A's transmitter and B's
+  // --------------------------------------------------------------------------
+  mps_link_replay_model #(.NAME("A")) model_a (
+    .clk       (clk),
+    .tx_event  (frame_event[0]),
+    .tx_header (frame_header[0]),
+    .rx_event  (good_event[1]),
+    .rx_header (good_header[1])
+  );
+
+  mps_link_replay_model #(.NAME("B")) model_b (
+    .clk       (clk),
+    .tx_event  (frame_event[1]),
+    .tx_header (frame_header[1]),
+    .rx_event  (good_event[0]),
+    .rx_header (good_header[0])
   );
 
   // --------------------------------------------------------------------------
@@ -602,6 +627,8 @@ module tb_link;
   // --------------------------------------------------------------------------
   task automatic mark_restart(input int e, input int cause);
     exact = 1'b0;
+    model_a.stop("restart");
+    model_b.stop("restart");
     restarts[e]++;
     restart_cause[e] = cause;
     restart_cause[1-e] = CAUSE_PEER;
@@ -998,6 +1025,32 @@ module tb_link;
         expect_expiries = '{0, 0};
       end
 
+      // B's frames lost while A sends its cells once, with D(8) corrupted, so
+      // a timer expiry starts a replay at 8. Its acknowledgements end the
+      // replay, and the NAK for the corrupted replay of D(16) must rewind.
+      "nak_after_advance": begin
+        chan_ab.arm(MATCH_DATA_FIRST, ACT_CORRUPT, 8);
+        chan_ab.arm(MATCH_DATA_SEQ, ACT_CORRUPT, 0, -1, 16);
+        chan_ba.window_action = ACT_DROP_FRAME;
+        chan_ba.window_from   = now;
+        chan_ba.window_to     = now + watchdog;
+        while (chan_ab.data_first < cells_ab && now - traffic_start < watchdog) @(negedge clk);
+        chan_ba.window_to = now;
+        expect_expiries = '{1, 0};
+        check_nak_rewind(16, 1'b1);
+      end
+
+      // First transmissions from D(8) on lost whole, so B sees no error and
+      // keeps its NAK armed. A timer expiry replays from 8, and the replay of
+      // D(8) is corrupted. Its NAK does not advance and the replay is in
+      // progress, so it is ignored, and a second expiry replays D(8).
+      "nak_in_replay": begin
+        for (int i = 8; i < cells_ab; i++) chan_ab.arm(MATCH_DATA_FIRST, ACT_DROP_FRAME, 8);
+        chan_ab.arm(MATCH_DATA_SEQ, ACT_CORRUPT, 0, -1, 8);
+        expect_expiries = '{2, 0};
+        check_nak_rewind(8, 1'b0);
+      end
+
       // Random faults with one restart of a random end
       "mixed": begin
         int    e;
@@ -1037,6 +1090,50 @@ module tb_link;
     end
     source_a.cells = cells_ab;
     source_b.cells = cells_ba;
+  endtask
+
+  // A NAK whose beat 7 crosses the channel in cycle n is judged in n + 1 and
+  // acts on A's transmitter in n + 2. Frames chosen up to then are under way.
+  // The next choice falls at most 8 cycles later, puts its beat 0 on the wire
+  // 3 cycles after it, and is the replay start if the NAK was applied.
+  localparam int NAK_TO_TX      = 2;
+  localparam int CHOICE_TO_WIRE = 3;
+  localparam int NAK_TO_REPLAY  = NAK_TO_TX + 8 + CHOICE_TO_WIRE;
+
+  task automatic check_nak_rewind(input int seq, input bit rewind);
+    longint nak_cycle;
+    longint start;
+    bit     replayed;
+    string  want;
+    string  outcome;
+    want    = rewind ? "data" : "a frame other than";
+    outcome = rewind ? "replay start" : "NAK ignored";
+    start = now;
+    forever begin
+      @(posedge clk);
+      if (good_event[1] && good_header[1].kind != KIND_INIT && good_header[1].nak
+          && int'(good_header[1].ack) == seq)
+        break;
+      if (now - start > watchdog / 2) begin
+        fail($sformatf("no NAK with ack %0d from B", seq));
+        return;
+      end
+    end
+    nak_cycle = now;
+    $display("[%0d] NAK with ack %0d judged at A", nak_cycle, seq);
+    forever begin
+      @(posedge clk);
+      if (frame_event[0] && now > nak_cycle + NAK_TO_TX + CHOICE_TO_WIRE) break;
+      if (now > nak_cycle + NAK_TO_REPLAY) break;
+    end
+    replayed = frame_header[0].kind == KIND_DATA && int'(frame_header[0].seq) == seq;
+    if (!frame_event[0] || now > nak_cycle + NAK_TO_REPLAY || replayed != rewind)
+      fail($sformatf("first frame chosen after the NAK is %s %0d at %0d cycles, expected %s %0d by %0d",
+                     kind_name(frame_header[0].kind), frame_header[0].seq, now - nak_cycle,
+                     want, seq, NAK_TO_REPLAY));
+    else
+      $display("[%0d] frame %0d on the wire %0d cycles after the NAK (%s)", now,
+               frame_header[0].seq, now - nak_cycle, outcome);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1275,6 +1372,15 @@ module tb_link;
     if (replay_timer < 0 && scenario inside {"lost_ack", "burst_idle", "idle_lost_nak",
                                              "error_burst", "stall_full"})
       replay_timer = 512;
+    // The frame choice models need the PHY always ready
+    if (phy_ready >= 100) begin
+      model_a.enabled = 1'b1;
+      model_b.enabled = 1'b1;
+      model_a.period  = (replay_timer < 0) ? 2048 : (replay_timer < 64) ? 64 : replay_timer;
+      model_b.period  = model_a.period;
+    end else begin
+      $display("frame choice models off");
+    end
     if (latency_check) begin
       board_b.latency_check = 1'b1;
       board_a.latency_check = 1'b1;
@@ -1352,6 +1458,8 @@ module tb_link;
     chan_ab.blip_rate = 0;
     chan_ba.blip_rate = 0;
     repeat (2 * delay + 400) @(negedge clk);
+    model_a.enabled = 1'b0;
+    model_b.enabled = 1'b0;
     chan_ab.stopped = 1'b1;
     chan_ba.stopped = 1'b1;
     repeat (delay + 40) @(negedge clk);
@@ -1381,6 +1489,19 @@ module tb_link;
     end
     $display("%s", chan_ab.summary());
     $display("%s", chan_ba.summary());
+
+    // Frame choices and timer expiries against the models
+    $display("%s", model_a.report());
+    $display("%s", model_b.report());
+    if (model_a.errors + model_b.errors != 0)
+      fail($sformatf("frame choice models: %0d and %0d errors", model_a.errors, model_b.errors));
+    for (int e = 0; e < 2; e++) begin
+      if (e == A ? model_a.complete() : model_b.complete()) begin
+        check_eq({end_name(e), " TIMER_EXPIRIES (model)"}, counter[e][CNT_TIMER_EXPIRIES],
+                 e == A ? model_a.expiries : model_b.expiries);
+        $display("end %s: TIMER_EXPIRIES compared with the model", end_name(e));
+      end
+    end
 
     // Delivery, with losses only where a link reset or a reset allows them
     for (int stream = 0; stream < 2; stream++) begin

@@ -225,7 +225,7 @@ module mps_link_tx
 
     held_next = replay_held_q;
     if (choose && link_active) begin
-      held_next = start_replay || resend;
+      held_next = start_replay || (replay_held_q && resend);
     end
     if (advance) begin
       held_next = 1'b0;

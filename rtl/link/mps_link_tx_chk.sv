@@ -12,6 +12,7 @@ module mps_link_tx_chk
   input logic                     clk,
   input logic                     rst_n,
   input logic                     link_down,
+  input logic                     link_active,
   input logic                     link_reset,
   input logic                     step,
   input logic                     choose,
@@ -19,7 +20,9 @@ module mps_link_tx_chk
   input logic                     start_replay,
   input logic                     advance,
   input logic                     expire,
+  input logic                     nak,
   input logic                     nak_ignored,
+  input logic                     rewind_pending,
   input logic                     cell_taken,
   input logic                     cell_realigned,
   input logic [     SEQ_BITS-1:0] una,
@@ -91,6 +94,37 @@ module mps_link_tx_chk
   a_timer_running :
   assert property (@(posedge clk) disable iff (!rst_n) timer_running == (una != nxt))
   else $error("replay timer running %0d with una %0d nxt %0d", timer_running, una, nxt);
+
+  // --------------------------------------------------------------------------
+  // Replay in progress and ignored NAKs
+  // --------------------------------------------------------------------------
+  logic replaying_q;
+  logic replaying_next;
+
+  always_comb begin
+    replaying_next = replaying_q;
+    if (choose && link_active && start_replay) begin
+      replaying_next = 1'b1;
+    end else if (choose && link_active && (rd == nxt)) begin
+      replaying_next = 1'b0;
+    end
+    if (advance) begin
+      replaying_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      replaying_q <= 1'b0;
+    end else begin
+      replaying_q <= replaying_next;
+    end
+  end
+
+  a_nak_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nak_ignored == (nak && !advance && (rewind_pending || replaying_q)))
+  else $error("NAK ignored %0d, rewind %0d, replay %0d", nak_ignored, rewind_pending, replaying_q);
 
   // --------------------------------------------------------------------------
   // Credits
@@ -214,6 +248,7 @@ bind mps_link_tx mps_link_tx_chk #(
   .clk           (clk),
   .rst_n         (rst_n),
   .link_down     (link_down),
+  .link_active   (link_active),
   .link_reset    (link_reset),
   .step          (step),
   .choose        (choose),
@@ -221,7 +256,9 @@ bind mps_link_tx mps_link_tx_chk #(
   .start_replay  (start_replay),
   .advance       (advance),
   .expire        (expire),
+  .nak           (nak),
   .nak_ignored   (nak_ignored),
+  .rewind_pending(rewind_pending_q),
   .cell_taken    (in_taken),
   .cell_realigned(in_stray || in_restart),
   .una           (una_q),
