@@ -1,5 +1,5 @@
 # ============================================================================
-# mps_top.sdc : clock and port constraints, ASAP7 units (ps)
+# mps_top.sdc : clock and port constraints, ASAP7 units (ps, fF)
 # ============================================================================
 
 set clock_period 2353
@@ -7,6 +7,8 @@ set input_max    [expr {0.25 * $clock_period}]
 set input_min    50
 set output_max   [expr {0.25 * $clock_period}]
 set output_min   50
+set port_load    10
+set port_driver  BUFx2_ASAP7_75t_R
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -25,6 +27,13 @@ set_input_delay  -max $input_max  -clock clk_ports $port_inputs
 set_input_delay  -min $input_min  -clock clk_ports $port_inputs
 set_output_delay -max $output_max -clock clk_ports [all_outputs]
 set_output_delay -min $output_min -clock clk_ports [all_outputs]
+
+# Port load and drive
+# An output drives a flop data input of the neighbouring unit (0.5 fF) over
+# 50 um of route at 0.19 fF/um, the platform's largest wire capacitance (M4).
+# An input is driven by the buffer that the platform's own synthesis assumes.
+set_load $port_load [all_outputs]
+set_driving_cell -lib_cell $port_driver -pin Y $port_inputs
 
 # rst_n is not timed before placement. At the top it is asserted
 # asynchronously and released through the reset synchronizer, and at a unit
