@@ -2421,7 +2421,9 @@ def pfc_expectations(args, ports, packets, outcomes, writes, cut_inputs, cut_out
     if args.pause_enable:
         enable = parse_int(args.pause_enable) & ((1 << ports) - 1)
     else:
-        enable = sum(1 << out for out, _ in intervals)
+        enable = 0
+        for out, _ in intervals:
+            enable |= 1 << out
     limit = CLASS_LIMIT_RESET if args.class_limit is None else stored_limit(args.class_limit)
     xoff_reset, xon_reset = threshold_resets(CELLS_PER_INPUT[ports])
     xoff = class_value(args.xoff_threshold, xoff_reset, 'xoff-threshold')

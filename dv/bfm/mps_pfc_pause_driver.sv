@@ -31,6 +31,11 @@ module mps_pfc_pause_driver
   int unsigned          random_state[NUM_PORTS];
   longint               next_toggle[NUM_PORTS];
 
+  // Classes set by a directed case, kept through schedules and release_all
+  logic [NUM_PORTS-1:0][3:0] forced;
+  logic [NUM_PORTS-1:0][3:0] forced_level;
+  logic [NUM_PORTS-1:0][3:0] forced_ending;
+
   function automatic int unsigned next_random(input int port);
     random_state[port] = random_step(random_state[port]);
     return random_state[port];
@@ -46,6 +51,9 @@ module mps_pfc_pause_driver
     toggle_classes  = '0;
     toggle_from     = 0;
     toggle_until    = 0;
+    forced          = '0;
+    forced_level    = '0;
+    forced_ending   = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       random_state[p] = random_seed(1, 4000 + p);
       next_toggle[p]  = 0;
@@ -111,6 +119,19 @@ module mps_pfc_pause_driver
     end
   endfunction
 
+  // Level of one class from the next edge on, until free_class drops it at
+  // the next edge and hands the class back to the schedule
+  function automatic void force_class(input int port, input int unsigned cls, input logic value);
+    forced[port][cls]        = 1'b1;
+    forced_level[port][cls]  = value;
+    forced_ending[port][cls] = 1'b0;
+  endfunction
+
+  function automatic void free_class(input int port, input int unsigned cls);
+    forced_level[port][cls]  = 1'b0;
+    forced_ending[port][cls] = 1'b1;
+  endfunction
+
   function automatic void release_all();
     toggle_permille = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -139,6 +160,9 @@ module mps_pfc_pause_driver
         end
       end
 
+      level[p] = (level[p] & ~forced[p]) | (forced_level[p] & forced[p]);
+      forced[p] &= ~forced_ending[p];
+      forced_ending[p] = '0;
       for (int c = 0; c < 4; c++) if (level[p][c] && !pause[p][c]) rises[p][c]++;
     end
     pause <= level;

@@ -331,6 +331,12 @@ module tb_top
   int           timeout_dest;
   int unsigned  pack_timeout;
   longint       timeout_latency;
+  int           pack_write_source;
+  int           pack_write_dest;
+  string        pack_write_text;
+  bit           pack_write_done;
+  string        watchdog_case;
+  bit           watchdog_case_done;
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -552,7 +558,8 @@ module tb_top
 
   mps_top_pfc_checker #(
     .NUM_PORTS (NUM_PORTS),
-    .XOFF_RESET(NUM_CELLS / 8)
+    .XOFF_RESET(NUM_CELLS / 8),
+    .XON_RESET (NUM_CELLS / 16)
   ) u_pfc (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -576,7 +583,9 @@ module tb_top
     .pwdata       (pwdata),
     .pstrb        (pstrb),
     .pready       (pready),
-    .pslverr      (pslverr)
+    .pslverr      (pslverr),
+    .prdata       (prdata),
+    .irq          (irq)
   );
 
   mps_top_cover #(
@@ -873,6 +882,7 @@ module tb_top
     end
 
     if (timeout_source >= 0) add_timeout_counters();
+    if (pack_write_source >= 0) add_pack_write_counters();
     load_mark_vectors();
 
     $display("vectors %s: %0d packets in, %0d out, %0d writes and %0d disables under traffic, INT_STATUS must %06b may %06b",
@@ -1689,6 +1699,245 @@ module tb_top
                                           timeout_dest));
     $display("timeout case: packet ended at output %0d %0d cycles after the error beat",
              timeout_dest, timeout_latency);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // PACK_TIMEOUT written while a cell is open
+  // --------------------------------------------------------------------------
+  // Timeout before the packet, packet length, cycles from its first beat to
+  // the write, and the value written. A cell of fewer than 240 bytes and one
+  // end closes only by its timeout, so it must wait for the write and then
+  // leave at once (interface specification, section 4.2, rule 4).
+  localparam int PACK_WRITE_CASES = 12;
+  localparam int PACK_WRITE_BOUND = 128;
+  localparam int PACK_WRITE_T0[PACK_WRITE_CASES]    = '{400, 400, 400, 400, 400, 300, 400, 100, 400, 400, 400, 250};
+  localparam int PACK_WRITE_LENGTH[PACK_WRITE_CASES] = '{  1, 100,  32,  33,  64, 100,  17, 100,  96,   1,  50,  65};
+  localparam int PACK_WRITE_DELAY[PACK_WRITE_CASES]  = '{ 20,  90,  45,  20,  90,  60,  33,  20,  77,  90,  20,  50};
+  localparam int PACK_WRITE_T1[PACK_WRITE_CASES]     = '{  1,  19,  10,   1,  19,   5,   2,  19,  12,   0,   7,   3};
+
+  longint pack_out_first;
+  bit     pack_watch;
+
+  always @(posedge clk) begin
+    if (pack_watch && pack_out_first < 0 && m_axis_tvalid[pack_write_dest] &&
+        m_axis_tready[pack_write_dest] && m_axis_tid[pack_write_dest] == 9'(pack_write_source))
+      pack_out_first = cycle;
+  end
+
+  task automatic add_pack_write_counters();
+    int     base_in;
+    int     base_out;
+    longint bytes;
+    base_in  = NUM_COUNTERS * pack_write_source;
+    base_out = NUM_COUNTERS * pack_write_dest;
+    foreach (stim_port[i]) begin
+      if (stim_port[i] == pack_write_source || (stim[i].user[5:0] == pack_write_dest && !stim[i].user[8]))
+        $fatal(1, "TEST FAILED the vectors use input %0d or output %0d of the PACK_TIMEOUT case",
+               pack_write_source, pack_write_dest);
+    end
+    bytes = 0;
+    for (int k = 0; k < PACK_WRITE_CASES; k++) bytes += PACK_WRITE_LENGTH[k];
+    // One cell per packet, closed by the timeout, and one cell at a time
+    counter_low[base_in + RX_PACKETS]     += PACK_WRITE_CASES;
+    counter_high[base_in + RX_PACKETS]    += PACK_WRITE_CASES;
+    counter_low[base_in + RX_BYTES_LO]    += 32'(bytes);
+    counter_high[base_in + RX_BYTES_LO]   += 32'(bytes);
+    counter_low[base_in + RX_CELLS]       += PACK_WRITE_CASES;
+    counter_high[base_in + RX_CELLS]      += PACK_WRITE_CASES;
+    counter_low[base_in + BUF_HWM]        = 1;
+    counter_high[base_in + BUF_HWM]       = 1;
+    counter_low[base_out + TX_PACKETS]    += PACK_WRITE_CASES;
+    counter_high[base_out + TX_PACKETS]   += PACK_WRITE_CASES;
+    counter_low[base_out + TX_BYTES_LO]   += 32'(bytes);
+    counter_high[base_out + TX_BYTES_LO]  += 32'(bytes);
+    if (counter_low[base_out + EGR_FIFO_HWM] == 0) counter_low[base_out + EGR_FIFO_HWM] = 1;
+  endtask
+
+  task automatic pack_write_case();
+    axis_packet_t item;
+    longint       first;
+    longint       written;
+    longint       start;
+    repeat (200) @(posedge clk);
+    for (int k = 0; k < PACK_WRITE_CASES; k++) begin
+      reg_write(ADDR_PACK_TIMEOUT, PACK_WRITE_T0[k]);
+      item.length     = PACK_WRITE_LENGTH[k];
+      item.user       = 9'(pack_write_dest);
+      item.idle       = 0;
+      item.error_beat = NO_ERROR;
+      item.index      = k;
+      u_scoreboard.add(pack_write_dest, pack_write_source, item.length, 1'b0, item.index);
+      pack_out_first = -1;
+      pack_watch     = 1'b1;
+      feed_items.delete();
+      feed_ports.delete();
+      feed_items.push_back(item);
+      feed_ports.push_back(pack_write_source);
+      feed_generation++;
+
+      start = cycle;
+      do @(posedge clk);
+      while (!(s_axis_tvalid[pack_write_source] && s_axis_tready[pack_write_source]) &&
+             cycle - start < 10_000);
+      first = cycle;
+      while (cycle - first < PACK_WRITE_DELAY[k]) @(posedge clk);
+      reg_write(ADDR_PACK_TIMEOUT, PACK_WRITE_T1[k]);
+      written = cycle;
+
+      while (pack_out_first < 0 && cycle - written < 2000) @(posedge clk);
+      $display("pack write: packet %0d of %0d bytes, PACK_TIMEOUT %0d, written to %0d %0d cycles after its first beat, first beat out %0d cycles after the write",
+               k, item.length, PACK_WRITE_T0[k], PACK_WRITE_T1[k], written - first,
+               (pack_out_first < 0) ? -1 : pack_out_first - written);
+      check(pack_out_first < 0 || pack_out_first >= written,
+            $sformatf("pack write: packet %0d left input %0d before PACK_TIMEOUT was lowered, at cycle %0d",
+                      k, pack_write_source, pack_out_first));
+      check(pack_out_first >= 0 && pack_out_first - written <= PACK_WRITE_BOUND,
+            $sformatf("pack write: packet %0d not at output %0d within %0d cycles of the write of PACK_TIMEOUT %0d",
+                      k, pack_write_dest, PACK_WRITE_BOUND, PACK_WRITE_T1[k]));
+      while ((u_scoreboard.expected[pack_write_dest][pack_write_source].size() != 0 ||
+              u_scoreboard.in_packet[pack_write_dest][pack_write_source]) && cycle - written < 2000)
+        @(posedge clk);
+      check(u_scoreboard.expected[pack_write_dest][pack_write_source].size() == 0,
+            $sformatf("pack write: packet %0d not delivered", k));
+      pack_watch = 1'b0;
+      repeat (50) @(posedge clk);
+    end
+    reg_write(ADDR_PACK_TIMEOUT, (pack_timeout != 0) ? pack_timeout : 64);
+    pack_write_done = 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Watchdog time written during a pause
+  // --------------------------------------------------------------------------
+  // The checker follows W(o, c) and the fires of section 13.10 from the ports
+  // and checks irq in every cycle, with INT_ENABLE holding WATCHDOG only, and
+  // every read of the status registers. The case makes the pauses and
+  // requires the fires that the rule gives.
+  task automatic pause_class(input int o, input int c, input bit level);
+    @(negedge clk);
+    if (level) u_pause.force_class(o, c, 1'b1);
+    else u_pause.free_class(o, c);
+  endtask
+
+  task automatic wait_pause_time(input int o, input int c, input longint slots);
+    longint start;
+    start = cycle;
+    while (u_pfc.wd_count[o][c] < slots && cycle - start < 8 * slots + 100) @(posedge clk);
+    check(u_pfc.wd_count[o][c] >= slots,
+          $sformatf("watchdog case: pause time of output %0d class %0d did not reach %0d", o, c, slots));
+  endtask
+
+  // Status bit of (o, c) and INT_STATUS.WATCHDOG as read, then cleared
+  task automatic watchdog_read(input int o, input int c, input bit expected, input string when);
+    logic [31:0] data;
+    logic [15:0] word;
+    word = ADDR_WATCHDOG_STATUS + 16'(4 * (o / 8));
+    reg_read(word, data);
+    check(data[4 * (o % 8) + c] === expected,
+          $sformatf("watchdog case: WATCHDOG_STATUS bit of output %0d class %0d reads %b %s, expected %b",
+                    o, c, data[4 * (o % 8) + c], when, expected));
+    reg_read(ADDR_INT_STATUS, data);
+    check(data[INT_WATCHDOG] === expected,
+          $sformatf("watchdog case: INT_STATUS.WATCHDOG reads %b %s, expected %b", data[INT_WATCHDOG],
+                    when, expected));
+    if (expected) begin
+      reg_write(word, 32'd1 << (4 * (o % 8) + c));
+      reg_write(ADDR_INT_STATUS, 32'd1 << INT_WATCHDOG);
+    end
+  endtask
+
+  task automatic watchdog_write_case();
+    int     o;
+    int     c;
+    int     at;
+    int     value;
+    int     w;
+    longint fires;
+    longint written;
+    longint now;
+    int     cases;
+    logic [31:0] data;
+    repeat (200) @(posedge clk);
+    reg_write(ADDR_INT_ENABLE, 32'd1 << INT_WATCHDOG);
+    cases = 0;
+    if (watchdog_case == "lower") begin
+      // A pause of 6 to 12 slots under a watchdog of 40, then 1 to 4 written
+      for (int k = 0; k < 28; k++) begin
+        o     = 1 + k % (NUM_PORTS - 1);
+        c     = k % 4;
+        at    = 6 + k % 7;
+        value = 1 + (k / 7) % 4;
+        reg_write(ADDR_WATCHDOG_SLOTS, 40);
+        pause_class(o, c, 1'b1);
+        wait_pause_time(o, c, at);
+        fires = u_pfc.wd_fires[o][c];
+        check(fires == 0 || u_pfc.wd_last_fire[o][c] < u_pfc.ref_cycle - 8 * at - 16,
+              $sformatf("watchdog case: output %0d class %0d fired before the write", o, c));
+        now = u_pfc.wd_count[o][c];
+        reg_write(ADDR_WATCHDOG_SLOTS, value);
+        written = u_pfc.ref_cycle;
+        // The setup cycle of this read is the second after the write, so it
+        // must see the bit that the fire of the first one has set
+        reg_read(ADDR_WATCHDOG_STATUS + 16'(4 * (o / 8)), data);
+        repeat (4) @(posedge clk);
+        check(u_pfc.wd_fires[o][c] == fires + 1,
+              $sformatf("watchdog case: the rule gives a fire of output %0d class %0d after the write of %0d with W at %0d",
+                        o, c, value, now));
+        $display("watchdog case: output %0d class %0d, W %0d, WATCHDOG_SLOTS 40 written to %0d, fire in cycle %0d after the write completed",
+                 o, c, now, value, u_pfc.wd_last_fire[o][c] - written);
+        watchdog_read(o, c, 1'b1, "after the write");
+        wait_pause_time(o, c, u_pfc.wd_count[o][c] + 3);
+        check(u_pfc.wd_fires[o][c] == fires + 1,
+              $sformatf("watchdog case: output %0d class %0d fired twice in one pause", o, c));
+        watchdog_read(o, c, 1'b0, "3 slots after the clear");
+        pause_class(o, c, 1'b0);
+        repeat (24) @(posedge clk);
+        cases++;
+      end
+    end else if (watchdog_case == "once") begin
+      // A fire after w + 1 slots, a clear and a write of w + 6 in the same pause
+      for (int k = 0; k < 16; k++) begin
+        w = 1 + k % 4;
+        o = 2 + k % (NUM_PORTS - 2);
+        c = (k / 4) % 4;
+        reg_write(ADDR_WATCHDOG_SLOTS, w);
+        pause_class(o, c, 1'b1);
+        fires = u_pfc.wd_fires[o][c];
+        wait_pause_time(o, c, w + 3);
+        check(u_pfc.wd_fires[o][c] == fires + 1,
+              $sformatf("watchdog case: the rule gives one fire of output %0d class %0d in %0d slots of pause with WATCHDOG_SLOTS %0d",
+                        o, c, w + 3, w));
+        watchdog_read(o, c, 1'b1, "after the first fire");
+        reg_write(ADDR_WATCHDOG_SLOTS, w + 6);
+        now = u_pfc.wd_count[o][c];
+        wait_pause_time(o, c, now + 12);
+        check(u_pfc.wd_fires[o][c] == fires + 1,
+              $sformatf("watchdog case: the rule gives no second fire of output %0d class %0d in one pause",
+                        o, c));
+        watchdog_read(o, c, 1'b0, $sformatf("after %0d more slots with WATCHDOG_SLOTS %0d", 12, w + 6));
+        $display("watchdog case: output %0d class %0d, WATCHDOG_SLOTS %0d, fired once, then %0d written at W %0d and W taken to %0d",
+                 o, c, w, w + 6, now, u_pfc.wd_count[o][c]);
+
+        // A new pause fires again
+        pause_class(o, c, 1'b0);
+        repeat (24) @(posedge clk);
+        pause_class(o, c, 1'b1);
+        wait_pause_time(o, c, w + 8);
+        check(u_pfc.wd_fires[o][c] == fires + 2,
+              $sformatf("watchdog case: the rule gives a fire of output %0d class %0d in the next pause", o, c));
+        watchdog_read(o, c, 1'b1, "in the next pause");
+        pause_class(o, c, 1'b0);
+        repeat (24) @(posedge clk);
+        cases++;
+      end
+    end else begin
+      $fatal(1, "TEST FAILED unknown +watchdog_case=%s", watchdog_case);
+    end
+    reg_write(ADDR_INT_ENABLE, 32'h0);
+    reg_write(ADDR_WATCHDOG_SLOTS, 0);
+    $display("watchdog case: %0d pauses, irq compared in %0d cycles, %0d status reads compared",
+             cases, u_pfc.wd_irq_checks, u_pfc.wd_read_checks);
+    watchdog_case_done = 1'b1;
   endtask
 
   // --------------------------------------------------------------------------
@@ -3094,6 +3343,9 @@ module tb_top
     end
     if ($value$plusargs("xoff_allow_inputs=%h", inputs)) u_pfc.xoff_any_inputs = NUM_PORTS'(inputs);
     u_pfc.xoff_congestion = $test$plusargs("xoff_congestion");
+    if ($value$plusargs("xoff_ref=%h", inputs)) u_pfc.ref_inputs = NUM_PORTS'(inputs);
+    void'($value$plusargs("xoff_ref_steady=%d", u_pfc.ref_steady));
+    u_pfc.watchdog_ref = $test$plusargs("watchdog_ref") || $test$plusargs("watchdog_case");
     if ($value$plusargs("tready_high=%h", inputs)) u_pfc.ready_inputs = NUM_PORTS'(inputs);
     if ($value$plusargs("mcast_beside=%s", text)) begin
       if ($sscanf(text, "%h:%d:%d", inputs, cls, beside_copies_min) != 3 || cls < 0 || cls > 3 ||
@@ -3221,6 +3473,19 @@ module tb_top
     void'($value$plusargs("timeout_source=%d", timeout_source));
     void'($value$plusargs("timeout_dest=%d", timeout_dest));
     void'($value$plusargs("pack_timeout=%d", pack_timeout));
+    pack_write_source  = -1;
+    pack_write_dest    = -1;
+    pack_write_done    = 1'b0;
+    pack_watch         = 1'b0;
+    pack_out_first     = -1;
+    watchdog_case      = "";
+    watchdog_case_done = 1'b0;
+    if ($value$plusargs("pack_write=%s", pack_write_text) &&
+        ($sscanf(pack_write_text, "%d:%d", pack_write_source, pack_write_dest) != 2 ||
+         pack_write_source < 0 || pack_write_source >= NUM_PORTS || pack_write_dest < 0 ||
+         pack_write_dest >= NUM_PORTS || pack_write_source == pack_write_dest))
+      $fatal(1, "TEST FAILED +pack_write takes SOURCE:DEST of the build");
+
     if ((timeout_source >= 0) != (timeout_dest >= 0) || timeout_source >= NUM_PORTS ||
         timeout_dest >= NUM_PORTS || (timeout_source >= 0 && pack_timeout == 0))
       $fatal(1, "TEST FAILED the timeout case needs +timeout_source, +timeout_dest and +pack_timeout");
@@ -3271,6 +3536,9 @@ module tb_top
     void'($value$plusargs("null_check_at=%d", null_check_at));
     void'($value$plusargs("null_extra=%d", null_extra));
     void'($value$plusargs("watchdog_slots=%d", watchdog_slots));
+    void'($value$plusargs("watchdog_case=%s", watchdog_case));
+    if (watchdog_case != "" && watchdog_slots >= 0)
+      $fatal(1, "TEST FAILED +watchdog_case writes WATCHDOG_SLOTS itself, so it takes no +watchdog_slots");
     void'($value$plusargs("class_warmup=%d", class_warmup));
     void'($value$plusargs("class_window=%d", class_window));
     done_in_pause = $test$plusargs("done_in_pause");
@@ -3348,6 +3616,8 @@ module tb_top
     if (event_address.size() != 0) fork apply_events(); join_none
     if (disable_at.size() != 0) fork run_disables(); join_none
     if (timeout_source >= 0) fork timeout_error_case(); join_none
+    if (pack_write_source >= 0) fork pack_write_case(); join_none
+    if (watchdog_case != "") fork watchdog_write_case(); join_none
 
     // Measurement window: the time the inputs need without backpressure, or
     // for the rate a steady-state stretch that ends while traffic still runs
@@ -3405,6 +3675,8 @@ module tb_top
     while (events_applied != event_address.size()) @(posedge clk);
     while (sequences_done != disable_at.size()) @(posedge clk);
     if (timeout_source >= 0) while (timeout_latency < 0) @(posedge clk);
+    if (pack_write_source >= 0) while (!pack_write_done) @(posedge clk);
+    if (watchdog_case != "") while (!watchdog_case_done) @(posedge clk);
     wait_done(idle_timeout);
     pauses_stop = 1'b1;
     repeat (drain_cycles) @(posedge clk);
@@ -3426,6 +3698,7 @@ module tb_top
     end
     check_pause_results();
     check_xoff();
+    if (u_pfc.ref_inputs != 0) u_pfc.xoff_reference_report();
     check_interrupt_status();
     if (check_interrupts) check(status_must != 0, "run expects interrupts but the vectors hold no error");
     check_port_state();
