@@ -1534,16 +1534,15 @@ is stopped by ``s_axis_tready`` as before, and nothing is dropped.
 
 Each egress keeps a pause time W(o, c) for each class. W is cleared in every
 cycle in which P(o, c) is 0 and increases by 1, saturating at 65,536, in every
-phase-0 cycle in which P(o, c) is 1, and in that cycle W(o, c) already holds the
-new count. In the first cycle of a pause in which WATCHDOG_SLOTS is not 0 and
-W(o, c) exceeds it, the watchdog of (o, c) fires once: WATCHDOG_STATUS bit 4q +
-c of word w = o div 8, q = o mod 8, is set, and so is INT_STATUS.WATCHDOG. The
-WATCHDOG_STATUS bit reads 1 from the third cycle after the firing cycle. A pause
-is a run of cycles in which P(o, c) is 1, so the watchdog fires again only after
-P(o, c) has been 0. W takes 17 bits, so a WATCHDOG_SLOTS of 65,535 can still be
-exceeded. The watchdog changes no traffic. Software can end a pause by clearing
-the enable of the output or disable the output, which removes its cells as
-usual.
+phase-0 cycle in which P(o, c) is 1. In the first cycle of a pause in which
+WATCHDOG_SLOTS is not 0 and W(o, c) exceeds it, the watchdog of (o, c) fires
+once: WATCHDOG_STATUS bit 4q + c of word w = o div 8, q = o mod 8, is set, and
+so is INT_STATUS.WATCHDOG. The WATCHDOG_STATUS bit reads 1 from the second cycle
+after the firing cycle. A pause is a run of cycles in which P(o, c) is 1, so the
+watchdog fires again only after P(o, c) has been 0. W takes 17 bits, so a
+WATCHDOG_SLOTS of 65,535 can still be exceeded. The watchdog changes no traffic.
+Software can end a pause by clearing the enable of the output or disable the
+output, which removes its cells as usual.
 
 TX_PAUSED_SLOTS and RX_XOFF_SLOTS (section 3.2) count the slots of pause and of
 XOFF per port. TX_NULL_CELLS counts the null cells of section 13.5.

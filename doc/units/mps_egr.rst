@@ -472,14 +472,13 @@ from the new head.
 ---------------------------
 
 A counter per class counts the phase-0 cycles in which the class is paused,
-holds at 65,536, and is cleared with a fired flag in any cycle in which the
-class is not paused. The watchdog fires in the first paused cycle in which the
-flag is clear, ``cfg.watchdog_slots`` is not 0 and the pause time exceeds it.
-The pause time of a phase-0 cycle includes its own step, so there a count
-equal to ``cfg.watchdog_slots`` already fires. The fire sets the flag, and
-``pfc.watchdog[c]`` is high in the following cycle only, so the pulse comes
-once per unbroken pause whatever is written to the register meanwhile. A value
-of 0 turns the watchdog off.
+holds at 65,536, and is cleared with a fired flag after any cycle in which the
+class is not paused. ``pfc.watchdog[c]`` is high in the first paused cycle in
+which the flag is clear, ``cfg.watchdog_slots`` is not 0 and the count exceeds
+it, and sets the flag, so the pulse comes once per unbroken pause whatever is
+written to the register meanwhile. The pulse is not registered, so it follows
+a write of the register in the next cycle, as it follows a phase-0 step. The
+register block registers it first. A value of 0 turns the watchdog off.
 ``stat.paused_slot`` is high in a phase-0 cycle in which any bit of
 ``pfc.paused`` is set.
 
@@ -717,7 +716,7 @@ output queue and termination beats.
 A watchdog write episode (``+wdog_write``) pauses one class with the other
 classes released. In half of them the watchdog time is 40, and after 6 to 12
 slots of pause it is written to 1 to 4, below the pause time, so the watchdog
-must fire in the first cycle with the new value and pulse in the next. In the
+must pulse in the first cycle with the new value. In the
 other half the time w is 1 to 4, the pause lasts w + 3 slots and fires once,
 and after a write of w + 6 it lasts 12 slots more without a second pulse. The
 runs fail unless both kinds occurred.

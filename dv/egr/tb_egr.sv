@@ -1464,10 +1464,12 @@ module tb_egr;
       end
       if (!status[c] && pfc.blocked[c]) blocked_seen++;
 
-      // Pause time W, stepped in the phase-0 cycles of the pause and cleared
-      // outside it. The watchdog fires in the first cycle of the pause in
-      // which W exceeds the watchdog time of that cycle, and its pulse
-      // follows one cycle later.
+      // Pause time W, stepped at the end of the phase-0 cycles of the pause
+      // and cleared after a cycle outside it. The watchdog pulses in the
+      // first cycle of the pause in which W exceeds the watchdog time of
+      // that cycle.
+      pulse_due[c] = status[c] && (cfg.watchdog_slots != '0) &&
+                     (slot_count[c] > int'(cfg.watchdog_slots)) && !fired[c];
       if (pfc.watchdog[c] !== pulse_due[c]) begin
         $error("watchdog of class %0d is %0b, expected %0b (pause time %0d, watchdog time %0d)",
                c, pfc.watchdog[c], pulse_due[c], slot_count[c], cfg.watchdog_slots);
@@ -1478,17 +1480,12 @@ module tb_egr;
         class_pulses[c]++;
         pulse_cycle[c] = cycle;
       end
-      pulse_due[c] = 1'b0;
+      if (pulse_due[c]) fired[c] = 1'b1;
       if (!status[c]) begin
         slot_count[c] = 0;
         fired[c]      = 1'b0;
-      end else begin
-        if ((phase_q == 3'd0) && (slot_count[c] < PAUSE_SLOTS_MAX)) slot_count[c]++;
-        if ((cfg.watchdog_slots != '0) && (slot_count[c] > int'(cfg.watchdog_slots)) &&
-            !fired[c]) begin
-          pulse_due[c] = 1'b1;
-          fired[c]     = 1'b1;
-        end
+      end else if ((phase_q == 3'd0) && (slot_count[c] < PAUSE_SLOTS_MAX)) begin
+        slot_count[c]++;
       end
 
       // Beats of a class after its pause: the cell being sent, the cell
@@ -1539,8 +1536,8 @@ module tb_egr;
 
   // Lowered: with a watchdog time of 40 a class is paused for 6 to 12 slots,
   // and the time is then written to 1 to 4 in a random phase. W already
-  // exceeds it, so the watchdog must fire in the cycle of the write and
-  // pulse in the next. Raised: with a time w of 1 to 4 the pause lasts w + 3
+  // exceeds it, so the watchdog must pulse in the first cycle with the new
+  // time. Raised: with a time w of 1 to 4 the pause lasts w + 3
   // slots, which fires once, and then goes on for 12 slots after a write of
   // w + 6, which must not fire again.
   task automatic watchdog_write_episode(bit raise);
@@ -1565,9 +1562,9 @@ module tb_egr;
       cfg.watchdog_slots = WATCHDOG_W'(low);
       written            = cycle;
       idle_slots(4);
-      if ((class_pulses[cls] != pulses + 1) || (pulse_cycle[cls] != written + 1)) begin
+      if ((class_pulses[cls] != pulses + 1) || (pulse_cycle[cls] != written)) begin
         $error("watchdog time %0d written in cycle %0d after %0d slots of pause of class %0d: %0d pulses, the last in cycle %0d, expected one in cycle %0d",
-               low, written, slots, cls, class_pulses[cls] - pulses, pulse_cycle[cls], written + 1);
+               low, written, slots, cls, class_pulses[cls] - pulses, pulse_cycle[cls], written);
         errors++;
       end
       wdog_lowered++;

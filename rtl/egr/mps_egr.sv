@@ -559,7 +559,6 @@ module mps_egr
   // Pause, blocked classes and watchdog
   // --------------------------------------------------------------------------
   logic [NUM_CLASSES-1:0]                  blocked_q;
-  logic [NUM_CLASSES-1:0]                  watchdog_q;
   logic [NUM_CLASSES-1:0]                  fired_q;
   logic [NUM_CLASSES-1:0]                  watchdog_due;
   logic [NUM_CLASSES-1:0][COUNT_DOG_W-1:0] paused_slots_q;
@@ -570,14 +569,13 @@ module mps_egr
   assign slot_start  = (slot.phase == PHASE_CELL_START);
   assign paused_next = pfc.pause & {NUM_CLASSES{cfg.pause_enable[port_id]}};
 
-  // The pause time of a cycle includes its own phase-0 step, so at a phase 0
-  // a count equal to the watchdog time already exceeds it. The fire is
-  // registered, and its pulse follows one cycle later.
+  // The pulse is not registered, so that it comes in the cycle after a
+  // WATCHDOG_SLOTS write as it does after a phase-0 step. The register block
+  // registers it before any other logic.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       watchdog_due[c] = paused_q[c] && !fired_q[c] && (cfg.watchdog_slots != '0) &&
-                        ((paused_slots_q[c] > COUNT_DOG_W'(cfg.watchdog_slots)) ||
-                         (slot_start && (paused_slots_q[c] == COUNT_DOG_W'(cfg.watchdog_slots))));
+                        (paused_slots_q[c] > COUNT_DOG_W'(cfg.watchdog_slots));
     end
   end
 
@@ -585,14 +583,12 @@ module mps_egr
     if (!rst_n) begin
       paused_q       <= '0;
       blocked_q      <= '0;
-      watchdog_q     <= '0;
       fired_q        <= '0;
       paused_slots_q <= '0;
       paused_slot_q  <= 1'b0;
     end else begin
       paused_q      <= paused_next;
       paused_slot_q <= (slot.phase == PHASE_CELL_START - PHASE_W'(1)) && (paused_next != '0);
-      watchdog_q    <= watchdog_due;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         blocked_q[c] <= paused_next[c] || (class_count[c] >= FIFO_COUNT_W'(cfg.class_limit));
 
@@ -614,7 +610,7 @@ module mps_egr
 
   assign pfc.blocked      = blocked_q;
   assign pfc.paused       = paused_q;
-  assign pfc.watchdog     = watchdog_q;
+  assign pfc.watchdog     = watchdog_due;
   assign stat.paused_slot = paused_slot_q;
 
 endmodule

@@ -425,7 +425,7 @@ bind mps_egr mps_egr_chk #(
   .pause_enable (cfg.pause_enable[port_id]),
   .paused       (paused_q),
   .blocked      (blocked_q),
-  .watchdog     (watchdog_q),
+  .watchdog     (watchdog_due),
   .class_limit  (cfg.class_limit),
   .discard_free (discard_free),
   .walk_busy    (u_list.walk_busy_q),

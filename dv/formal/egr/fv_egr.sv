@@ -509,11 +509,11 @@ module fv_egr
   // --------------------------------------------------------------------------
   // Pause watchdog
   // --------------------------------------------------------------------------
-  // The pause time of a cycle includes its own phase-0 step and is 0 outside
-  // a pause, and the fire of a cycle shows as the pulse of the next. The
-  // unit's pause counts and fired flags are compared with the registered
-  // pause times and flags, and no time is above its saturation value, which
-  // makes the comparison inductive.
+  // The pause time steps at the end of every phase-0 cycle of a pause and is
+  // cleared after a cycle outside it, and the pulse comes in the cycle of the
+  // fire. The unit's pause counts and fired flags are compared with the
+  // registered pause times and flags, and no time is above its saturation
+  // value, which makes the comparison inductive.
   localparam int PAUSE_TIME_W = WATCHDOG_W + 1;
   localparam logic [PAUSE_TIME_W-1:0] PAUSE_TIME_MAX = PAUSE_TIME_W'(1) << WATCHDOG_W;
 
@@ -522,7 +522,6 @@ module fv_egr
   logic [NUM_CLASSES-1:0][PAUSE_TIME_W-1:0] pause_time;
   logic [NUM_CLASSES-1:0]                   fired_ref_q;
   logic [NUM_CLASSES-1:0]                   fire;
-  logic [NUM_CLASSES-1:0]                   fire_q;
   logic [NUM_CLASSES-1:0]                   time_ok;
   logic                                     watchdog_ok;
 
@@ -536,7 +535,7 @@ module fv_egr
         pause_time[c] = pause_time_q[c];
       end
       fire[c] = paused_ref_q[c] && (watchdog_slots != '0) && !fired_ref_q[c] &&
-                (pause_time[c] > PAUSE_TIME_W'(watchdog_slots));
+                (pause_time_q[c] > PAUSE_TIME_W'(watchdog_slots));
       time_ok[c] = pause_time_q[c] <= PAUSE_TIME_MAX;
     end
   end
@@ -546,17 +545,15 @@ module fv_egr
       paused_ref_q <= '0;
       pause_time_q <= '0;
       fired_ref_q  <= '0;
-      fire_q       <= '0;
     end else begin
       paused_ref_q <= pause & {NUM_CLASSES{pause_enable[PORT_ID]}};
       pause_time_q <= pause_time;
       fired_ref_q  <= paused_ref_q & (fired_ref_q | fire);
-      fire_q       <= fire;
     end
   end
 
   assign watchdog_ok = (time_ok == '1) && (pfc.paused == paused_ref_q) &&
-                       (pfc.watchdog == fire_q) && (u_egr.paused_slots_q == pause_time_q) &&
+                       (pfc.watchdog == fire) && (u_egr.paused_slots_q == pause_time_q) &&
                        (u_egr.fired_q == fired_ref_q);
 
   // --------------------------------------------------------------------------
