@@ -134,9 +134,10 @@ test: model-test
 
 # The full regression adds the extra seeds and long runs of every
 # dv/*/regress.txt to the runs of make test, with the same builds and pass
-# rules. Its coverage data can be counted with COVERAGE_FROM=build/regress_small.
+# rules, and then the proof tasks of the group regress. Its coverage data can be counted with COVERAGE_FROM=build/regress_small.
 regress: model-test
 	$(call run_tests,regress) --regress
+	$(MAKE) --no-print-directory formal FORMAL_SET=regress
 
 test-alt:
 	python3 dv/run_tests.py --tests $(TESTS) --jobs $(JOBS) \
@@ -199,8 +200,18 @@ quality-study: | build
 # JOBS at once
 # ----------------------------------------------------------------------------
 # The proofs share the cores with the simulation stages in CI, where a task
-# takes up to four times its time on an idle machine, so each gets an hour
-FORMAL_TIMEOUT ?= 3600
+# takes up to four times its time on an idle machine, so each gets 90
+# minutes. The link's crc_deep task took 55 minutes on a loaded machine.
+FORMAL_TIMEOUT ?= 5400
+
+# Tasks in the group regress of their .sby run only in make regress
+# (FORMAL_SET=regress), every other task in make formal. A job without a
+# task list is one task, single.
+FORMAL_SET ?= landing
+formal_tasks = awk -v set=$(FORMAL_SET) '/^\[tasks\]/ {t = 1; f = 1; next} /^\[/ {f = 0} \
+                 f && NF && !/^\#/ {r = 0; for (i = 2; i <= NF; i++) if ($$i == "regress") r = 1; \
+                 if (r == (set == "regress")) print $$1} \
+                 END {if (!t && set != "regress") print "single"}'
 FORMAL_JOBS    ?= dv/formal/fill/fill.sby \
                   dv/formal/ing/mps_ing.sby \
                   dv/formal/sel/sel.sby \
@@ -226,13 +237,11 @@ endef
 formal:
 	@rm -f build/formal_*.result
 	@for job in $(FORMAL_JOBS); do \
-	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF && !/^#/ {print $$1}' $$job); \
-	  for task in $${tasks:-single}; do echo "$$job $$task"; done; \
-	done | xargs -P $(JOBS) -L 1 sh -c '$(formal_task)' formal
+	  for task in $$($(formal_tasks) $$job); do echo "$$job $$task"; done; \
+	done | xargs -r -P $(JOBS) -L 1 sh -c '$(formal_task)' formal
 	@pass=0; fail=0; \
 	for job in $(FORMAL_JOBS); do \
-	  tasks=$$(awk '/^\[tasks\]/ {f = 1; next} /^\[/ {f = 0} f && NF && !/^#/ {print $$1}' $$job); \
-	  for task in $${tasks:-single}; do \
+	  for task in $$($(formal_tasks) $$job); do \
 	    name=$$(basename $$(dirname $$job))_$$(basename $$job .sby)_$$task; \
 	    read -r _ state seconds cpu < build/formal_$$name.result 2> /dev/null || { state=FAIL; seconds=-; cpu=-; }; \
 	    echo "formal $$name $$state $$seconds s $$cpu CPU s"; \
@@ -240,7 +249,7 @@ formal:
 	    else tail -20 build/formal_$$name.log 2> /dev/null; fail=$$((fail+1)); fi; \
 	  done; \
 	done; \
-	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0 && test $$pass -gt 0
 
 # ----------------------------------------------------------------------------
 # Mutants (deliberate test bugs, each applied to a copy of rtl/)
