@@ -73,4 +73,51 @@ package mps_bfm_pkg;
     return value;
   endfunction
 
+  // Register addresses of the top
+  localparam logic [15:0] ADDR_ID                = 16'h0000;
+  localparam logic [15:0] ADDR_BUILD             = 16'h0004;
+  localparam logic [15:0] ADDR_CONTROL           = 16'h0008;
+  localparam logic [15:0] ADDR_WEIGHT_MODE       = 16'h000C;
+  localparam logic [15:0] ADDR_CLASS_WEIGHT      = 16'h0010;
+  localparam logic [15:0] ADDR_AGE_THRESHOLD     = 16'h0014;
+  localparam logic [15:0] ADDR_AGE_BOOST         = 16'h0018;
+  localparam logic [15:0] ADDR_MC_AGE_THRESHOLD  = 16'h001C;
+  localparam logic [15:0] ADDR_PACK_TIMEOUT      = 16'h0020;
+  localparam logic [15:0] ADDR_RND_SEED          = 16'h0024;
+  localparam logic [15:0] ADDR_SEARCH_SEED       = 16'h0028;
+  localparam logic [15:0] ADDR_INT_STATUS        = 16'h0030;
+  localparam logic [15:0] ADDR_INT_ENABLE        = 16'h0034;
+  localparam logic [15:0] ADDR_INPUT_ENABLE_LO   = 16'h0040;
+  localparam logic [15:0] ADDR_INPUT_ENABLE_HI   = 16'h0044;
+  localparam logic [15:0] ADDR_OUTPUT_ENABLE_LO  = 16'h0048;
+  localparam logic [15:0] ADDR_OUTPUT_ENABLE_HI  = 16'h004C;
+  localparam logic [15:0] ADDR_INPUT_ACTIVE_LO   = 16'h0050;
+  localparam logic [15:0] ADDR_INPUT_ACTIVE_HI   = 16'h0054;
+  localparam logic [15:0] ADDR_OUTPUT_ACTIVE_LO  = 16'h0058;
+  localparam logic [15:0] ADDR_OUTPUT_ACTIVE_HI  = 16'h005C;
+  localparam logic [15:0] ADDR_INPUT_DONE_LO     = 16'h0060;
+  localparam logic [15:0] ADDR_INPUT_DONE_HI     = 16'h0064;
+  localparam logic [15:0] ADDR_OUTPUT_DONE_LO    = 16'h0068;
+  localparam logic [15:0] ADDR_OUTPUT_DONE_HI    = 16'h006C;
+  localparam logic [15:0] ADDR_PAUSE_ENABLE_LO   = 16'h0070;
+  localparam logic [15:0] ADDR_PAUSE_ENABLE_HI   = 16'h0074;
+  localparam logic [15:0] ADDR_CLASS_LIMIT       = 16'h0078;
+  localparam logic [15:0] ADDR_WATCHDOG_SLOTS    = 16'h007C;
+  localparam logic [15:0] ADDR_XOFF_THRESHOLD    = 16'h0080;
+  localparam logic [15:0] ADDR_XON_THRESHOLD     = 16'h0084;
+  localparam logic [15:0] ADDR_MARK_ENABLE       = 16'h00A0;
+  localparam logic [15:0] ADDR_MARK_SEED         = 16'h00A4;
+  localparam logic [15:0] ADDR_MARK_QUEUE_LIMITS = 16'h00C0;
+  localparam logic [15:0] ADDR_MARK_QUEUE_SLOPE  = 16'h00C4;
+  localparam logic [15:0] ADDR_MARK_CLASS_LIMITS = 16'h00C8;
+  localparam logic [15:0] ADDR_MARK_CLASS_SLOPE  = 16'h00CC;
+  localparam logic [15:0] ADDR_STATISTICS        = 16'h0100;
+  localparam logic [15:0] ADDR_PAUSE_STATUS      = 16'h0600;
+  localparam logic [15:0] ADDR_XOFF_STATUS       = 16'h0620;
+  localparam logic [15:0] ADDR_WATCHDOG_STATUS   = 16'h0640;
+  localparam logic [15:0] ADDR_GROUP             = 16'h0800;
+  localparam logic [15:0] ADDR_EXTENDED          = 16'h1000;
+  localparam logic [15:0] ADDR_PFC_STATISTICS    = 16'h2000;
+  localparam logic [15:0] ADDR_MARK_STATISTICS   = 16'h2400;
+
 endpackage

@@ -2,7 +2,9 @@
 // mps_top_cover.sv : top-level cover points seen at the ports
 // ============================================================================
 
-module mps_top_cover #(
+module mps_top_cover
+  import mps_bfm_pkg::*;
+#(
   parameter int NUM_PORTS = 16
 ) (
   input logic                        clk,
@@ -36,19 +38,6 @@ module mps_top_cover #(
   localparam int          LONG_HOLD        = 2048;
   localparam int          SPLIT_HOLD       = 512;
   localparam logic [63:0] BUILD_MASK       = (NUM_PORTS >= 64) ? '1 : ((64'd1 << NUM_PORTS) - 1);
-  localparam logic [15:0] ADDR_PACK_TIMEOUT     = 16'h0020;
-  localparam logic [15:0] ADDR_INPUT_ENABLE_LO  = 16'h0040;
-  localparam logic [15:0] ADDR_OUTPUT_ENABLE_LO = 16'h0048;
-  localparam logic [15:0] ADDR_INPUT_ACTIVE_LO  = 16'h0050;
-  localparam logic [15:0] ADDR_OUTPUT_ACTIVE_LO = 16'h0058;
-  localparam logic [15:0] ADDR_INPUT_DONE_LO    = 16'h0060;
-  localparam logic [15:0] ADDR_OUTPUT_DONE_LO   = 16'h0068;
-  localparam logic [15:0] ADDR_GROUP            = 16'h0800;
-  localparam logic [15:0] ADDR_INT_STATUS       = 16'h0030;
-  localparam logic [15:0] ADDR_PAUSE_ENABLE_LO  = 16'h0070;
-  localparam logic [15:0] ADDR_PAUSE_ENABLE_HI  = 16'h0074;
-  localparam logic [15:0] ADDR_WATCHDOG_STATUS  = 16'h0640;
-  localparam logic [15:0] ADDR_EXTENDED         = 16'h1000;
   localparam int          TX_NULL_CELLS_OFFSET  = 16'h3C;
   localparam int          INT_WATCHDOG          = 6;
   localparam int          LIMIT_HOLD            = 512;

@@ -2,7 +2,9 @@
 // mps_top_mark_ref.sv : cycle-level reference of the marking decisions
 // ============================================================================
 
-module mps_top_mark_ref #(
+module mps_top_mark_ref
+  import mps_bfm_pkg::*;
+#(
   parameter int NUM_PORTS = 16,
   parameter int NUM_CELLS = 512
 ) (
@@ -40,10 +42,6 @@ module mps_top_mark_ref #(
   localparam int NUM_BANDS   = 130;
   localparam int SETTLE      = 32;
 
-  localparam logic [15:0] ADDR_CONTROL           = 16'h0008;
-  localparam logic [15:0] ADDR_MARK_ENABLE       = 16'h00A0;
-  localparam logic [15:0] ADDR_MARK_SEED         = 16'h00A4;
-  localparam logic [15:0] ADDR_MARK_QUEUE_LIMITS = 16'h00C0;
 
   localparam logic [15:0] SEED_STRIDE = 16'h9E37;
 

@@ -2,7 +2,9 @@
 // mps_top_pfc_checker.sv : pause bound, per-class rates and XOFF
 // ============================================================================
 
-module mps_top_pfc_checker #(
+module mps_top_pfc_checker
+  import mps_bfm_pkg::*;
+#(
   parameter int NUM_PORTS   = 16,
   parameter int XOFF_RESET  = 64,
   parameter int XON_RESET   = 32
@@ -34,17 +36,6 @@ module mps_top_pfc_checker #(
   input logic                        irq
 );
 
-  localparam logic [15:0] ADDR_PAUSE_ENABLE_LO = 16'h0070;
-  localparam logic [15:0] ADDR_PAUSE_ENABLE_HI = 16'h0074;
-  localparam logic [15:0] ADDR_XOFF_THRESHOLD  = 16'h0080;
-  localparam logic [15:0] ADDR_XON_THRESHOLD   = 16'h0084;
-  localparam logic [15:0] ADDR_PACK_TIMEOUT    = 16'h0020;
-  localparam logic [15:0] ADDR_INT_STATUS      = 16'h0030;
-  localparam logic [15:0] ADDR_INT_ENABLE      = 16'h0034;
-  localparam logic [15:0] ADDR_INPUT_ENABLE_LO = 16'h0040;
-  localparam logic [15:0] ADDR_INPUT_ENABLE_HI = 16'h0044;
-  localparam logic [15:0] ADDR_WATCHDOG_SLOTS  = 16'h007C;
-  localparam logic [15:0] ADDR_WATCHDOG_STATUS = 16'h0640;
   localparam int          INT_WATCHDOG         = 6;
   localparam longint      WATCHDOG_MAX         = 65536;
   localparam int          PACK_TIMEOUT_RESET   = 64;
