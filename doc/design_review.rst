@@ -169,7 +169,8 @@ plan.
    * - C5
      - Packed multicast packets may have no cell at which their fanout is read.
      - medium
-     - A multicast cell whose cont bit is set closes at its first packet end.
+     - A multicast cell whose cont bit is set closes after its first packet end
+       (specification 4.2).
      - ``ing`` multicast runs, ``top/group_write`` and the model test of the
        close rule
 

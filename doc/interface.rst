@@ -420,13 +420,27 @@ these occurs:
    as soon as its count has reached it. A PACK_TIMEOUT of 0 acts as 1.
 5. Its input is disabled. The cell is then discarded (section 10.2).
 
-A multicast cell whose cont bit is set also closes at its first packet end, so
-every multicast packet begins in a cell with cont clear.
+A multicast cell whose cont bit is set also closes after its first packet end,
+so every multicast packet begins in a cell with cont clear.
+
+A cell that takes its fourth packet end from a beat, or a multicast cell with
+cont set that takes its first packet end from a beat or from a format error
+(section 10.1), is sealed. A sealed cell takes no further byte and closes in
+the first later cycle with a free place, before any beat of that cycle is
+placed. Such a cell closes in the cycle of the beat instead, and is not
+sealed, when the beat ends a packet at payload byte 239, when the format error
+marks the end of a full cell, and when rule 4 closes the cell in that cycle. A
+format error that marks the fourth end of a cell closes the cell in the cycle
+of its beat.
 
 The ingress has four places for cells, and a closed cell keeps its place until
-the end of phase 4 of the slot of its handshake. In a cycle after one at whose
-end all four places are taken, the ingress takes no beat from its input
-register. A cell that reaches its timeout while all four places are taken
+the end of phase 4 of the slot of its handshake. Closed cells are handed over
+in the order in which they closed, at most one in phase 0 of each slot in which
+the buffer manager of the input is ready (section 9.1). A cell that closed in
+phase 0 to 5 of slot s is handed over in slot s + 1 at the earliest, and one
+that closed in phase 6 or 7 in slot s + 2 at the earliest. In a cycle after
+one at whose end all four places are taken, the ingress takes no beat from its
+input register. A cell that reaches its timeout while all four places are taken
 closes in the first cycle with a free place, before any beat of that cycle is
 placed, so an input held back for longer than PACK_TIMEOUT sends cells of one
 beat.
