@@ -91,14 +91,14 @@ cell, and for an error end cell. At most one cell closes in a cycle, so one
 free FIFO entry is all that any beat needs.
 
 The flow key is (multicast, dest or group, class), so unicast and multicast
-packets with equal numbers never share a cell. The seal of the specification
-(section 4.2) is a registered flag. A beat sets it when it places the fourth
-packet end of a cell or the first end of a multicast cell with cont set, also
-when that end lands in a cell started by the same beat, and a format error sets
-it when it marks the end of a multicast cell with cont set. The flag closes the
-cell before the beat in the next cycle with a free FIFO entry. The fourth end
-seals rather than closes because its beat can complete one row and start the
-next, and the row RAM takes one write per cycle.
+packets with equal numbers never share a cell. The seal of the Interface
+Specification (section 4.2) is a registered flag. A beat sets it when it places
+the fourth packet end of a cell or the first end of a multicast cell with cont
+set, also when that end lands in a cell started by the same beat, and a format
+error sets it when it marks the end of a multicast cell with cont set. The flag
+closes the cell before the beat in the next cycle with a free FIFO entry. The
+fourth end seals rather than closes because its beat can complete one row and
+start the next, and the row RAM takes one write per cycle.
 
 A cell that becomes full in the middle of a packet, with its last byte not a
 packet end, stays open until the next beat of that packet arrives. A format
