@@ -830,7 +830,7 @@ run. The following table lists them.
 File                           Lines     Functions
 ============================== ========= =====================================================
 ``rtl/common/mps_ram_sp.sv``   31-78     Macro choice (``kind_depth`` to ``best_kind``)
-``rtl/common/mps_ram_1r1w.sv`` 30-71     Macro choice (``kind_depth`` to ``best_kind``)
+``rtl/common/mps_ram_1r1w.sv`` 33-71     Macro choice (``kind_depth`` to ``best_kind``)
 ``rtl/sched/mps_rnd.sv``       34-121    LFSR lengths and taps, state width check
 ``rtl/csr/mps_csr_stats.sv``   115-127   ``extended_word``, called with a genvar
 ============================== ========= =====================================================

@@ -19,35 +19,35 @@ module mps_ram_1r1w #(
   // Macro table
   // --------------------------------------------------------------------------
   // Footprints are in units of 0.1 um and include the 2 um placement halo on
-  // every side, so the pick favours fewer and larger macros.
+  // every side, so the pick favours fewer and larger macros. The register
+  // file of 128 x 64 is left out: its supply straps on M4 end 0.048 um from
+  // its pin edge, on the tracks beside its pins, and the router's wires to
+  // those pins broke spacing rules against the strap ends. The straps of the
+  // two kinds below end 0.096 um from the pins.
   localparam int FLOP_LIMIT_BITS = 4096;
   localparam int HALO = 40;
-  localparam int NUM_KINDS = 3;
-  localparam int KIND_128X64 = 0;
-  localparam int KIND_64X64 = 1;
-  localparam int KIND_32X46 = 2;
+  localparam int NUM_KINDS = 2;
+  localparam int KIND_64X64 = 0;
+  localparam int KIND_32X46 = 1;
 
   function automatic int kind_depth(input int kind);
     case (kind)
-      KIND_128X64: return 128;
-      KIND_64X64:  return 64;
-      default:     return 32;
+      KIND_64X64: return 64;
+      default:    return 32;
     endcase
   endfunction
 
   function automatic int kind_width(input int kind);
     case (kind)
-      KIND_128X64: return 64;
-      KIND_64X64:  return 64;
-      default:     return 46;
+      KIND_64X64: return 64;
+      default:    return 46;
     endcase
   endfunction
 
   function automatic int kind_area(input int kind);
     case (kind)
-      KIND_128X64: return (84 + HALO) * (336 + HALO);
-      KIND_64X64:  return (84 + HALO) * (280 + HALO);
-      default:     return (61 + HALO) * (168 + HALO);
+      KIND_64X64: return (84 + HALO) * (280 + HALO);
+      default:    return (61 + HALO) * (168 + HALO);
     endcase
   endfunction
 
@@ -154,19 +154,7 @@ module mps_ram_1r1w #(
       assign read_enable  = ren && (read_row == ROW_W'(r));
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        if (KIND == KIND_128X64) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .ren_in   (read_enable),
-            .raddr_in (read_tile_addr),
-            .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
-            .wclk     (clk),
-            .wen_in   (write_enable),
-            .waddr_in (write_tile_addr),
-            .wdata_in (wdata_padded[c*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in ({TILE_WIDTH{1'b1}})
-          );
-        end else if (KIND == KIND_64X64) begin : g_64x64
+        if (KIND == KIND_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .ren_in   (read_enable),
