@@ -158,8 +158,8 @@ at the default parameters.
 ================== ============== ============= ===================================
 Buffer             Words          Bits          Mapping
 ================== ============== ============= ===================================
-Replay buffer      8P = 1,024     262,144       32 register file macros 128 x 64
-Receive buffer     8(R + 1) =     264,192       36 register file macros 128 x 64
+Replay buffer      8P = 1,024     262,144       64 register file macros 64 x 64
+Receive buffer     8(R + 1) =     264,192       68 register file macros 64 x 64
                    1,032
 ================== ============== ============= ===================================
 
