@@ -264,11 +264,16 @@ mutants:
 	  $(SIM_LISTS) --proofs $(MUTANT_PROOFS)
 
 # ----------------------------------------------------------------------------
-# Synthesis and timing at the slow corner (outside CI), of the whole build or
-# of one unit at the build's parameters (UNIT=mps_sched). A unit is taken
+# Synthesis and timing at the slow corner (outside CI). Plain make synth takes
+# every block of SYNTH_BLOCKS: the small build whole, the large build unit by
+# unit, because the whole needs more memory than one run gets, and the cell
+# link. BUILD alone takes the whole top of that build, and UNIT one unit
 # through its wrapper under syn/wrap, which sizes its interfaces and gives it
-# flat ports.
+# flat ports. The scheduler holds the weight tracker and the fill.
 # ----------------------------------------------------------------------------
+SYNTH_BLOCKS = small/mps_top large/mps_ing large/mps_vbm large/mps_egr large/mps_xbar \
+               large/mps_csr large/mps_sched large/mps_link
+SYNTH_ALL   := $(if $(filter undefined,$(origin UNIT)),$(filter file,$(origin BUILD)))
 MACRO_NAMES  = $(basename $(notdir $(MACRO_MODELS)))
 UNIT        ?= mps_top
 SYNTH_TOP    = $(if $(filter mps_top,$(UNIT)),mps_top,$(patsubst mps_%,mps_syn_%,$(UNIT)))
@@ -276,6 +281,15 @@ SYNTH_LISTS  = rtl/mps_rtl.f $(if $(filter mps_top,$(UNIT)),,syn/mps_syn.f)
 SYNTH_DIR    = build/synth_$(BUILD)/$(UNIT)
 SYNTH_PARAMS = $(patsubst -G%,%,$(PARAMS_$(BUILD)))
 
+ifneq ($(SYNTH_ALL),)
+synth: | build
+	@pass=0; fail=0; \
+	for block in $(SYNTH_BLOCKS); do \
+	  if $(MAKE) --no-print-directory synth BUILD=$${block%/*} UNIT=$${block#*/}; \
+	  then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	done; \
+	echo "synth: $$pass passed, $$fail failed"; test $$fail -eq 0
+else
 synth: | build
 	@mkdir -p $(SYNTH_DIR)
 	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_LISTS),syn/mps_top.sdc,$(SYNTH_DIR),$(SYNTH_PARAMS)) \
@@ -283,6 +297,7 @@ synth: | build
 	@$(call synth_figures,$(SYNTH_DIR)/synth.log)
 	@if $(call synth_met,$(SYNTH_DIR)/synth.log); then echo "synth $(BUILD) $(UNIT) PASS"; \
 	 else echo "synth $(BUILD) $(UNIT) FAIL"; exit 1; fi
+endif
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation (outside CI). The top of GLS_BUILD is synthesized as
